@@ -1,0 +1,292 @@
+// ============================================================================
+// hk_pkg.sv  Shared parameters, message and entry formats
+// ============================================================================
+
+package hk_pkg;
+
+  // ---- Variant ---------------------------------------------------------------
+  // LP64 is selected by defining HK_LP64 for the whole build.
+`ifdef HK_LP64
+  localparam bit LP64 = 1'b1;
+`else
+  localparam bit LP64 = 1'b0;
+`endif
+
+  localparam int NUM_AGENTS     = LP64 ? 64 : 32;
+  localparam int AGENT_W        = LP64 ? 6 : 5;
+  localparam int MAX_AGENT_REQ  = 8;
+  localparam int NUM_PTRS       = 4;
+  localparam int NUM_GROUPS     = 8;
+  localparam int GROUP_SIZE     = NUM_AGENTS / NUM_GROUPS;
+
+  // ---- Addresses ---------------------------------------------------------------
+  localparam int ADDR_W         = 48;
+  localparam int LINE_OFS_W     = 6;
+  localparam int LINE_W         = ADDR_W - LINE_OFS_W;
+  localparam int SLICE_W        = 4;
+  localparam int SET_W          = 11;
+  localparam int TAG_W          = LINE_W - SLICE_W - SET_W;
+  localparam int NUM_SETS       = 1 << SET_W;
+
+  typedef logic [ADDR_W-1:0]  addr_t;
+  typedef logic [LINE_W-1:0]  line_t;
+  typedef logic [SLICE_W-1:0] slice_t;
+  typedef logic [SET_W-1:0]   set_t;
+  typedef logic [TAG_W-1:0]   tag_t;
+
+  // ---- Filter geometry -----------------------------------------------------------
+  localparam int WAYS           = 12;
+  localparam int WAY_W          = 4;
+  localparam int BANKS          = 8;
+  localparam int BANK_W         = 3;
+  localparam int WAY_GROUPS     = 4;
+  localparam int WAYS_PER_GROUP = 3;
+  localparam int ROWS           = NUM_SETS / BANKS;
+  localparam int ROW_W          = SET_W - BANK_W;
+  localparam int RAM_W          = 256;
+
+  typedef logic [WAY_W-1:0] way_t;
+  typedef logic [WAYS-1:0]  way_mask_t;
+
+  // ---- Trackers ----------------------------------------------------------------
+  localparam int NUM_TRK        = 64;
+  localparam int TID_W          = 6;
+  localparam int NUM_RECALL_TRK = 8;
+  localparam int NUM_GEN_TRK    = NUM_TRK - NUM_RECALL_TRK;
+  localparam int ACK_W          = AGENT_W + 1;
+  localparam int TXN_W          = 8;
+
+  typedef logic [TID_W-1:0]      tid_t;
+  typedef logic [NUM_TRK-1:0]    tid_mask_t;
+  typedef logic [AGENT_W-1:0]    agent_t;
+  typedef logic [NUM_AGENTS-1:0] agent_vec_t;
+  typedef logic [TXN_W-1:0]      txn_t;
+  typedef logic [ACK_W-1:0]      ack_cnt_t;
+
+  // ---- Data --------------------------------------------------------------------
+  localparam int DATA_W         = 256;
+  localparam int BEATS          = 2;
+  localparam int OPND_W         = 128;
+  localparam int WORD_W         = 64;
+  localparam int DBUF_RD_LAT    = 2;
+
+  typedef logic [DATA_W-1:0] beat_t;
+  typedef logic [OPND_W-1:0] opnd_t;
+  typedef logic [WORD_W-1:0] word_t;
+
+  // ---- Link channels -------------------------------------------------------------
+  localparam int NUM_CH         = 4;
+
+  typedef enum logic [1:0] {
+    CH_REQ = 2'd0,
+    CH_RSP = 2'd1,
+    CH_DAT = 2'd2,
+    CH_SNP = 2'd3
+  } chan_e;
+
+  localparam int IN_REQ_DEPTH   = 8;
+  localparam int IN_RSP_DEPTH   = 8;
+  localparam int IN_DAT_DEPTH   = 8;
+  localparam int CRD_W          = 6;
+
+  // ---- Opcodes -------------------------------------------------------------------
+  typedef enum logic [4:0] {
+    OP_NONE         = 5'h00,
+    OP_READ_SHARED  = 5'h01,
+    OP_READ_UNIQUE  = 5'h02,
+    OP_CLEAN_UNIQUE = 5'h03,
+    OP_WRITE_BACK   = 5'h04,
+    OP_EVICT        = 5'h05,
+    OP_ATOMIC       = 5'h06,
+    OP_SNP_RESP     = 5'h08,
+    OP_FWD_ACK      = 5'h09,
+    OP_COMP_ACK     = 5'h0a,
+    OP_SNP_RESP_DATA = 5'h0c,
+    OP_FWD_ACK_DATA = 5'h0d,
+    OP_WRITE_DATA   = 5'h0e,
+    OP_COMP         = 5'h10,
+    OP_COMP_DBID    = 5'h11,
+    OP_RETRY        = 5'h12,
+    OP_CREDIT_GRANT = 5'h13,
+    OP_SNP_INV      = 5'h14,
+    OP_SNP_FWD_SHARED = 5'h15,
+    OP_SNP_FWD_UNIQUE = 5'h16,
+    OP_SNP_COPY     = 5'h17,
+    OP_COMP_DATA    = 5'h18,
+    OP_ATOMIC_RESULT = 5'h19,
+    OP_FWD_DATA     = 5'h1c
+  } opcode_e;
+
+  // ---- Cache and directory states ----------------------------------------------
+  typedef enum logic [1:0] {
+    ST_I = 2'd0,
+    ST_S = 2'd1,
+    ST_E = 2'd2,
+    ST_M = 2'd3
+  } cstate_e;
+
+  typedef enum logic [1:0] {
+    DIR_I = 2'd0,
+    DIR_S = 2'd1,
+    DIR_E = 2'd2,
+    DIR_X = 2'd3
+  } dstate_e;
+
+  typedef enum logic [2:0] {
+    ATOM_ADD  = 3'd0,
+    ATOM_SWAP = 3'd1,
+    ATOM_CAS  = 3'd2,
+    ATOM_SMIN = 3'd3,
+    ATOM_SMAX = 3'd4,
+    ATOM_UMIN = 3'd5,
+    ATOM_UMAX = 3'd6
+  } atom_op_e;
+
+  // ---- Flit header -------------------------------------------------------------
+  // Fields a message does not use are zero. src is the sender on inbound flits,
+  // dst the receiver on outbound flits.
+  typedef struct packed {
+    opcode_e  opcode;
+    agent_t   src;
+    agent_t   dst;
+    txn_t     txn;
+    tid_t     htid;
+    addr_t    addr;
+    agent_t   fwd_id;
+    txn_t     fwd_txn;
+    cstate_e  state;
+    atom_op_e atom_op;
+    logic     beat;
+    logic     poison;
+    logic     credit;
+    logic     err;
+  } flit_hdr_t;
+
+  localparam int HDR_W = $bits(flit_hdr_t);
+
+  // ---- Directory entry ---------------------------------------------------------
+  // FM32: a full-map sharer vector. LP64: mode bit, four 6-bit pointers with
+  // valid bits, or eight coarse group bits in coarse mode.
+  localparam int PTR_FIELD_W = 1 + NUM_PTRS * AGENT_W + NUM_PTRS;
+  localparam int SHARER_W    = LP64 ? PTR_FIELD_W : NUM_AGENTS;
+  localparam int ENTRY_W     = TAG_W + 2 + SHARER_W + AGENT_W;
+  localparam int ECC_W       = 8;
+  localparam int ENTRY_RAW_W = ENTRY_W + ECC_W;
+
+  typedef logic [SHARER_W-1:0] sharers_t;
+
+  typedef struct packed {
+    tag_t     tag;
+    dstate_e  state;
+    sharers_t sharers;
+    agent_t   owner;
+  } dir_entry_t;
+
+  typedef logic [ENTRY_RAW_W-1:0] entry_raw_t;
+
+  // ---- Pipeline operations ---------------------------------------------------------
+  typedef enum logic [1:0] {
+    LK_REQ      = 2'd0,
+    LK_INSTALL  = 2'd1,
+    LK_IO       = 2'd2,
+    LK_MAINT    = 2'd3
+  } lk_kind_e;
+
+  // LK_INSTALL: tid is the recall tracker (line is the victim), aux_tid the
+  // waiting request whose line takes the claimed way.
+  typedef struct packed {
+    lk_kind_e kind;
+    tid_t     tid;
+    line_t    line;
+    opcode_e  opcode;
+    agent_t   src;
+    tid_t     aux_tid;
+    line_t    aux_line;
+    way_t     claim_way;
+  } lk_op_t;
+
+  typedef enum logic [1:0] {
+    ALLOC_NONE   = 2'd0,
+    ALLOC_EMPTY  = 2'd1,
+    ALLOC_VICTIM = 2'd2,
+    ALLOC_CLAIM  = 2'd3
+  } alloc_kind_e;
+
+  // Snoop jobs
+  typedef enum logic [1:0] {
+    SNP_INV      = 2'd0,
+    SNP_FWD_S    = 2'd1,
+    SNP_FWD_U    = 2'd2,
+    SNP_COPY     = 2'd3
+  } snp_kind_e;
+
+  // dbuf writer kinds: memory data never overwrites a beat written by agent data
+  typedef enum logic [1:0] {
+    DW_AGENT  = 2'd0,
+    DW_MEM    = 2'd1,
+    DW_IO     = 2'd2,
+    DW_ATOMIC = 2'd3
+  } dw_kind_e;
+
+  // ---- Address helpers -------------------------------------------------------------
+  function automatic line_t addr_line(addr_t a);
+    return a[ADDR_W-1:LINE_OFS_W];
+  endfunction
+
+  function automatic slice_t line_slice(line_t l);
+    return l[SLICE_W-1:0];
+  endfunction
+
+  function automatic set_t line_set(line_t l);
+    return l[SLICE_W+:SET_W];
+  endfunction
+
+  function automatic tag_t line_tag(line_t l);
+    return l[SLICE_W+SET_W+:TAG_W];
+  endfunction
+
+  function automatic line_t make_line(tag_t t, set_t s, slice_t sl);
+    return {t, s, sl};
+  endfunction
+
+  function automatic addr_t line_addr(line_t l);
+    return {l, {LINE_OFS_W{1'b0}}};
+  endfunction
+
+  // ---- Sharer field helpers ----------------------------------------------------------
+  // FM32 only for now: the field is the agent vector itself.
+  function automatic agent_vec_t sh_expand(sharers_t s);
+    return agent_vec_t'(s);
+  endfunction
+
+  function automatic sharers_t sh_add(sharers_t s, agent_t a);
+    sharers_t r;
+    r = s;
+    r[a] = 1'b1;
+    return r;
+  endfunction
+
+  function automatic sharers_t sh_remove(sharers_t s, agent_t a);
+    sharers_t r;
+    r = s;
+    r[a] = 1'b0;
+    return r;
+  endfunction
+
+  function automatic logic sh_has(sharers_t s, agent_t a);
+    return s[a];
+  endfunction
+
+  function automatic logic sh_only(sharers_t s, agent_t a);
+    return s == sharers_t'(agent_vec_t'(1) << a);
+  endfunction
+
+  function automatic logic sh_empty(sharers_t s);
+    return s == '0;
+  endfunction
+
+  function automatic sharers_t sh_one(agent_t a);
+    return sharers_t'(agent_vec_t'(1) << a);
+  endfunction
+
+endpackage

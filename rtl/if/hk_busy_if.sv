@@ -1,0 +1,19 @@
+// ============================================================================
+// hk_busy_if.sv  Busy-way query from the pipeline to the trackers
+// ============================================================================
+
+// The pipeline presents a set in P2; busy and claimed return registered in
+// P3. busy[w]: a tracker holds the line recorded in way w of the set.
+// claimed[w]: a waiting miss has claimed way w.
+interface hk_busy_if;
+  import hk_pkg::*;
+
+  logic      q_valid;
+  set_t      q_set;
+  way_mask_t busy;
+  way_mask_t claimed;
+
+  modport pipe(output q_valid, output q_set, input busy, input claimed);
+  modport trk(input q_valid, input q_set, output busy, output claimed);
+  modport mon(input q_valid, input q_set, input busy, input claimed);
+endinterface

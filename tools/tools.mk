@@ -1,0 +1,37 @@
+# ============================================================================
+# tools.mk  Commands of the synthesis, layout, simulation and equivalence tools
+# ============================================================================
+
+GATESYN  ?= gatesyn
+POPPY    ?= poppy
+LAYPNR   ?= laypnr
+EQCHECK  ?= eqcheck
+
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_LEF_DIR ?= $(FLOW_HOME)/platforms/asap7/lef
+
+# Slow-corner cell libraries first: the first Liberty file sets the time unit.
+SYN_CELL_LIBS = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_MACRO_LIBS = $(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
+                 $(ASAP7_LIB_DIR)/fakeram7_64x256.lib
+SYN_MACROS = fakeram7_256x256 fakeram7_64x256
+
+# ---- Elaboration check --------------------------------------------------------
+# Reads the whole design and refuses latches, combinational loops, undriven and
+# multiply driven nets. The macro models are trusted and not judged.
+ELAB_CMD = $(GATESYN) lint --top hk_top --rules chip --no-latches \
+           $(foreach f,$(RAM_MODELS),--ours $(f)) -f rtl/hk.f
+
+# ---- Second simulator -----------------------------------------------------------
+# Used by dv/run_tests.sh: $1 file list, $2 top, $3 extra sources, $4 seed, $5 plusargs.
+ALT_SIM = $(POPPY) sim
+
+# ---- Synthesis ---------------------------------------------------------------------
+SYNTH_CMD = $(GATESYN) --top hk_top --threads 8 --same-polarity \
+            $(foreach l,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),--lib $(l)) \
+            --sdc syn/hk_top.sdc $(foreach f,$(RAM_MODELS),--ours $(f)) \
+            $(foreach m,$(SYN_MACROS),--blackbox $(m))

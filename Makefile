@@ -1,0 +1,41 @@
+# ============================================================================
+# Makefile  Lint, test, elaboration, models and synthesis
+# ============================================================================
+
+BUILD      ?= build
+VERILATOR  ?= verilator
+SLANG      ?= slang
+JOBS       ?= 4
+
+RAM_MODELS = rtl/sim/fakeram7_256x256.sv rtl/sim/fakeram7_64x256.sv
+
+include tools/tools.mk
+include model/model.mk
+
+.PHONY: all lint test elab synth model clean
+
+all: lint test elab
+
+# ---- Lint ----------------------------------------------------------------------
+# FM32 is the only shipped build in this release (the LP64 encoding is not built).
+lint:
+	$(VERILATOR) --lint-only -Wall -f rtl/hk.f $(RAM_MODELS) --top-module hk_top
+	$(VERILATOR) --lint-only -Wall -f rtl/hk.f $(RAM_MODELS) -f rtl/chk.f --top-module hk_top
+	$(SLANG) -q -f rtl/hk.f $(RAM_MODELS) -f rtl/chk.f --top hk_top
+
+# ---- Tests -----------------------------------------------------------------------
+test:
+	ALT_SIM="$(ALT_SIM)" VERILATOR="$(VERILATOR)" JOBS=$(JOBS) \
+	  bash dv/run_tests.sh dv/tests.list $(BUILD)/test
+
+# ---- Elaboration -----------------------------------------------------------------
+elab:
+	$(ELAB_CMD)
+
+# ---- Synthesis of the full design --------------------------------------------------
+synth:
+	mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD) -f rtl/hk.f -o $(BUILD)/synth/hk_top.v 2>&1 | tee $(BUILD)/synth/synth.log
+
+clean:
+	rm -rf $(BUILD)

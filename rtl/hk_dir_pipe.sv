@@ -1,0 +1,434 @@
+// ============================================================================
+// hk_dir_pipe.sv  Six-stage snoop filter pipeline
+// ============================================================================
+
+module hk_dir_pipe
+  import hk_pkg::*;
+(
+    input  logic             clk,
+    input  logic             rst_n,
+           hk_lookup_if.pipe lookup,
+           hk_busy_if.pipe   busy,
+           hk_decide_if.pipe decide,
+           hk_commit_if.pipe commit,
+           hk_mem_if.pipe    mem,
+    output logic             init_done
+);
+
+  localparam int GROUP_W = WAYS_PER_GROUP * ENTRY_RAW_W;
+  localparam int FLIGHT = 5;
+  localparam logic [15:0] LFSR_SEED = 16'hACE1;
+
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [GROUP_W-1:0] group_row_t;
+
+  if (GROUP_W > RAM_W) begin : g_row_too_wide
+    $error("hk_dir_pipe: %0d ways do not fit in one RAM row", WAYS_PER_GROUP);
+  end
+
+  function automatic dir_entry_t select_entry(entry_raw_t [WAYS-1:0] codes, way_mask_t select);
+    dir_entry_t entry;
+    entry = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (select[w]) entry = entry | dir_entry_t'(codes[w][ENTRY_RAW_W-1:ECC_W]);
+    end
+    return entry;
+  endfunction
+
+  // ---- Stage registers -----------------------------------------------------
+  logic                         p2_valid;
+  logic                         p2_new;
+  lk_op_t                       p2_op;
+
+  logic                         p3_valid;
+  lk_op_t                       p3_op;
+  group_row_t                   p3_row           [WAY_GROUPS];
+
+  logic                         p4_valid;
+  lk_op_t                       p4_op;
+  entry_raw_t  [      WAYS-1:0] p4_fixed;
+  way_mask_t                    p4_corrected;
+  way_mask_t                    p4_uncorrectable;
+  way_mask_t                    p4_empty;
+  way_mask_t                    p4_shared;
+  way_mask_t                    p4_exclusive;
+  way_mask_t                    p4_match;
+  way_mask_t                    p4_victim_match;
+  way_mask_t                    p4_busy;
+  way_mask_t                    p4_claimed;
+
+  logic                         p5_valid;
+  lk_op_t                       p5_op;
+  logic                         p5_hit;
+  way_t                         p5_hit_way;
+  dir_entry_t                   p5_hit_entry;
+  alloc_kind_e                  p5_alloc_kind;
+  way_t                         p5_alloc_way;
+  dir_entry_t                   p5_alloc_entry;
+  line_t                        p5_alloc_line;
+  logic                         p5_fenced;
+  entry_raw_t  [      WAYS-1:0] p5_fixed;
+  way_mask_t                    p5_corrected;
+  way_mask_t                    p5_uncorrectable;
+
+  logic                         p6_valid;
+  lk_op_t                       p6_op;
+  entry_raw_t  [      WAYS-1:0] p6_fixed;
+  logic        [WAY_GROUPS-1:0] p6_group_write;
+  way_mask_t                    p6_uncorrectable;
+  logic                         p6_wr_en;
+  way_t                         p6_wr_way;
+  dir_entry_t                   p6_wr_entry;
+  tid_t                         p6_vic_tid;
+
+  set_t                         p2_set;
+  set_t                         p6_set;
+
+  assign p2_set = line_set(p2_op.line);
+  assign p6_set = line_set(p6_op.line);
+
+  // ---- Initialization ------------------------------------------------------
+  row_t init_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_row  <= '0;
+      init_done <= 1'b0;
+    end else if (!init_done) begin
+      init_row  <= init_row + row_t'(1);
+      init_done <= (init_row == row_t'(ROWS - 1));
+    end
+  end
+
+  // ---- P6 write-back -------------------------------------------------------
+  group_row_t group_data   [WAY_GROUPS];
+  logic       commit_valid;
+  logic       write_any;
+  bank_t      write_bank;
+  row_t       write_row;
+
+  hk_dir_write u_write (
+      .valid           (p6_valid),
+      .op              (p6_op),
+      .fixed           (p6_fixed),
+      .uncorrectable   (p6_uncorrectable),
+      .wr_en           (p6_wr_en),
+      .wr_way          (p6_wr_way),
+      .wr_entry        (p6_wr_entry),
+      .vic_tid         (p6_vic_tid),
+      .group_data      (group_data),
+      .commit_valid    (commit_valid),
+      .commit_tid      (commit.tid),
+      .commit_line     (commit.line),
+      .commit_entry    (commit.entry),
+      .commit_vic_valid(commit.vic_valid),
+      .commit_vic_tid  (commit.vic_tid),
+      .commit_vic_line (commit.vic_line),
+      .commit_vic_entry(commit.vic_entry)
+  );
+
+  assign commit.valid = commit_valid;
+  assign write_any    = |p6_group_write;
+  assign write_bank   = p6_set[BANK_W-1:0];
+  assign write_row    = p6_set[SET_W-1:BANK_W];
+
+  // ---- P1 arbitration ------------------------------------------------------
+  // A candidate waits while its set is anywhere in P2 to P6, so a row is never
+  // read again before its write-back. The P6 write owns its bank this cycle.
+  logic                q_valid;
+  logic                n_valid;
+  logic                n_kill;
+  logic                q_take;
+  logic                n_take;
+  logic                take;
+  set_t                q_set;
+  set_t                n_set;
+  logic                q_hazard;
+  logic                n_hazard;
+  lk_op_t              take_op;
+  set_t                take_set;
+  bank_t               take_bank;
+  row_t                take_row;
+  logic   [FLIGHT-1:0] flight_valid;
+  set_t                flight_set   [FLIGHT];
+
+  assign q_valid = lookup.q_valid;
+  assign n_valid = lookup.n_valid;
+  assign n_kill = lookup.n_kill;
+  assign q_set = line_set(lookup.q_op.line);
+  assign n_set = line_set(lookup.n_op.line);
+
+  assign flight_valid = {p6_valid, p5_valid, p4_valid, p3_valid, p2_valid};
+  assign flight_set[0] = p2_set;
+  assign flight_set[1] = line_set(p3_op.line);
+  assign flight_set[2] = line_set(p4_op.line);
+  assign flight_set[3] = line_set(p5_op.line);
+  assign flight_set[4] = p6_set;
+
+  always_comb begin
+    q_hazard = write_any && (write_bank == q_set[BANK_W-1:0]);
+    n_hazard = write_any && (write_bank == n_set[BANK_W-1:0]);
+    for (int s = 0; s < FLIGHT; s++) begin
+      q_hazard = q_hazard || (flight_valid[s] && (flight_set[s] == q_set));
+      n_hazard = n_hazard || (flight_valid[s] && (flight_set[s] == n_set));
+    end
+  end
+
+  assign q_take        = init_done && q_valid && !q_hazard;
+  assign n_take        = init_done && n_valid && !n_hazard && !q_take;
+  assign take          = q_take || n_take;
+  assign take_op       = q_take ? lookup.q_op : lookup.n_op;
+  assign take_set      = line_set(take_op.line);
+  assign take_bank     = take_set[BANK_W-1:0];
+  assign take_row      = take_set[SET_W-1:BANK_W];
+
+  assign lookup.q_take = q_take;
+  assign lookup.n_take = n_take;
+
+  // ---- Filter RAMs ---------------------------------------------------------
+  group_row_t ram_rdata[BANKS][WAY_GROUPS];
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic bank_write;
+    logic bank_read;
+    row_t bank_addr;
+
+    assign bank_write = write_any && (write_bank == bank_t'(b));
+    assign bank_read  = take && (take_bank == bank_t'(b));
+    assign bank_addr  = !init_done ? init_row : bank_write ? write_row : take_row;
+
+    for (genvar g = 0; g < WAY_GROUPS; g++) begin : g_group
+      logic ram_ce;
+      logic ram_we;
+
+      assign ram_ce = !init_done || (bank_write && p6_group_write[g]) || bank_read;
+      assign ram_we = !init_done || bank_write;
+
+      hk_sram #(
+          .DEPTH(ROWS),
+          .WIDTH(GROUP_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (ram_ce),
+          .we   (ram_we),
+          .addr (bank_addr),
+          .wdata(init_done ? group_data[g] : '0),
+          .rdata(ram_rdata[b][g])
+      );
+    end
+  end
+
+  // ---- P2 read -------------------------------------------------------------
+  logic  p2_live;
+  bank_t p2_bank;
+
+  assign p2_bank = p2_set[BANK_W-1:0];
+
+  // A killed request still holds its set in the P1 interlock for the cycle of
+  // the kill, which keeps n_kill out of the grant path.
+  assign p2_live = p2_valid && !(p2_new && n_kill);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p2_valid <= 1'b0;
+      p2_new   <= 1'b0;
+    end else begin
+      p2_valid <= take;
+      p2_new   <= n_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p2_op <= take_op;
+  end
+
+  assign busy.q_valid = p2_live;
+  assign busy.q_set = p2_set;
+
+  assign mem.rd0_valid = p2_live && (p2_op.kind == LK_REQ)
+      && (p2_op.opcode inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_ATOMIC});
+  assign mem.rd0_tid = p2_op.tid;
+  assign mem.rd0_line = p2_op.line;
+
+  // ---- P3 decode and compare -----------------------------------------------
+  entry_raw_t [WAYS-1:0] p3_raw;
+  entry_raw_t [WAYS-1:0] p3_fixed;
+  way_mask_t             p3_corrected;
+  way_mask_t             p3_uncorrectable;
+  way_mask_t             p3_empty;
+  way_mask_t             p3_shared;
+  way_mask_t             p3_exclusive;
+  way_mask_t             p3_match;
+  way_mask_t             p3_victim_match;
+  line_t                 p3_lookup_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) p3_valid <= 1'b0;
+    else p3_valid <= p2_live;
+  end
+
+  always_ff @(posedge clk) begin
+    p3_op <= p2_op;
+    for (int g = 0; g < WAY_GROUPS; g++) p3_row[g] <= ram_rdata[p2_bank][g];
+  end
+
+  for (genvar g = 0; g < WAY_GROUPS; g++) begin : g_unpack
+    for (genvar k = 0; k < WAYS_PER_GROUP; k++) begin : g_slot
+      assign p3_raw[g*WAYS_PER_GROUP+k] = p3_row[g][k*ENTRY_RAW_W+:ENTRY_RAW_W];
+    end
+  end
+
+  assign p3_lookup_line = (p3_op.kind == LK_INSTALL) ? p3_op.aux_line : p3_op.line;
+
+  hk_dir_match u_match (
+      .raw          (p3_raw),
+      .lookup_tag   (line_tag(p3_lookup_line)),
+      .victim_tag   (line_tag(p3_op.line)),
+      .fixed        (p3_fixed),
+      .corrected    (p3_corrected),
+      .uncorrectable(p3_uncorrectable),
+      .empty        (p3_empty),
+      .shared       (p3_shared),
+      .exclusive    (p3_exclusive),
+      .match        (p3_match),
+      .victim_match (p3_victim_match)
+  );
+
+  // ---- P4 choice -----------------------------------------------------------
+  logic        [15:0] lfsr;
+  way_t               start;
+  logic               hit;
+  way_mask_t          hit_select;
+  way_t               hit_way;
+  alloc_kind_e        alloc_kind;
+  way_mask_t          alloc_select;
+  way_t               alloc_way;
+  logic               fenced;
+  dir_entry_t         alloc_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) p4_valid <= 1'b0;
+    else p4_valid <= p3_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    p4_op            <= p3_op;
+    p4_fixed         <= p3_fixed;
+    p4_corrected     <= p3_corrected;
+    p4_uncorrectable <= p3_uncorrectable;
+    p4_empty         <= p3_empty;
+    p4_shared        <= p3_shared;
+    p4_exclusive     <= p3_exclusive;
+    p4_match         <= p3_match;
+    p4_victim_match  <= p3_victim_match;
+    p4_busy          <= busy.busy;
+    p4_claimed       <= busy.claimed;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) lfsr <= LFSR_SEED;
+    else lfsr <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
+  end
+
+  // Folds 12 to 15 onto 0 to 3, a small bias that replacement tolerates.
+  assign start = (lfsr[3:2] == 2'b11) ? way_t'(lfsr[1:0]) : way_t'(lfsr[3:0]);
+
+  hk_dir_victim u_victim (
+      .kind         (p4_op.kind),
+      .claim_way    (p4_op.claim_way),
+      .start        (start),
+      .uncorrectable(p4_uncorrectable),
+      .empty        (p4_empty),
+      .shared       (p4_shared),
+      .exclusive    (p4_exclusive),
+      .match        (p4_match),
+      .victim_match (p4_victim_match),
+      .busy         (p4_busy),
+      .claimed      (p4_claimed),
+      .hit          (hit),
+      .hit_select   (hit_select),
+      .hit_way      (hit_way),
+      .alloc_kind   (alloc_kind),
+      .alloc_select (alloc_select),
+      .alloc_way    (alloc_way),
+      .fenced       (fenced)
+  );
+
+  assign alloc_entry = select_entry(p4_fixed, alloc_select);
+
+  // ---- P5 decision ---------------------------------------------------------
+  logic race_wr_en;
+  way_t race_wr_way;
+  logic race_replay;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) p5_valid <= 1'b0;
+    else p5_valid <= p4_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    p5_op            <= p4_op;
+    p5_hit           <= hit;
+    p5_hit_way       <= hit_way;
+    p5_hit_entry     <= select_entry(p4_fixed, hit_select);
+    p5_alloc_kind    <= alloc_kind;
+    p5_alloc_way     <= alloc_way;
+    p5_alloc_entry   <= alloc_entry;
+    p5_alloc_line    <= make_line(alloc_entry.tag, line_set(p4_op.line), line_slice(p4_op.line));
+    p5_fenced        <= fenced;
+    p5_fixed         <= p4_fixed;
+    p5_corrected     <= p4_corrected;
+    p5_uncorrectable <= p4_uncorrectable;
+  end
+
+  assign decide.valid       = p5_valid;
+  assign decide.op          = p5_op;
+  assign decide.hit         = p5_hit;
+  assign decide.hit_way     = p5_hit_way;
+  assign decide.hit_entry   = p5_hit_entry;
+  assign decide.alloc_kind  = p5_alloc_kind;
+  assign decide.alloc_way   = p5_alloc_way;
+  assign decide.alloc_entry = p5_alloc_entry;
+  assign decide.alloc_line  = p5_alloc_line;
+  assign decide.fenced      = p5_fenced;
+
+  assign race_wr_en         = decide.wr_en;
+  assign race_wr_way        = decide.wr_way;
+  assign race_replay        = decide.replay;
+
+  // ---- P6 write ------------------------------------------------------------
+  // The macros to write are decided here rather than in P6, because the bank
+  // they occupy feeds the P1 grant in the same cycle.
+  way_mask_t                  race_select;
+  logic      [WAY_GROUPS-1:0] group_write;
+
+  assign race_select = (race_wr_en && !race_replay) ? (way_mask_t'(1) << race_wr_way) : '0;
+
+  for (genvar g = 0; g < WAY_GROUPS; g++) begin : g_group_write
+    assign group_write[g] = p5_valid
+        && ((race_select[g*WAYS_PER_GROUP+:WAYS_PER_GROUP] | p5_corrected[g*WAYS_PER_GROUP+:WAYS_PER_GROUP]) != '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p6_valid       <= 1'b0;
+      p6_wr_en       <= 1'b0;
+      p6_group_write <= '0;
+    end else begin
+      p6_valid       <= p5_valid;
+      p6_wr_en       <= p5_valid && race_wr_en && !race_replay;
+      p6_group_write <= group_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p6_op            <= p5_op;
+    p6_fixed         <= p5_fixed;
+    p6_uncorrectable <= p5_uncorrectable;
+    p6_wr_way        <= race_wr_way;
+    p6_wr_entry      <= decide.wr_entry;
+    p6_vic_tid       <= decide.vic_tid;
+  end
+
+endmodule

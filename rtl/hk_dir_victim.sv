@@ -1,0 +1,105 @@
+// ============================================================================
+// hk_dir_victim.sv  Hit select and way allocation choice
+// ============================================================================
+
+module hk_dir_victim
+  import hk_pkg::*;
+(
+    input  lk_kind_e    kind,
+    input  way_t        claim_way,
+    input  way_t        start,
+    input  way_mask_t   uncorrectable,
+    input  way_mask_t   empty,
+    input  way_mask_t   shared,
+    input  way_mask_t   exclusive,
+    input  way_mask_t   match,
+    input  way_mask_t   victim_match,
+    input  way_mask_t   busy,
+    input  way_mask_t   claimed,
+    output logic        hit,
+    output way_mask_t   hit_select,
+    output way_t        hit_way,
+    output alloc_kind_e alloc_kind,
+    output way_mask_t   alloc_select,
+    output way_t        alloc_way,
+    output logic        fenced
+);
+
+  function automatic way_mask_t lowest(way_mask_t mask);
+    return mask & (~mask + way_mask_t'(1));
+  endfunction
+
+  function automatic way_t encode(way_mask_t select);
+    way_t index;
+    index = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (select[w]) index = index | way_t'(w);
+    end
+    return index;
+  endfunction
+
+  // ---- Hit -----------------------------------------------------------------
+  assign hit        = |match;
+  assign hit_select = lowest(match);
+  assign hit_way    = encode(hit_select);
+
+  // ---- Candidate classes ---------------------------------------------------
+  way_mask_t   usable;
+  way_mask_t   held;
+  way_mask_t   pool;
+  way_mask_t   upper;
+  way_mask_t   upper_pool;
+  way_mask_t   choice;
+  alloc_kind_e choice_kind;
+
+  assign usable = ~busy & ~claimed & (empty | shared | exclusive);
+  assign held   = busy & ~claimed;
+
+  always_comb begin
+    if ((usable & empty) != '0) begin
+      choice_kind = ALLOC_EMPTY;
+      pool        = usable & empty;
+    end else if ((usable & shared) != '0) begin
+      choice_kind = ALLOC_VICTIM;
+      pool        = usable & shared;
+    end else if ((usable & exclusive) != '0) begin
+      choice_kind = ALLOC_VICTIM;
+      pool        = usable & exclusive;
+    end else if ((held & shared) != '0) begin
+      choice_kind = ALLOC_CLAIM;
+      pool        = held & shared;
+    end else if ((held & exclusive) != '0) begin
+      choice_kind = ALLOC_CLAIM;
+      pool        = held & exclusive;
+    end else begin
+      choice_kind = ALLOC_NONE;
+      pool        = '0;
+    end
+  end
+
+  // ---- Rotating pick -------------------------------------------------------
+  // The first candidate at or above start wins, wrapping to the lowest.
+  assign upper      = way_mask_t'('1) << start;
+  assign upper_pool = pool & upper;
+  assign choice     = lowest((upper_pool != '0) ? upper_pool : pool);
+
+  // ---- Install pass --------------------------------------------------------
+  way_mask_t claim_select;
+
+  assign claim_select = way_mask_t'(1) << claim_way;
+
+  always_comb begin
+    if (kind == LK_INSTALL) begin
+      alloc_select = claim_select;
+      alloc_way    = claim_way;
+      alloc_kind   = ((victim_match & claim_select) != '0) ? ALLOC_VICTIM : ALLOC_EMPTY;
+    end else begin
+      alloc_select = choice;
+      alloc_way    = encode(choice);
+      alloc_kind   = choice_kind;
+    end
+  end
+
+  assign fenced = |uncorrectable;
+
+endmodule

@@ -1,0 +1,14 @@
+rtl/hk_pkg.sv
+rtl/if/hk_req_if.sv
+rtl/if/hk_lookup_if.sv
+rtl/if/hk_busy_if.sv
+rtl/if/hk_trk_if.sv
+rtl/if/hk_atom_if.sv
+rtl/if/hk_msg_if.sv
+rtl/if/hk_retry_if.sv
+rtl/hk_retry.sv
+rtl/hk_tracker_issue.sv
+rtl/hk_tracker.sv
+rtl/chk/hk_tracker_chk.sv
+rtl/chk/hk_retry_chk.sv
+dv/unit/tb_tracker.sv

@@ -1,0 +1,213 @@
+// ============================================================================
+// hk_tracker_chk.sv  Tracker list and issue assertions
+// ============================================================================
+
+module hk_tracker_chk
+  import hk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Request handshake
+    input logic      req_valid,
+    input logic      req_ready,
+    input flit_hdr_t req_hdr,
+
+    // Entries and wait lists
+    input tid_mask_t           ent_v,
+    input line_t               line_q  [NUM_TRK],
+    input tid_t                next_q  [NUM_TRK],
+    input tid_mask_t           tail_q,
+    input tid_mask_t           wait_m,
+    input tid_mask_t           ready_m,
+    input tid_mask_t           claim_v,
+    input tid_mask_t           inst_q,
+    input tid_t                aux_q   [NUM_TRK],
+    input logic      [TID_W:0] gen_free,
+
+    // Operations
+    input tid_mask_t rel_m,
+    input logic      rel_valid  [      2],
+    input tid_t      rel_tid    [      2],
+    input ack_cnt_t  ack_base   [NUM_TRK],
+    input ack_cnt_t  ack_dec_n  [NUM_TRK],
+    input logic      rc_valid,
+    input logic      cl_ok,
+    input logic      rc_ok,
+    input logic      req_alloc,
+    input logic      rec_alloc,
+    input logic      pend_v,
+    input logic      alloc_valid,
+
+    // Lookup issue
+    input logic q_valid,
+    input logic q_fire,
+    input tid_t cand_tid,
+    input tid_t q_op_tid,
+    input logic n_fire,
+    input logic n_kill_q
+);
+
+  // Two batches of 64 trackers at most
+  localparam int ISSUE_BOUND = 2 * NUM_TRK;
+  localparam int PASS_W = $clog2(ISSUE_BOUND + 2);
+
+  // ---- Handshakes -----------------------------------------------------------
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !req_ready |=> req_valid && $stable(
+      req_hdr
+  ))
+  else $error("request withdrawn or changed while not ready");
+
+  a_n_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) n_kill_q |-> $past(n_fire))
+  else $error("n_kill without an n_take in the previous cycle");
+
+  a_q_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    q_valid |-> q_op_tid == cand_tid && ent_v[cand_tid])
+  else $error("offered lookup does not match its tracker");
+
+  a_alloc_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (req_alloc || rec_alloc || pend_v) |-> alloc_valid)
+  else $error("allocation without a pulse");
+
+  a_pend :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_v |-> !req_alloc && !rec_alloc)
+  else $error("allocation while a request pulse is pending");
+
+  a_rec_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rc_ok && cl_ok) && !(cl_ok && rc_valid))
+  else $error("recall and claim allocated together");
+
+  // ---- Releases -------------------------------------------------------------
+  a_rel_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (rel_m & ~(ent_v & ~wait_m)) == '0)
+  else $error("release of a free or waiting tracker: %h", rel_m);
+
+  a_rel_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rel_valid[0] && rel_valid[1] |-> rel_tid[0] != rel_tid[1])
+  else $error("two releases of tracker %0d", rel_tid[0]);
+
+  // ---- Wait lists -----------------------------------------------------------
+  // Every list is a chain from a head through waiting trackers of the same line
+  // to its tail. A tracker that becomes a head at allocation must be the only
+  // tracker of its line, so no line ever has two chains.
+  tid_mask_t           prev_v;
+  tid_mask_t           head_m;
+  tid_mask_t           born_head;
+  logic      [    1:0] pred_cnt     [NUM_TRK];
+  logic                bad_link;
+  logic                bad_pred;
+  logic                bad_claim;
+  logic                dup_head;
+  logic      [TID_W:0] free_gen_cnt;
+  logic      [TID_W:0] head_cnt;
+  logic      [TID_W:0] tail_cnt;
+  tid_t                born_lo;
+  tid_t                born_hi;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) prev_v <= '0;
+    else prev_v <= ent_v;
+  end
+
+  assign head_m    = ent_v & ~wait_m;
+  assign born_head = head_m & ~prev_v;
+
+  always_comb begin
+    bad_link     = 1'b0;
+    bad_pred     = 1'b0;
+    bad_claim    = 1'b0;
+    dup_head     = 1'b0;
+    free_gen_cnt = '0;
+    head_cnt     = '0;
+    tail_cnt     = '0;
+    born_lo      = '0;
+    born_hi      = '0;
+    for (int i = 0; i < NUM_TRK; i++) pred_cnt[i] = '0;
+
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (i < NUM_GEN_TRK && !ent_v[i]) free_gen_cnt = free_gen_cnt + 1'b1;
+      if (head_m[i]) head_cnt = head_cnt + 1'b1;
+      if (ent_v[i] && tail_q[i]) tail_cnt = tail_cnt + 1'b1;
+      if (ent_v[i] && !tail_q[i]) begin
+        if (!ent_v[next_q[i]] || !wait_m[next_q[i]] || line_q[next_q[i]] != line_q[i])
+          bad_link = 1'b1;
+        if (pred_cnt[next_q[i]] != 2'd3) pred_cnt[next_q[i]] = pred_cnt[next_q[i]] + 1'b1;
+      end
+      if (ent_v[i] && inst_q[i] && !claim_v[aux_q[i]]) bad_claim = 1'b1;
+    end
+
+    for (int i = NUM_TRK - 1; i >= 0; i--) if (born_head[i]) born_lo = tid_t'(i);
+    for (int i = 0; i < NUM_TRK; i++) if (born_head[i]) born_hi = tid_t'(i);
+
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (wait_m[i] && pred_cnt[i] != 2'd1) bad_pred = 1'b1;
+      if (head_m[i] && pred_cnt[i] != 2'd0) bad_pred = 1'b1;
+      if (ent_v[i] && born_head != '0) begin
+        if (tid_t'(i) != born_lo && line_q[i] == line_q[born_lo]) dup_head = 1'b1;
+        if (tid_t'(i) != born_hi && line_q[i] == line_q[born_hi]) dup_head = 1'b1;
+      end
+    end
+  end
+
+  a_one_head :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_head)
+  else $error("new head tracker on a line that already has one");
+
+  a_one_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) head_cnt == tail_cnt)
+  else $error("%0d list heads but %0d tails", head_cnt, tail_cnt);
+
+  a_links :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_link && !bad_pred)
+  else $error("broken wait-list link");
+
+  a_claims :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_claim)
+  else $error("install pass without its claim");
+
+  a_gen_free :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_free == free_gen_cnt)
+  else $error("free general count %0d, trackers free %0d", gen_free, free_gen_cnt);
+
+  // ---- Ack counters ---------------------------------------------------------
+  logic ack_under;
+
+  always_comb begin
+    ack_under = 1'b0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (ack_dec_n[i] > ack_base[i]) ack_under = 1'b1;
+    end
+  end
+
+  a_ack_under :
+  assert property (@(posedge clk) disable iff (!rst_n) !ack_under)
+  else $error("ack counter decremented at zero");
+
+  // ---- Issue bound ----------------------------------------------------------
+  // Counts lookups issued past each ready tracker.
+  logic [PASS_W-1:0] passed[NUM_TRK];
+  logic late;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (!rst_n || !ready_m[i] || (q_fire && cand_tid == tid_t'(i))) passed[i] <= '0;
+      else if (q_fire && passed[i] <= PASS_W'(ISSUE_BOUND)) passed[i] <= passed[i] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    late = 1'b0;
+    for (int i = 0; i < NUM_TRK; i++) if (passed[i] > PASS_W'(ISSUE_BOUND)) late = 1'b1;
+  end
+
+  a_issue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !late)
+  else $error("ready tracker passed over by more than %0d lookups", ISSUE_BOUND);
+
+endmodule

@@ -1,0 +1,548 @@
+// ============================================================================
+// hk_tracker.sv  Transaction trackers, line CAM and wait lists
+// ============================================================================
+
+module hk_tracker
+  import hk_pkg::*;
+(
+    input  logic            clk,
+    input  logic            rst_n,
+           hk_req_if.dst    req,
+           hk_lookup_if.trk lookup,
+           hk_busy_if.trk   busy,
+           hk_trk_if.trk    trk,
+           hk_atom_if.trk   atom,
+           hk_msg_if.src    rsp_out,
+    output logic            alloc_valid,
+    output tid_t            alloc_tid
+);
+
+  typedef enum logic [2:0] {
+    PH_WAIT    = 3'd0,
+    PH_READY   = 3'd1,
+    PH_ISSUED  = 3'd2,
+    PH_ACTIVE  = 3'd3,
+    PH_PARKED  = 3'd4,
+    PH_INSTALL = 3'd5
+  } phase_e;
+
+  typedef logic [TID_W:0] trk_cnt_t;
+
+  function automatic tid_mask_t tid_bit(tid_t t);
+    return tid_mask_t'(1) << t;
+  endfunction
+
+  function automatic way_mask_t way_bit(way_t w);
+    return way_mask_t'(1) << w;
+  endfunction
+
+  // ---- Entry state ----------------------------------------------------------
+  tid_mask_t       ent_v;
+  tid_mask_t       ent_rc;
+  line_t           line_q     [NUM_TRK];
+  opcode_e         opcode_q   [NUM_TRK];
+  agent_t          src_q      [NUM_TRK];
+  txn_t            txn_q      [NUM_TRK];
+  atom_op_e        atom_q     [NUM_TRK];
+  logic      [2:0] word_q     [NUM_TRK];
+  tid_mask_t       credit_q;
+  tid_t            next_q     [NUM_TRK];
+  tid_mask_t       tail_q;
+  phase_e          phase_q    [NUM_TRK];
+  tid_mask_t       hold_v;
+  set_t            hold_set_q [NUM_TRK];
+  way_t            hold_way_q [NUM_TRK];
+  tid_mask_t       claim_v;
+  set_t            claim_set_q[NUM_TRK];
+  way_t            claim_way_q[NUM_TRK];
+  tid_mask_t       inst_q;
+  tid_t            aux_q      [NUM_TRK];
+  ack_cnt_t        ack_q      [NUM_TRK];
+  tid_mask_t       ack_zero_q;
+
+  trk_cnt_t        gen_free;
+  logic            pend_v;
+  tid_t            pend_tid;
+  logic            wake_v;
+  set_t            wake_set;
+  logic            n_kill_q;
+
+  tid_mask_t       wait_m;
+  tid_mask_t       ready_m;
+  tid_mask_t       parked_m;
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      wait_m[i]   = ent_v[i] & (phase_q[i] == PH_WAIT);
+      ready_m[i]  = ent_v[i] & (phase_q[i] == PH_READY);
+      parked_m[i] = ent_v[i] & (phase_q[i] == PH_PARKED);
+    end
+  end
+
+  // ---- Free trackers --------------------------------------------------------
+  // Requests take the lowest free general tracker and recalls the highest, so
+  // both can allocate in one cycle.
+  tid_mask_t free_m;
+  tid_t      gen_lo;
+  tid_t      gen_hi;
+  tid_t      rsv_lo;
+  logic      rsv_any;
+
+  assign free_m  = ~ent_v;
+  assign rsv_any = |free_m[NUM_TRK-1:NUM_GEN_TRK];
+
+  always_comb begin
+    gen_lo = '0;
+    gen_hi = '0;
+    rsv_lo = '0;
+    for (int i = NUM_GEN_TRK - 1; i >= 0; i--) if (free_m[i]) gen_lo = tid_t'(i);
+    for (int i = 0; i < NUM_GEN_TRK; i++) if (free_m[i]) gen_hi = tid_t'(i);
+    for (int i = NUM_TRK - 1; i >= NUM_GEN_TRK; i--) if (free_m[i]) rsv_lo = tid_t'(i);
+  end
+
+  // ---- Releases -------------------------------------------------------------
+  tid_mask_t rel_m;
+  tid_mask_t succ_m;
+  trk_cnt_t  rel_gen;
+
+  always_comb begin
+    rel_m   = '0;
+    succ_m  = '0;
+    rel_gen = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (trk.rel_valid[k]) begin
+        rel_m = rel_m | tid_bit(trk.rel_tid[k]);
+        if (!tail_q[trk.rel_tid[k]]) succ_m = succ_m | tid_bit(next_q[trk.rel_tid[k]]);
+        if (int'(trk.rel_tid[k]) < NUM_GEN_TRK) rel_gen = rel_gen + 1'b1;
+      end
+    end
+  end
+
+  // ---- Request CAM ----------------------------------------------------------
+  // Cycle-1 path: only the tail select and the hit OR follow the compare.
+  hk_retry_if rty ();
+
+  line_t     req_line;
+  logic      req_fire;
+  logic      req_alloc;
+  logic      req_hit;
+  logic      n_fire;
+  tid_mask_t req_match;
+  tid_mask_t req_tail;
+
+  assign req_line       = addr_line(req.hdr.addr);
+  assign req.ready      = rty.req_ready & ~pend_v;
+  assign req_fire       = req.valid & req.ready;
+  assign req_alloc      = rty.admit;
+  assign n_fire         = req_alloc & lookup.n_take;
+
+  assign rty.req_valid  = req_fire;
+  assign rty.req_bad    = req.bad;
+  assign rty.req_credit = req.hdr.credit;
+  assign rty.req_src    = req.hdr.src;
+  assign rty.req_txn    = req.hdr.txn;
+  assign rty.req_addr   = req.hdr.addr;
+  assign rty.gen_free   = gen_free;
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      req_match[i] = ent_v[i] & ~rel_m[i] & (line_q[i] == req_line);
+    end
+  end
+
+  assign req_tail = req_match & tail_q;
+  assign req_hit  = |req_match;
+
+  // ---- Recall and claim CAM -------------------------------------------------
+  // A recall is refused when any tracker holds its line, including one being
+  // released in this cycle and the request being allocated in this cycle.
+  line_t     cam_line;
+  tid_mask_t cam_match;
+  tid_mask_t head_m;
+  logic      rc_hit;
+  logic      cl_head;
+  logic      rec_avail;
+  tid_t      rec_tid;
+  logic      rc_ok;
+  logic      cl_ok;
+  logic      rec_alloc;
+  logic      link_to_recall;
+  tid_t      head_next;
+  logic      head_tail;
+
+  assign cam_line = trk.rc_valid ? trk.rc_line : trk.cl_line;
+
+  always_comb begin
+    head_next = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      cam_match[i] = ent_v[i] & (line_q[i] == cam_line);
+      head_m[i]    = cam_match[i] & ~wait_m[i];
+      if (head_m[i]) head_next = head_next | next_q[i];
+    end
+  end
+
+  assign head_tail      = |(head_m & tail_q);
+  assign rc_hit         = |cam_match | (req_alloc & (req_line == trk.rc_line));
+  assign cl_head        = |head_m & ~|(head_m & rel_m);
+
+  // A pending request pulse owns the allocation port, so recalls wait a cycle
+  assign rec_avail      = ~pend_v & (rsv_any | rty.gen_ok);
+  assign rec_tid        = rsv_any ? rsv_lo : gen_hi;
+  assign rc_ok          = trk.rc_valid & ~rc_hit & rec_avail;
+  assign cl_ok          = trk.cl_valid & ~trk.rc_valid & cl_head & rec_avail;
+  assign rec_alloc      = rc_ok | cl_ok;
+
+  // A request on the claimed line whose head is also its tail links behind the
+  // new recall instead of the head.
+  assign link_to_recall = req_alloc & cl_ok & |(head_m & req_tail);
+
+  assign trk.rc_ok      = rc_ok;
+  assign trk.rc_tid     = rec_tid;
+  assign trk.cl_ok      = cl_ok;
+
+  // ---- Allocation pulse -----------------------------------------------------
+  // A recall allocated with a request in one cycle pulses first, and the
+  // request's pulse follows in the next cycle while new requests are held off.
+  always_comb begin
+    alloc_valid = 1'b0;
+    alloc_tid   = '0;
+    if (rec_alloc) begin
+      alloc_valid = 1'b1;
+      alloc_tid   = rec_tid;
+    end else if (pend_v) begin
+      alloc_valid = 1'b1;
+      alloc_tid   = pend_tid;
+    end else if (req_alloc) begin
+      alloc_valid = 1'b1;
+      alloc_tid   = gen_lo;
+    end
+  end
+
+  assign atom.opnd_valid = req_alloc & (req.hdr.opcode == OP_ATOMIC);
+  assign atom.opnd_tid   = gen_lo;
+  assign atom.opnd       = req.opnd;
+
+  // ---- Operation masks ------------------------------------------------------
+  tid_mask_t new_m;
+  tid_mask_t rec_m;
+  tid_mask_t take_m;
+  tid_mask_t hold_m;
+  tid_mask_t claim_m;
+  tid_mask_t replay_m;
+  tid_mask_t park_m;
+  tid_mask_t inst_m;
+  tid_mask_t aux_m;
+  tid_mask_t wake_m;
+  logic      q_valid;
+  logic      q_fire;
+  logic      park_wake;
+  logic      cand_valid;
+  tid_t      cand_tid;
+
+  assign new_m    = req_alloc ? tid_bit(gen_lo) : '0;
+  assign rec_m    = rec_alloc ? tid_bit(rec_tid) : '0;
+  assign take_m   = q_fire ? tid_bit(cand_tid) : '0;
+  assign hold_m   = trk.hold_valid ? tid_bit(trk.hold_tid) : '0;
+  assign claim_m  = cl_ok ? tid_bit(trk.cl_tid) : '0;
+  assign replay_m = trk.replay_valid ? tid_bit(trk.replay_tid) : '0;
+  assign park_m   = trk.park_valid ? tid_bit(trk.park_tid) : '0;
+  assign inst_m   = trk.inst_valid ? tid_bit(trk.inst_tid) : '0;
+  assign aux_m    = trk.inst_valid ? tid_bit(trk.inst_aux) : '0;
+
+  // ---- Parking --------------------------------------------------------------
+  // A resolved claim wakes its set one cycle later. A miss parking in that
+  // cycle is woken at once, so no wake-up is lost.
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      wake_m[i] = wake_v & parked_m[i] & (line_set(line_q[i]) == wake_set);
+    end
+  end
+
+  assign park_wake = wake_v & (line_set(line_q[trk.park_tid]) == wake_set);
+
+  // ---- Entry control --------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ent_v   <= '0;
+      ent_rc  <= '0;
+      tail_q  <= '0;
+      hold_v  <= '0;
+      claim_v <= '0;
+      inst_q  <= '0;
+      for (int i = 0; i < NUM_TRK; i++) begin
+        next_q[i]  <= '0;
+        phase_q[i] <= PH_WAIT;
+      end
+    end else begin
+      for (int i = 0; i < NUM_TRK; i++) begin
+        // Valid and kind
+        if (new_m[i]) begin
+          ent_v[i]  <= 1'b1;
+          ent_rc[i] <= 1'b0;
+        end else if (rec_m[i]) begin
+          ent_v[i]  <= 1'b1;
+          ent_rc[i] <= 1'b1;
+        end else if (rel_m[i]) begin
+          ent_v[i] <= 1'b0;
+        end
+
+        // Wait list links
+        if (new_m[i]) begin
+          tail_q[i] <= 1'b1;
+        end else if (rec_m[i]) begin
+          if (rc_ok) begin
+            tail_q[i] <= 1'b1;
+          end else begin
+            next_q[i] <= link_to_recall ? gen_lo : head_next;
+            tail_q[i] <= ~link_to_recall & head_tail;
+          end
+        end else if (cl_ok && head_m[i]) begin
+          next_q[i] <= rec_tid;
+          tail_q[i] <= 1'b0;
+        end else if (req_alloc && req_tail[i]) begin
+          next_q[i] <= gen_lo;
+          tail_q[i] <= 1'b0;
+        end
+
+        // Phase
+        if (new_m[i]) begin
+          phase_q[i] <= req_hit ? PH_WAIT : (n_fire ? PH_ISSUED : PH_READY);
+        end else if (rec_m[i]) begin
+          phase_q[i] <= rc_ok ? PH_ACTIVE : PH_WAIT;
+        end else if (succ_m[i]) begin
+          phase_q[i] <= PH_READY;
+        end else if (take_m[i]) begin
+          phase_q[i] <= PH_ISSUED;
+        end else if (replay_m[i]) begin
+          phase_q[i] <= PH_READY;
+        end else if (park_m[i]) begin
+          phase_q[i] <= park_wake ? PH_READY : PH_PARKED;
+        end else if (claim_m[i]) begin
+          phase_q[i] <= PH_INSTALL;
+        end else if (inst_m[i] || aux_m[i] || hold_m[i]) begin
+          phase_q[i] <= PH_ACTIVE;
+        end else if (wake_m[i]) begin
+          phase_q[i] <= PH_READY;
+        end
+
+        // Way hold
+        if (new_m[i] || rec_m[i] || rel_m[i]) hold_v[i] <= 1'b0;
+        else if (hold_m[i]) hold_v[i] <= 1'b1;
+
+        // Claim and install pass
+        if (new_m[i] || rec_m[i] || rel_m[i] || aux_m[i]) claim_v[i] <= 1'b0;
+        else if (claim_m[i]) claim_v[i] <= 1'b1;
+
+        if (rec_m[i]) inst_q[i] <= cl_ok;
+        else if (rel_m[i] || inst_m[i]) inst_q[i] <= 1'b0;
+      end
+    end
+  end
+
+  // ---- Entry payload --------------------------------------------------------
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (new_m[i]) begin
+        line_q[i]   <= req_line;
+        opcode_q[i] <= req.hdr.opcode;
+        src_q[i]    <= req.hdr.src;
+        txn_q[i]    <= req.hdr.txn;
+        atom_q[i]   <= req.hdr.atom_op;
+        word_q[i]   <= req.hdr.addr[5:3];
+        credit_q[i] <= req.hdr.credit;
+      end else if (rec_m[i]) begin
+        line_q[i]   <= cam_line;
+        opcode_q[i] <= OP_NONE;
+        src_q[i]    <= '0;
+        txn_q[i]    <= '0;
+        atom_q[i]   <= ATOM_ADD;
+        word_q[i]   <= '0;
+        credit_q[i] <= 1'b0;
+        aux_q[i]    <= trk.cl_tid;
+      end
+
+      if (hold_m[i]) begin
+        hold_set_q[i] <= trk.hold_set;
+        hold_way_q[i] <= trk.hold_way;
+      end
+
+      if (claim_m[i]) begin
+        claim_set_q[i] <= trk.cl_set;
+        claim_way_q[i] <= trk.cl_way;
+      end
+    end
+  end
+
+  // ---- Counters and pending events ------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gen_free <= trk_cnt_t'(NUM_GEN_TRK);
+      pend_v   <= 1'b0;
+      pend_tid <= '0;
+      wake_v   <= 1'b0;
+      wake_set <= '0;
+      n_kill_q <= 1'b0;
+    end else begin
+      gen_free <= gen_free + rel_gen - trk_cnt_t'(req_alloc) - trk_cnt_t'(rec_alloc && !rsv_any);
+      pend_v   <= rec_alloc & req_alloc;
+      pend_tid <= gen_lo;
+      wake_v   <= trk.inst_valid;
+      wake_set <= claim_set_q[trk.inst_aux];
+      n_kill_q <= n_fire & req_hit;
+    end
+  end
+
+  // ---- Ack counters ---------------------------------------------------------
+  // A load and a decrement of one tracker in one cycle apply in that order.
+  ack_cnt_t ack_base [NUM_TRK];
+  ack_cnt_t ack_dec_n[NUM_TRK];
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      ack_base[i]  = ack_q[i];
+      ack_dec_n[i] = '0;
+      if (new_m[i] || rec_m[i]) ack_base[i] = '0;
+      else if (trk.ack_load_valid && int'(trk.ack_load_tid) == i) ack_base[i] = trk.ack_cnt;
+      for (int k = 0; k < 2; k++) begin
+        if (trk.ack_dec_valid[k] && int'(trk.ack_dec_tid[k]) == i)
+          ack_dec_n[i] = ack_dec_n[i] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_zero_q <= '1;
+      for (int i = 0; i < NUM_TRK; i++) ack_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < NUM_TRK; i++) begin
+        ack_q[i]      <= ack_base[i] - ack_dec_n[i];
+        ack_zero_q[i] <= ack_base[i] == ack_dec_n[i];
+      end
+    end
+  end
+
+  assign trk.ack_zero = ack_zero_q;
+
+  // ---- Lookup issue ---------------------------------------------------------
+  logic   pick_load;
+  tid_t   pick_tid;
+  lk_op_t pick_op;
+  lk_op_t q_op_q;
+  tid_t   pick_aux;
+
+  hk_tracker_issue u_issue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .new_valid (req_alloc),
+      .new_tid   (gen_lo),
+      .rec_valid (rec_alloc),
+      .rec_tid   (rec_tid),
+      .ready     (ready_m),
+      .take      (q_fire),
+      .cand_valid(cand_valid),
+      .cand_tid  (cand_tid),
+      .pick_load (pick_load),
+      .pick_tid  (pick_tid)
+  );
+
+  assign pick_aux = aux_q[pick_tid];
+
+  always_comb begin
+    pick_op        = '0;
+    pick_op.kind   = inst_q[pick_tid] ? LK_INSTALL : LK_REQ;
+    pick_op.tid    = pick_tid;
+    pick_op.line   = line_q[pick_tid];
+    pick_op.opcode = opcode_q[pick_tid];
+    pick_op.src    = src_q[pick_tid];
+    if (inst_q[pick_tid]) begin
+      pick_op.aux_tid   = pick_aux;
+      pick_op.aux_line  = line_q[pick_aux];
+      pick_op.claim_way = claim_way_q[pick_aux];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      q_op_q <= '0;
+    end else if (pick_load) begin
+      q_op_q <= pick_op;
+    end
+  end
+
+  assign q_valid        = cand_valid & ready_m[cand_tid];
+  assign q_fire         = q_valid & lookup.q_take;
+  assign lookup.q_valid = q_valid;
+  assign lookup.q_op    = q_op_q;
+
+  always_comb begin
+    lookup.n_op        = '0;
+    lookup.n_op.kind   = LK_REQ;
+    lookup.n_op.tid    = gen_lo;
+    lookup.n_op.line   = req_line;
+    lookup.n_op.opcode = req.hdr.opcode;
+    lookup.n_op.src    = req.hdr.src;
+  end
+
+  assign lookup.n_valid = req_alloc;
+  assign lookup.n_kill  = n_kill_q;
+
+  // ---- Busy query -----------------------------------------------------------
+  // Holds and claims recorded in the query cycle are included.
+  way_mask_t busy_d;
+  way_mask_t claimed_d;
+  way_mask_t busy_q;
+  way_mask_t claimed_q;
+
+  always_comb begin
+    busy_d    = '0;
+    claimed_d = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (hold_v[i] && hold_set_q[i] == busy.q_set) busy_d = busy_d | way_bit(hold_way_q[i]);
+      if (claim_v[i] && claim_set_q[i] == busy.q_set)
+        claimed_d = claimed_d | way_bit(claim_way_q[i]);
+    end
+    if (trk.hold_valid && trk.hold_set == busy.q_set) busy_d = busy_d | way_bit(trk.hold_way);
+    if (cl_ok && trk.cl_set == busy.q_set) claimed_d = claimed_d | way_bit(trk.cl_way);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q    <= '0;
+      claimed_q <= '0;
+    end else if (busy.q_valid) begin
+      busy_q    <= busy_d;
+      claimed_q <= claimed_d;
+    end
+  end
+
+  assign busy.busy       = busy_q;
+  assign busy.claimed    = claimed_q;
+
+  // ---- Entry view -----------------------------------------------------------
+  assign trk.ent_valid   = ent_v;
+  assign trk.ent_recall  = ent_rc;
+  assign trk.ent_line    = line_q;
+  assign trk.ent_opcode  = opcode_q;
+  assign trk.ent_src     = src_q;
+  assign trk.ent_txn     = txn_q;
+  assign trk.ent_atom_op = atom_q;
+  assign trk.ent_word    = word_q;
+
+  // ---- Retry and credit grants ----------------------------------------------
+  hk_retry u_retry (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .ctl    (rty.rty),
+      .rsp_out(rsp_out)
+  );
+
+  // Header fields a request does not use
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_hdr;
+  assign unused_hdr = ^{req.hdr.dst, req.hdr.htid, req.hdr.fwd_id,
+                        req.hdr.fwd_txn, req.hdr.state, req.hdr.beat, req.hdr.poison, req.hdr.err,
+                        credit_q};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,224 @@
+// ============================================================================
+// hk_snoop.sv  Snoop fan-out and forwarding
+// ============================================================================
+
+module hk_snoop
+  import hk_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+          hk_snpjob_if.snp job,
+          hk_msg_if.src    snp_out
+);
+
+  typedef struct packed {
+    snp_kind_e kind;
+    line_t     line;
+    agent_t    fwd_id;
+    txn_t      fwd_txn;
+  } job_info_t;
+
+  // ---- Helpers -------------------------------------------------------------
+  function automatic tid_mask_t tid_prefix_or(tid_mask_t x);
+    tid_mask_t p;
+    p = x;
+    for (int s = 1; s < NUM_TRK; s = s * 2) p = p | (p << s);
+    return p;
+  endfunction
+
+  function automatic tid_mask_t tid_first(tid_mask_t x);
+    return x & ~(tid_prefix_or(x) << 1);
+  endfunction
+
+  function automatic agent_vec_t agent_prefix_or(agent_vec_t x);
+    agent_vec_t p;
+    p = x;
+    for (int s = 1; s < NUM_AGENTS; s = s * 2) p = p | (p << s);
+    return p;
+  endfunction
+
+  function automatic opcode_e snoop_opcode(snp_kind_e kind);
+    case (kind)
+      SNP_FWD_S: return OP_SNP_FWD_SHARED;
+      SNP_FWD_U: return OP_SNP_FWD_UNIQUE;
+      SNP_COPY:  return OP_SNP_COPY;
+      SNP_INV:   return OP_SNP_INV;
+      default:   return OP_SNP_INV;
+    endcase
+  endfunction
+
+  // ---- Incoming job --------------------------------------------------------
+  job_info_t job_info;
+  logic      job_live;
+  logic      job_empty;
+
+  always_comb begin
+    job_info.kind    = job.kind;
+    job_info.line    = job.line;
+    job_info.fwd_id  = (job.kind == SNP_INV) ? '0 : job.fwd_id;
+    job_info.fwd_txn = (job.kind == SNP_INV) ? '0 : job.fwd_txn;
+  end
+
+  assign job_live  = job.valid && (job.targets != '0);
+  assign job_empty = job.valid && (job.targets == '0);
+  assign job.ready = 1'b1;
+
+  // ---- Job slots -----------------------------------------------------------
+  // active_*: the job being sent, one target per cycle. next_*: a job already
+  // taken from the store, so the store's 64-way pick never sits in front of
+  // the target encoder.
+  logic       active_valid_q;
+  tid_t       active_tid_q;
+  job_info_t  active_info_q;
+  agent_vec_t active_targets_q;
+
+  logic       next_valid_q;
+  tid_t       next_tid_q;
+  job_info_t  next_info_q;
+  agent_vec_t next_targets_q;
+
+  tid_mask_t  stored_q;
+  job_info_t  store_info_q     [NUM_TRK];
+  agent_vec_t store_targets_q  [NUM_TRK];
+  tid_mask_t  rr_above_q;
+  tid_mask_t  done_q;
+
+  // ---- Active job ----------------------------------------------------------
+  agent_vec_t active_first;
+  agent_vec_t active_rest;
+  agent_t     active_dst;
+  logic       active_sent;
+  logic       active_finish;
+  logic       active_free;
+
+  assign active_first = active_targets_q & ~(agent_prefix_or(active_targets_q) << 1);
+  assign active_rest  = active_targets_q & ~active_first;
+
+  always_comb begin
+    active_dst = '0;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (active_first[a]) active_dst = active_dst | agent_t'(a);
+    end
+  end
+
+  assign active_sent   = snp_out.valid && snp_out.ready;
+  assign active_finish = active_sent && (active_rest == '0);
+  assign active_free   = !active_valid_q || active_finish;
+
+  always_comb begin
+    snp_out.hdr         = '0;
+    snp_out.hdr.opcode  = snoop_opcode(active_info_q.kind);
+    snp_out.hdr.dst     = active_dst;
+    snp_out.hdr.htid    = active_tid_q;
+    snp_out.hdr.addr    = line_addr(active_info_q.line);
+    snp_out.hdr.fwd_id  = active_info_q.fwd_id;
+    snp_out.hdr.fwd_txn = active_info_q.fwd_txn;
+  end
+
+  assign snp_out.valid = active_valid_q;
+  assign snp_out.data  = '0;
+
+  // ---- Store pick ----------------------------------------------------------
+  logic       stored_any;
+  tid_mask_t  stored_above;
+  tid_mask_t  pick;
+  job_info_t  pick_info;
+  agent_vec_t pick_targets;
+  tid_t       pick_tid;
+
+  assign stored_any   = (stored_q != '0);
+  assign stored_above = stored_q & rr_above_q;
+  assign pick         = (stored_above != '0) ? tid_first(stored_above) : tid_first(stored_q);
+
+  always_comb begin
+    pick_info    = '0;
+    pick_targets = '0;
+    pick_tid     = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (pick[t]) begin
+        pick_info    = pick_info | store_info_q[t];
+        pick_targets = pick_targets | store_targets_q[t];
+        pick_tid     = pick_tid | tid_t'(t);
+      end
+    end
+  end
+
+  // ---- Moves ---------------------------------------------------------------
+  // A new job skips the store only when nothing older waits, which keeps the
+  // unloaded path at one cycle from job to snoop.
+  logic next_to_active;
+  logic next_free;
+  logic store_to_next;
+  logic job_to_active;
+  logic job_to_next;
+  logic job_to_store;
+
+  assign next_to_active = active_free && next_valid_q;
+  assign next_free      = !next_valid_q || next_to_active;
+  assign store_to_next  = next_free && stored_any;
+  assign job_to_active  = job_live && active_free && !next_valid_q && !stored_any;
+  assign job_to_next    = job_live && !job_to_active && next_free && !stored_any;
+  assign job_to_store   = job_live && !job_to_active && !job_to_next;
+
+  // ---- Store and completion ------------------------------------------------
+  // A job with no target completes at once.
+  tid_mask_t stored_next;
+  tid_mask_t done_next;
+
+  always_comb begin
+    stored_next = stored_q;
+    if (store_to_next) stored_next = stored_next & ~pick;
+    if (job_to_store) stored_next[job.tid] = 1'b1;
+
+    done_next = '0;
+    if (active_finish) done_next[active_tid_q] = 1'b1;
+    if (job_empty) done_next[job.tid] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_valid_q <= 1'b0;
+      next_valid_q   <= 1'b0;
+      stored_q       <= '0;
+      rr_above_q     <= '0;
+      done_q         <= '0;
+    end else begin
+      active_valid_q <= !active_free || next_valid_q || job_to_active;
+      next_valid_q   <= !next_free || store_to_next || job_to_next;
+      stored_q       <= stored_next;
+      done_q         <= done_next;
+      if (store_to_next) rr_above_q <= tid_prefix_or(pick) << 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (active_sent) active_targets_q <= active_rest;
+    if (next_to_active) begin
+      active_tid_q     <= next_tid_q;
+      active_info_q    <= next_info_q;
+      active_targets_q <= next_targets_q;
+    end else if (job_to_active) begin
+      active_tid_q     <= job.tid;
+      active_info_q    <= job_info;
+      active_targets_q <= job.targets;
+    end
+
+    if (store_to_next) begin
+      next_tid_q     <= pick_tid;
+      next_info_q    <= pick_info;
+      next_targets_q <= pick_targets;
+    end else if (job_to_next) begin
+      next_tid_q     <= job.tid;
+      next_info_q    <= job_info;
+      next_targets_q <= job.targets;
+    end
+
+    if (job_to_store) begin
+      store_info_q[job.tid]    <= job_info;
+      store_targets_q[job.tid] <= job.targets;
+    end
+  end
+
+  assign job.done = done_q;
+
+endmodule

@@ -16,8 +16,10 @@ package hk_pkg;
   localparam int AGENT_W        = LP64 ? 6 : 5;
   localparam int MAX_AGENT_REQ  = 8;
   localparam int NUM_PTRS       = 4;
+  // Coarse groups of the LP64 encoding, which is not built yet
+  /* verilator lint_off UNUSEDPARAM */
   localparam int NUM_GROUPS     = 8;
-  localparam int GROUP_SIZE     = NUM_AGENTS / NUM_GROUPS;
+  /* verilator lint_on UNUSEDPARAM */
 
   // ---- Addresses ---------------------------------------------------------------
   localparam int ADDR_W         = 48;
@@ -229,6 +231,8 @@ package hk_pkg;
   } dw_kind_e;
 
   // ---- Address helpers -------------------------------------------------------------
+  // Helpers take whole words and return one field of them.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic line_t addr_line(addr_t a);
     return a[ADDR_W-1:LINE_OFS_W];
   endfunction
@@ -252,6 +256,7 @@ package hk_pkg;
   function automatic addr_t line_addr(line_t l);
     return {l, {LINE_OFS_W{1'b0}}};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---- Sharer field helpers ----------------------------------------------------------
   // FM32 only for now: the field is the agent vector itself.

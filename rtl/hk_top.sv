@@ -65,6 +65,8 @@ module hk_top
     input  logic                 mem_ruser,
 
     // ---- I/O slave, AXI4 ----------------------------------------------------
+    // The I/O and maintenance units are not built, so their inputs are unread.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 io_awvalid,
     output logic                 io_awready,
     input  logic [IO_ID_W-1:0]   io_awid,
@@ -111,6 +113,7 @@ module hk_top
     output logic                 apb_pready,
     output logic                 apb_pslverr,
     output logic                 irq
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ---- Unit connections -----------------------------------------------------

@@ -1,0 +1,714 @@
+// ============================================================================
+// hk_race.sv  Protocol decisions and transaction progress
+// ============================================================================
+
+module hk_race
+  import hk_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             alloc_valid,
+    input tid_t             alloc_tid,
+          hk_decide_if.race decide,
+          hk_trk_if.race    trk,
+          hk_evt_if.dst     evt,
+          hk_snpjob_if.race snpjob,
+          hk_msg_if.src     rsp_out,
+          hk_msg_if.src     dat_out,
+          hk_mem_if.race    mem,
+          hk_atom_if.race   atom
+);
+
+  function automatic tid_mask_t tid_bit(logic valid, tid_t tid);
+    return valid ? tid_mask_t'(1) << tid : '0;
+  endfunction
+
+  // ---- Interface inputs ----------------------------------------------------
+  logic        dec_valid;
+  lk_kind_e    dec_kind;
+  tid_t        dec_tid;
+  line_t       dec_line;
+  opcode_e     dec_opcode;
+  agent_t      dec_src;
+  tid_t        dec_aux_tid;
+  line_t       dec_aux_line;
+  logic        dec_hit;
+  way_t        dec_hit_way;
+  dir_entry_t  dec_hit_entry;
+  alloc_kind_e dec_alloc_kind;
+  way_t        dec_alloc_way;
+  dstate_e     dec_alloc_state;
+  sharers_t    dec_alloc_sharers;
+  agent_t      dec_alloc_owner;
+  line_t       dec_alloc_line;
+  logic        dec_fenced;
+  logic        snp_ready;
+  logic        rsp_valid_in;
+  opcode_e     rsp_opcode;
+  tid_t        rsp_htid;
+  logic        dat_valid_in;
+  opcode_e     dat_opcode;
+  tid_t        dat_htid;
+  logic        dat_beat;
+  cstate_e     dat_state;
+  logic        rsp_ready;
+  logic        dat_ready;
+  logic        dat_done;
+  tid_t        dat_done_tid;
+  logic        rd_done;
+  tid_t        rd_done_tid;
+  logic        wr_ready;
+  logic        wr_posted;
+  tid_t        wr_posted_tid;
+  logic        exec_ready;
+  logic        atom_done;
+  tid_t        atom_done_tid;
+
+  assign dec_valid         = decide.valid;
+  assign dec_kind          = decide.op.kind;
+  assign dec_tid           = decide.op.tid;
+  assign dec_line          = decide.op.line;
+  assign dec_opcode        = decide.op.opcode;
+  assign dec_src           = decide.op.src;
+  assign dec_aux_tid       = decide.op.aux_tid;
+  assign dec_aux_line      = decide.op.aux_line;
+  assign dec_hit           = decide.hit;
+  assign dec_hit_way       = decide.hit_way;
+  assign dec_hit_entry     = decide.hit_entry;
+  assign dec_alloc_kind    = decide.alloc_kind;
+  assign dec_alloc_way     = decide.alloc_way;
+  assign dec_alloc_state   = decide.alloc_entry.state;
+  assign dec_alloc_sharers = decide.alloc_entry.sharers;
+  assign dec_alloc_owner   = decide.alloc_entry.owner;
+  assign dec_alloc_line    = decide.alloc_line;
+  assign dec_fenced        = decide.fenced;
+  assign snp_ready         = snpjob.ready;
+  assign rsp_valid_in      = evt.rsp_valid;
+  assign rsp_opcode        = evt.rsp_hdr.opcode;
+  assign rsp_htid          = evt.rsp_hdr.htid;
+  assign dat_valid_in      = evt.dat_valid;
+  assign dat_opcode        = evt.dat_hdr.opcode;
+  assign dat_htid          = evt.dat_hdr.htid;
+  assign dat_beat          = evt.dat_hdr.beat;
+  assign dat_state         = evt.dat_hdr.state;
+  assign rsp_ready         = rsp_out.ready;
+  assign dat_ready         = dat_out.ready;
+  assign dat_done          = dat_out.done;
+  assign dat_done_tid      = dat_out.done_tid;
+  assign rd_done           = mem.rd_done;
+  assign rd_done_tid       = mem.rd_done_tid;
+  assign wr_ready          = mem.wr_ready;
+  assign wr_posted         = mem.wr_posted;
+  assign wr_posted_tid     = mem.wr_posted_tid;
+  assign exec_ready        = atom.exec_ready;
+  assign atom_done         = atom.done;
+  assign atom_done_tid     = atom.done_tid;
+
+  // ---- Unused inputs and checker view --------------------------------------
+  // Read errors belong to the error log and the line's poison to hk_dbuf. The
+  // claimed way comes back as alloc_way, and a Comp needs no departure notice.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      unused_lookup;
+  logic      unused_memory;
+  logic      unused_tracker;
+  tid_mask_t busy;
+  tid_mask_t sending;
+  tid_mask_t snp_done;
+  tid_mask_t drop_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_lookup = ^{decide.op.claim_way, decide.alloc_entry.tag, evt.rsp_hdr, evt.dat_hdr};
+  assign unused_memory = ^{mem.rd_poison, mem.rd_err, mem.wr_err, mem.err_line};
+  assign unused_tracker = ^{trk.ent_valid, trk.ent_recall, rsp_out.done, rsp_out.done_tid};
+  assign snp_done = snpjob.done;
+
+  // ---- P5 decision ---------------------------------------------------------
+  logic       hold_valid;
+  set_t       hold_set;
+  logic       rc_valid;
+  logic       cl_valid;
+  logic       park_valid;
+  logic       retry_valid;
+  logic       inst_valid;
+  logic       wr_en;
+  way_t       wr_way;
+  dir_entry_t wr_entry;
+  logic       replay;
+  tid_t       vic_tid;
+  logic       snp_valid;
+  tid_t       snp_tid;
+  snp_kind_e  snp_kind;
+  agent_vec_t snp_targets;
+  line_t      snp_line;
+  agent_t     snp_fwd_id;
+  txn_t       snp_fwd_txn;
+  logic       read_reset;
+  logic       keep_read;
+  logic       late_read;
+  logic       drop_read;
+  line_t      req_line;
+  logic       set_req;
+  tid_t       req_tid;
+  logic       set_recall;
+  tid_t       recall_tid;
+  logic       recall_job;
+  logic       plan_need_data;
+  logic       plan_acks;
+  logic       plan_fwd;
+  logic       plan_fwd_data;
+  logic       plan_comp_ack;
+  logic       plan_write_data;
+  logic       plan_wb_post;
+  logic       plan_send;
+  opcode_e    plan_send_op;
+  logic       plan_send_err;
+  cstate_e    plan_state;
+  logic       plan_poison;
+  logic       plan_exec;
+  logic       plan_exec_fail;
+  logic       plan_snp_post;
+
+  tid_mask_t  mem_in;
+  tid_mask_t  rd_live;
+  tid_mask_t  ack_wait;
+
+  hk_race_decide u_decide (
+      .valid          (dec_valid),
+      .kind           (dec_kind),
+      .tid            (dec_tid),
+      .op_line        (dec_line),
+      .op_opcode      (dec_opcode),
+      .op_src         (dec_src),
+      .aux_tid        (dec_aux_tid),
+      .aux_line       (dec_aux_line),
+      .hit            (dec_hit),
+      .hit_way        (dec_hit_way),
+      .hit_entry      (dec_hit_entry),
+      .alloc_kind     (dec_alloc_kind),
+      .alloc_way      (dec_alloc_way),
+      .alloc_state    (dec_alloc_state),
+      .alloc_sharers  (dec_alloc_sharers),
+      .alloc_owner    (dec_alloc_owner),
+      .alloc_line     (dec_alloc_line),
+      .fenced         (dec_fenced),
+      .ent_opcode     (trk.ent_opcode),
+      .ent_src        (trk.ent_src),
+      .ent_txn        (trk.ent_txn),
+      .mem_in         (mem_in),
+      .rd_live        (rd_live),
+      .rd_done        (rd_done),
+      .rd_done_tid    (rd_done_tid),
+      .rc_ok          (trk.rc_ok),
+      .rc_tid         (trk.rc_tid),
+      .cl_ok          (trk.cl_ok),
+      .snp_ready      (snp_ready),
+      .wr_en          (wr_en),
+      .wr_way         (wr_way),
+      .wr_entry       (wr_entry),
+      .replay         (replay),
+      .vic_tid        (vic_tid),
+      .hold_valid     (hold_valid),
+      .hold_set       (hold_set),
+      .rc_valid       (rc_valid),
+      .cl_valid       (cl_valid),
+      .park_valid     (park_valid),
+      .retry_valid    (retry_valid),
+      .inst_valid     (inst_valid),
+      .snp_valid      (snp_valid),
+      .snp_tid        (snp_tid),
+      .snp_kind       (snp_kind),
+      .snp_targets    (snp_targets),
+      .snp_line       (snp_line),
+      .snp_fwd_id     (snp_fwd_id),
+      .snp_fwd_txn    (snp_fwd_txn),
+      .read_reset     (read_reset),
+      .keep_read      (keep_read),
+      .late_read      (late_read),
+      .drop_read      (drop_read),
+      .req_line       (req_line),
+      .set_req        (set_req),
+      .req_tid        (req_tid),
+      .set_recall     (set_recall),
+      .recall_tid     (recall_tid),
+      .recall_job     (recall_job),
+      .plan_need_data (plan_need_data),
+      .plan_acks      (plan_acks),
+      .plan_fwd       (plan_fwd),
+      .plan_fwd_data  (plan_fwd_data),
+      .plan_comp_ack  (plan_comp_ack),
+      .plan_write_data(plan_write_data),
+      .plan_wb_post   (plan_wb_post),
+      .plan_send      (plan_send),
+      .plan_send_op   (plan_send_op),
+      .plan_send_err  (plan_send_err),
+      .plan_state     (plan_state),
+      .plan_poison    (plan_poison),
+      .plan_exec      (plan_exec),
+      .plan_exec_fail (plan_exec_fail),
+      .plan_snp_post  (plan_snp_post)
+  );
+
+  // ---- Directory write and tracker operations ------------------------------
+  assign decide.wr_en     = wr_en;
+  assign decide.wr_way    = wr_way;
+  assign decide.wr_entry  = wr_entry;
+  assign decide.replay    = replay;
+  assign decide.vic_tid   = vic_tid;
+
+  assign trk.hold_valid   = hold_valid;
+  assign trk.hold_tid     = req_tid;
+  assign trk.hold_set     = hold_set;
+  assign trk.hold_way     = wr_way;
+  assign trk.rc_valid     = rc_valid;
+  assign trk.rc_line      = dec_alloc_line;
+  assign trk.cl_valid     = cl_valid;
+  assign trk.cl_tid       = dec_tid;
+  assign trk.cl_set       = line_set(dec_line);
+  assign trk.cl_way       = dec_alloc_way;
+  assign trk.cl_line      = dec_alloc_line;
+  assign trk.park_valid   = park_valid;
+  assign trk.park_tid     = dec_tid;
+  assign trk.replay_valid = retry_valid;
+  assign trk.replay_tid   = dec_tid;
+  assign trk.inst_valid   = inst_valid;
+  assign trk.inst_tid     = dec_tid;
+  assign trk.inst_aux     = dec_aux_tid;
+
+  // ---- Snoop job -----------------------------------------------------------
+  assign snpjob.valid     = snp_valid;
+  assign snpjob.tid       = snp_tid;
+  assign snpjob.kind      = snp_kind;
+  assign snpjob.targets   = snp_targets;
+  assign snpjob.line      = snp_line;
+  assign snpjob.fwd_id    = snp_fwd_id;
+  assign snpjob.fwd_txn   = snp_fwd_txn;
+
+  // ---- Registered P5 side effects ------------------------------------------
+  // The ack count is loaded one cycle after the job, before any ack can arrive
+  // (the first snoop leaves hk_egress two cycles after the job). ack_zero is
+  // ignored for two cycles after a load, so a zero flag that trails the
+  // counter by a cycle cannot end the wait early.
+  logic       load_valid;
+  tid_t       load_tid;
+  logic       loaded_valid;
+  tid_t       loaded_tid;
+  agent_vec_t load_targets;
+  logic       rd1_valid;
+  tid_t       rd1_tid;
+  line_t      rd1_line;
+  logic       drop_valid;
+  tid_t       drop_tid;
+  logic       drop_any;
+  tid_t       drop_pick;
+  tid_mask_t  want_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_valid   <= 1'b0;
+      load_tid     <= '0;
+      load_targets <= '0;
+      loaded_valid <= 1'b0;
+      loaded_tid   <= '0;
+      rd1_valid    <= 1'b0;
+      rd1_tid      <= '0;
+      rd1_line     <= '0;
+      drop_valid   <= 1'b0;
+      drop_tid     <= '0;
+    end else begin
+      load_valid   <= snp_valid && snp_ready && snp_kind == SNP_INV;
+      load_tid     <= snp_tid;
+      load_targets <= snp_targets;
+      loaded_valid <= load_valid;
+      loaded_tid   <= load_tid;
+      rd1_valid    <= late_read;
+      rd1_tid      <= req_tid;
+      rd1_line     <= req_line;
+      drop_valid   <= drop_read || drop_any;
+      drop_tid     <= drop_read ? req_tid : drop_pick;
+    end
+  end
+
+  assign trk.ack_load_valid = load_valid;
+  assign trk.ack_load_tid   = load_tid;
+  assign trk.ack_cnt        = ack_cnt_t'($countones(load_targets));
+
+  assign mem.rd1_valid      = rd1_valid;
+  assign mem.rd1_tid        = rd1_tid;
+  assign mem.rd1_line       = rd1_line;
+  assign mem.drop_valid     = drop_valid;
+  assign mem.drop_tid       = drop_tid;
+
+  // A read whose data is replaced by dirty snoop data is dropped when the P5
+  // drop leaves the port free.
+  hk_race_pick u_pick_drop (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_drop),
+      .take   (!drop_read),
+      .grant  (drop_grant),
+      .index  (drop_pick),
+      .any    (drop_any)
+  );
+
+  // ---- P5 set-up register --------------------------------------------------
+  // Progress starts one cycle after P5 to keep the decision off the slot
+  // inputs. Nothing but rd_done can reach the transaction that early, and
+  // rd_done is recorded in any state.
+  logic    setup_req;
+  tid_t    setup_req_tid;
+  logic    setup_recall;
+  tid_t    setup_recall_tid;
+  logic    setup_recall_job;
+  logic    setup_read_reset;
+  logic    setup_keep_read;
+  logic    setup_need_data;
+  logic    setup_acks;
+  logic    setup_fwd;
+  logic    setup_fwd_data;
+  logic    setup_comp_ack;
+  logic    setup_write_data;
+  logic    setup_wb_post;
+  logic    setup_send;
+  opcode_e setup_send_op;
+  logic    setup_send_err;
+  cstate_e setup_state;
+  logic    setup_poison;
+  logic    setup_exec;
+  logic    setup_exec_fail;
+  logic    setup_snp_post;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_req        <= 1'b0;
+      setup_req_tid    <= '0;
+      setup_recall     <= 1'b0;
+      setup_recall_tid <= '0;
+      setup_recall_job <= 1'b0;
+      setup_read_reset <= 1'b0;
+      setup_keep_read  <= 1'b0;
+      setup_need_data  <= 1'b0;
+      setup_acks       <= 1'b0;
+      setup_fwd        <= 1'b0;
+      setup_fwd_data   <= 1'b0;
+      setup_comp_ack   <= 1'b0;
+      setup_write_data <= 1'b0;
+      setup_wb_post    <= 1'b0;
+      setup_send       <= 1'b0;
+      setup_send_op    <= OP_NONE;
+      setup_send_err   <= 1'b0;
+      setup_state      <= ST_I;
+      setup_poison     <= 1'b0;
+      setup_exec       <= 1'b0;
+      setup_exec_fail  <= 1'b0;
+      setup_snp_post   <= 1'b0;
+    end else begin
+      setup_req        <= set_req;
+      setup_req_tid    <= req_tid;
+      setup_recall     <= set_recall;
+      setup_recall_tid <= recall_tid;
+      setup_recall_job <= recall_job;
+      setup_read_reset <= read_reset;
+      setup_keep_read  <= keep_read;
+      setup_need_data  <= plan_need_data;
+      setup_acks       <= plan_acks;
+      setup_fwd        <= plan_fwd;
+      setup_fwd_data   <= plan_fwd_data;
+      setup_comp_ack   <= plan_comp_ack;
+      setup_write_data <= plan_write_data;
+      setup_wb_post    <= plan_wb_post;
+      setup_send       <= plan_send;
+      setup_send_op    <= plan_send_op;
+      setup_send_err   <= plan_send_err;
+      setup_state      <= plan_state;
+      setup_poison     <= plan_poison;
+      setup_exec       <= plan_exec;
+      setup_exec_fail  <= plan_exec_fail;
+      setup_snp_post   <= plan_snp_post;
+    end
+  end
+
+  // ---- Event decode --------------------------------------------------------
+  tid_mask_t alloc_hit;
+  tid_mask_t set_req_hit;
+  tid_mask_t set_recall_hit;
+  tid_mask_t read_reset_hit;
+  tid_mask_t keep_read_hit;
+  tid_mask_t late_read_hit;
+  tid_mask_t fwd_ack_hit;
+  tid_mask_t comp_ack_hit;
+  tid_mask_t dat_hit;
+  tid_mask_t rd_done_hit;
+  tid_mask_t drop_hit;
+  tid_mask_t posted_hit;
+  tid_mask_t sent_hit;
+  tid_mask_t atom_done_hit;
+  tid_mask_t loading_hit;
+  logic      rsp_moved;
+  logic      rsp_valid;
+  tid_t      rsp_tid;
+
+  assign alloc_hit      = tid_bit(alloc_valid, alloc_tid);
+  assign set_req_hit    = tid_bit(setup_req, setup_req_tid);
+  assign set_recall_hit = tid_bit(setup_recall, setup_recall_tid);
+  assign read_reset_hit = tid_bit(setup_read_reset, setup_req_tid);
+  assign keep_read_hit  = tid_bit(setup_keep_read, setup_req_tid);
+  assign late_read_hit  = tid_bit(rd1_valid, rd1_tid);
+  assign fwd_ack_hit    = tid_bit(rsp_valid_in && rsp_opcode == OP_FWD_ACK, rsp_htid);
+  assign comp_ack_hit   = tid_bit(rsp_valid_in && rsp_opcode == OP_COMP_ACK, rsp_htid);
+  assign dat_hit        = tid_bit(dat_valid_in, dat_htid);
+  assign rd_done_hit    = tid_bit(rd_done, rd_done_tid);
+  assign drop_hit       = tid_bit(drop_valid, drop_tid);
+  assign posted_hit     = tid_bit(wr_posted, wr_posted_tid);
+  assign sent_hit       = tid_bit(rsp_moved, rsp_tid) | tid_bit(dat_done, dat_done_tid);
+  assign atom_done_hit  = tid_bit(atom_done, atom_done_tid);
+  assign loading_hit    = tid_bit(load_valid, load_tid) | tid_bit(loaded_valid, loaded_tid);
+  assign rsp_moved      = rsp_valid && rsp_ready;
+
+  // ---- Tracker progress ----------------------------------------------------
+  tid_mask_t want_rsp;
+  tid_mask_t want_dat;
+  tid_mask_t want_post;
+  tid_mask_t want_exec;
+  tid_mask_t want_rel;
+  tid_mask_t dat_ok;
+  tid_mask_t snp_data_done;
+  tid_mask_t take_send;
+  tid_mask_t take_post;
+  tid_mask_t take_exec;
+  tid_mask_t take_rel;
+  opcode_e   send_op       [NUM_TRK];
+  logic      send_err      [NUM_TRK];
+  cstate_e   send_state    [NUM_TRK];
+  logic      send_poison   [NUM_TRK];
+  logic      exec_fail     [NUM_TRK];
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_slot
+    hk_race_slot u_slot (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .alloc          (alloc_hit[t]),
+        .set_req        (set_req_hit[t]),
+        .set_recall     (set_recall_hit[t]),
+        .recall_job     (setup_recall_job),
+        .read_reset     (read_reset_hit[t]),
+        .keep_read      (keep_read_hit[t]),
+        .late_read      (late_read_hit[t]),
+        .plan_need_data (setup_need_data),
+        .plan_acks      (setup_acks),
+        .plan_fwd       (setup_fwd),
+        .plan_fwd_data  (setup_fwd_data),
+        .plan_comp_ack  (setup_comp_ack),
+        .plan_write_data(setup_write_data),
+        .plan_wb_post   (setup_wb_post),
+        .plan_send      (setup_send),
+        .plan_send_op   (setup_send_op),
+        .plan_send_err  (setup_send_err),
+        .plan_state     (setup_state),
+        .plan_poison    (setup_poison),
+        .plan_exec      (setup_exec),
+        .plan_exec_fail (setup_exec_fail),
+        .plan_snp_post  (setup_snp_post),
+        .fwd_ack        (fwd_ack_hit[t]),
+        .comp_ack       (comp_ack_hit[t]),
+        .dat_beat       (dat_hit[t]),
+        .dat_opcode     (dat_opcode),
+        .dat_index      (dat_beat),
+        .dat_dirty      (dat_state == ST_M),
+        .rd_done        (rd_done_hit[t]),
+        .drop_now       (drop_hit[t]),
+        .wr_posted      (posted_hit[t]),
+        .sent           (sent_hit[t]),
+        .atom_done      (atom_done_hit[t]),
+        .ack_zero       (trk.ack_zero[t]),
+        .ack_loading    (loading_hit[t]),
+        .take_send      (take_send[t]),
+        .take_post      (take_post[t]),
+        .take_exec      (take_exec[t]),
+        .take_rel       (take_rel[t]),
+        .busy           (busy[t]),
+        .want_rsp       (want_rsp[t]),
+        .want_dat       (want_dat[t]),
+        .want_post      (want_post[t]),
+        .want_exec      (want_exec[t]),
+        .want_drop      (want_drop[t]),
+        .want_rel       (want_rel[t]),
+        .dat_ok         (dat_ok[t]),
+        .ack_wait       (ack_wait[t]),
+        .snp_data_done  (snp_data_done[t]),
+        .mem_in         (mem_in[t]),
+        .rd_live        (rd_live[t]),
+        .sending        (sending[t]),
+        .send_op        (send_op[t]),
+        .send_err       (send_err[t]),
+        .send_state     (send_state[t]),
+        .send_poison    (send_poison[t]),
+        .exec_fail      (exec_fail[t])
+    );
+  end
+
+  assign evt.dat_ok = dat_ok;
+
+  // ---- Ack counting --------------------------------------------------------
+  // SnpResp counts on arrival, SnpRespData on its second beat.
+  assign trk.ack_dec_valid[0] = rsp_valid_in && rsp_opcode == OP_SNP_RESP && ack_wait[rsp_htid];
+  assign trk.ack_dec_tid[0] = rsp_htid;
+  assign trk.ack_dec_valid[1] = |snp_data_done;
+  assign trk.ack_dec_tid[1] = dat_htid;
+
+  // ---- Comp, CompDBID and error Comp ---------------------------------------
+  tid_mask_t take_rsp;
+
+  hk_race_queue u_queue_rsp (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_rsp),
+      .ready  (rsp_ready),
+      .take   (take_rsp),
+      .valid  (rsp_valid),
+      .tid    (rsp_tid)
+  );
+
+  always_comb begin
+    rsp_out.hdr        = '0;
+    rsp_out.hdr.opcode = send_op[rsp_tid];
+    rsp_out.hdr.dst    = trk.ent_src[rsp_tid];
+    rsp_out.hdr.txn    = trk.ent_txn[rsp_tid];
+    rsp_out.hdr.htid   = rsp_tid;
+    rsp_out.hdr.addr   = line_addr(trk.ent_line[rsp_tid]);
+    rsp_out.hdr.err    = send_err[rsp_tid];
+  end
+
+  assign rsp_out.valid = rsp_valid;
+  assign rsp_out.data  = '0;
+
+  // ---- CompData ------------------------------------------------------------
+  tid_mask_t take_dat;
+  logic      dat_valid;
+  tid_t      dat_tid;
+
+  hk_race_queue u_queue_dat (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_dat),
+      .ready  (dat_ready),
+      .take   (take_dat),
+      .valid  (dat_valid),
+      .tid    (dat_tid)
+  );
+
+  always_comb begin
+    dat_out.hdr        = '0;
+    dat_out.hdr.opcode = OP_COMP_DATA;
+    dat_out.hdr.dst    = trk.ent_src[dat_tid];
+    dat_out.hdr.txn    = trk.ent_txn[dat_tid];
+    dat_out.hdr.htid   = dat_tid;
+    dat_out.hdr.addr   = line_addr(trk.ent_line[dat_tid]);
+    dat_out.hdr.state  = send_state[dat_tid];
+    dat_out.hdr.poison = send_poison[dat_tid];
+  end
+
+  assign dat_out.valid = dat_valid;
+  assign dat_out.data  = '0;
+  assign take_send     = take_rsp | take_dat;
+
+  // ---- Memory posts --------------------------------------------------------
+  logic post_valid;
+  tid_t post_tid;
+
+  hk_race_queue u_queue_post (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_post),
+      .ready  (wr_ready),
+      .take   (take_post),
+      .valid  (post_valid),
+      .tid    (post_tid)
+  );
+
+  assign mem.wr_valid = post_valid;
+  assign mem.wr_tid   = post_tid;
+  assign mem.wr_line  = trk.ent_line[post_tid];
+
+  // ---- Atomic start --------------------------------------------------------
+  logic exec_valid;
+  tid_t exec_tid;
+
+  hk_race_queue u_queue_exec (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_exec),
+      .ready  (exec_ready),
+      .take   (take_exec),
+      .valid  (exec_valid),
+      .tid    (exec_tid)
+  );
+
+  assign atom.exec_valid = exec_valid;
+  assign atom.exec_tid   = exec_tid;
+  assign atom.exec_op    = trk.ent_atom_op[exec_tid];
+  assign atom.exec_word  = trk.ent_word[exec_tid];
+  assign atom.exec_dst   = trk.ent_src[exec_tid];
+  assign atom.exec_txn   = trk.ent_txn[exec_tid];
+  assign atom.exec_addr  = {trk.ent_line[exec_tid], trk.ent_word[exec_tid], 3'b000};
+  assign atom.exec_fail  = exec_fail[exec_tid];
+
+  // ---- Release ---------------------------------------------------------------
+  // Port 0 is round-robin over finished trackers. Port 1 adds the highest
+  // numbered one, which keeps the two picks side by side rather than chained.
+  function automatic tid_mask_t highest(tid_mask_t x);
+    tid_mask_t r;
+    r = x;
+    for (int s = 1; s < NUM_TRK; s = s * 2) r = r | (r >> s);
+    return x & ~(r >> 1);
+  endfunction
+
+  tid_mask_t rel_grant;
+  tid_mask_t rel_top;
+  tid_t      rel_pick  [2];
+  logic      rel_any   [2];
+  logic      rel_valid [2];
+  tid_t      rel_tid   [2];
+
+  hk_race_pick u_pick_rel (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(want_rel),
+      .take   (rel_any[0]),
+      .grant  (rel_grant),
+      .index  (rel_pick[0]),
+      .any    (rel_any[0])
+  );
+
+  assign rel_top    = highest(want_rel);
+  assign rel_any[1] = |(rel_top & ~rel_grant);
+  assign take_rel   = rel_grant | rel_top;
+
+  always_comb begin
+    rel_pick[1] = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (rel_top[i]) rel_pick[1] = rel_pick[1] | tid_t'(unsigned'(i));
+    end
+  end
+
+  // Releases leave registered. A picked tracker is already idle in its slot,
+  // so it cannot be picked again in the next cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rel_valid[0] <= 1'b0;
+      rel_valid[1] <= 1'b0;
+      rel_tid[0]   <= '0;
+      rel_tid[1]   <= '0;
+    end else begin
+      rel_valid[0] <= rel_any[0];
+      rel_valid[1] <= rel_any[1];
+      rel_tid[0]   <= rel_pick[0];
+      rel_tid[1]   <= rel_pick[1];
+    end
+  end
+
+  assign trk.rel_valid[0] = rel_valid[0];
+  assign trk.rel_valid[1] = rel_valid[1];
+  assign trk.rel_tid[0]   = rel_tid[0];
+  assign trk.rel_tid[1]   = rel_tid[1];
+
+endmodule

@@ -1,0 +1,48 @@
+// ============================================================================
+// hk_race_queue.sv  One outbound message stream over the trackers
+// ============================================================================
+
+module hk_race_queue
+  import hk_pkg::*;
+(
+    input  logic      clk,
+    input  logic      rst_n,
+    input  tid_mask_t request,
+    input  logic      ready,
+    output tid_mask_t take,
+    output logic      valid,
+    output tid_t      tid
+);
+
+  tid_mask_t grant;
+  tid_t      pick;
+  logic      any;
+  logic      load;
+
+  hk_race_pick u_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(request),
+      .take   (load),
+      .grant  (grant),
+      .index  (pick),
+      .any    (any)
+  );
+
+  // ---- Output register -----------------------------------------------------
+  assign load = any && (!valid || ready);
+  assign take = load ? grant : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= 1'b0;
+      tid   <= '0;
+    end else if (load) begin
+      valid <= 1'b1;
+      tid   <= pick;
+    end else if (ready) begin
+      valid <= 1'b0;
+    end
+  end
+
+endmodule

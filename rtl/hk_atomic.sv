@@ -209,13 +209,11 @@ module hk_atomic
     res_hdr.poison = res_poison[res_head];
   end
 
-  assign res_out.valid = res_any && !sent;
+  // The result waits for the write-back, so its departure also means the new
+  // line is in hk_dbuf.
+  assign res_out.valid = res_any && !sent && (written || res_job[res_head].fail);
   assign res_out.hdr   = res_hdr;
   assign res_out.data  = res_old[res_head];
-
-  // A one-flit result needs no departure notice.
-  logic unused_res_done;
-  assign unused_res_done = ^{res_out.done, res_out.done_tid};
 
   // ---- Line write-back ----------------------------------------------------------
   // The beat keeps the line's poison, so a poisoned line stays poisoned.
@@ -227,22 +225,8 @@ module hk_atomic
   assign dbuf_wr.kind   = DW_ATOMIC;
 
   // ---- Completion -----------------------------------------------------------------
-  logic done_q;
-  tid_t done_tid_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      done_q <= 1'b0;
-    end else begin
-      done_q <= res_pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (res_pop) done_tid_q <= res_job[res_head].tid;
-  end
-
-  assign ctl.done     = done_q;
-  assign ctl.done_tid = done_tid_q;
+  // The transaction may end only once its AtomicResult has left the block.
+  assign ctl.done     = res_out.done;
+  assign ctl.done_tid = res_out.done_tid;
 
 endmodule

@@ -1,0 +1,10 @@
+rtl/chk/hk_ingress_chk.sv
+rtl/chk/hk_snoop_chk.sv
+rtl/chk/hk_egress_chk.sv
+rtl/chk/hk_mem_chk.sv
+rtl/chk/hk_dbuf_chk.sv
+rtl/chk/hk_atomic_chk.sv
+rtl/chk/hk_dir_pipe_chk.sv
+rtl/chk/hk_tracker_chk.sv
+rtl/chk/hk_retry_chk.sv
+rtl/chk/hk_bind.sv

@@ -1,0 +1,83 @@
+// ============================================================================
+// hk_bind.sv  Checker modules bound into the units
+// ============================================================================
+
+bind hk_ingress hk_ingress_chk u_chk (
+    .*,
+    .req_valid    (req.valid),
+    .req_ready    (req.ready),
+    .req_hdr      (req.hdr),
+    .req_opnd     (req.opnd),
+    .req_bad      (req.bad),
+    .dbuf_wr_valid(dbuf_wr.valid),
+    .dbuf_wr_ready(dbuf_wr.ready),
+    .dbuf_wr_tid  (dbuf_wr.tid),
+    .dbuf_wr_beat (dbuf_wr.beat)
+);
+
+bind hk_snoop hk_snoop_chk u_chk (
+    .*,
+    .job_valid  (job.valid),
+    .job_tid    (job.tid),
+    .job_kind   (job.kind),
+    .job_targets(job.targets),
+    .snp_valid  (snp_out.valid),
+    .snp_ready  (snp_out.ready),
+    .snp_hdr    (snp_out.hdr)
+);
+
+bind hk_egress hk_egress_chk u_chk (
+    .*,
+    .rsp_race_valid (rsp_race.valid),
+    .rsp_race_ready (rsp_race.ready),
+    .rsp_retry_valid(rsp_retry.valid),
+    .rsp_retry_ready(rsp_retry.ready),
+    .snp_valid      (snp.valid),
+    .snp_ready      (snp.ready),
+    .dbuf_rd_valid  (dbuf_rd.valid),
+    .dbuf_rd_ready  (dbuf_rd.ready),
+    .dbuf_rd_tid    (dbuf_rd.tid),
+    .dbuf_rd_beat   (dbuf_rd.beat),
+    .dbuf_rd_rvalid (dbuf_rd.rvalid)
+);
+
+bind hk_mem hk_mem_chk u_chk (
+    .*,
+    .wr_fire    (u_wbuf.wr_fire),
+    .wr_replace (u_wbuf.replace),
+    .wr_target  (u_wbuf.target),
+    .entry_valid(u_wbuf.entry_valid),
+    .queue_count(u_rd.queue_count),
+    .queue_push0(u_rd.push0),
+    .queue_push1(u_rd.push1),
+    .queue_pop  (u_rd.pop)
+);
+
+bind hk_dbuf hk_dbuf_chk u_chk (.*);
+
+bind hk_atomic hk_atomic_chk u_chk (
+    .*,
+    .exec_fire  (ctl.exec_valid && ctl.exec_ready),
+    .done       (ctl.done),
+    .res_valid  (res_out.valid),
+    .res_ready  (res_out.ready),
+    .res_hdr    (res_out.hdr),
+    .res_data   (res_out.data),
+    .read_due   (rd_valid[hk_pkg::DBUF_RD_LAT-1] && !last_job.fail),
+    .read_rvalid(dbuf_rd.rvalid)
+);
+
+bind hk_dir_pipe hk_dir_pipe_chk u_chk (.*);
+
+bind hk_tracker hk_tracker_chk u_chk (
+    .*,
+    .req_valid(req.valid),
+    .req_ready(req.ready),
+    .req_hdr  (req.hdr),
+    .rel_valid(trk.rel_valid),
+    .rel_tid  (trk.rel_tid),
+    .rc_valid (trk.rc_valid),
+    .q_op_tid (q_op_q.tid)
+);
+
+bind hk_retry hk_retry_chk u_chk (.*);

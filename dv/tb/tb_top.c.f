@@ -1,0 +1,3 @@
+dv/model/hk_model.c
+dv/model/hk_model_agent.c
+dv/model/hk_model_home.c

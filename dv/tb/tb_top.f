@@ -1,0 +1,10 @@
+-f rtl/hk.f
+-f rtl/sim.f
+-f rtl/chk.f
++incdir+dv/tb
+dv/tb/hk_tb_pkg.sv
+dv/tb/hk_tb_mem.sv
+dv/tb/hk_tb_commit_mon.sv
+dv/tb/hk_tb_port_chk.sv
+dv/tb/hk_tb_bind.sv
+dv/tb/tb_top.sv

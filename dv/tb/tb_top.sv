@@ -1,0 +1,488 @@
+// ============================================================================
+// tb_top.sv  Home node testbench with agents, network and memory
+// ============================================================================
+
+module tb_top;
+  import hk_pkg::*;
+  import hk_tb_pkg::*;
+
+  `include "hk_tb_filter_path.svh"
+
+  localparam int IO_ID_W = 8;
+
+  // ---- Clock and reset ---------------------------------------------------------
+  logic   clk;
+  logic   rst_n;
+  slice_t slice_id;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---- Design ports ----------------------------------------------------------------
+  logic                 lnk_in_valid;
+  chan_e                lnk_in_ch;
+  logic  [   HDR_W-1:0] lnk_in_hdr;
+  beat_t                lnk_in_data;
+  logic  [  NUM_CH-1:0] lnk_in_crd_rtn;
+  logic                 lnk_out_valid;
+  chan_e                lnk_out_ch;
+  logic  [   HDR_W-1:0] lnk_out_hdr;
+  beat_t                lnk_out_data;
+  logic  [  NUM_CH-1:0] lnk_out_crd_rtn;
+
+  logic                 mem_awvalid;
+  logic                 mem_awready;
+  logic  [         3:0] mem_awid;
+  addr_t                mem_awaddr;
+  logic  [         7:0] mem_awlen;
+  logic  [         2:0] mem_awsize;
+  logic  [         1:0] mem_awburst;
+  logic                 mem_awlock;
+  logic  [         3:0] mem_awcache;
+  logic  [         2:0] mem_awprot;
+  logic                 mem_wvalid;
+  logic                 mem_wready;
+  beat_t                mem_wdata;
+  logic  [DATA_W/8-1:0] mem_wstrb;
+  logic                 mem_wlast;
+  logic                 mem_wuser;
+  logic                 mem_bvalid;
+  logic                 mem_bready;
+  logic  [         3:0] mem_bid;
+  logic  [         1:0] mem_bresp;
+  logic                 mem_arvalid;
+  logic                 mem_arready;
+  logic  [         4:0] mem_arid;
+  addr_t                mem_araddr;
+  logic  [         7:0] mem_arlen;
+  logic  [         2:0] mem_arsize;
+  logic  [         1:0] mem_arburst;
+  logic                 mem_arlock;
+  logic  [         3:0] mem_arcache;
+  logic  [         2:0] mem_arprot;
+  logic                 mem_rvalid;
+  logic                 mem_rready;
+  logic  [         4:0] mem_rid;
+  beat_t                mem_rdata;
+  logic  [         1:0] mem_rresp;
+  logic                 mem_rlast;
+  logic                 mem_ruser;
+
+  logic                 io_awready;
+  logic                 io_wready;
+  logic                 io_bvalid;
+  logic  [ IO_ID_W-1:0] io_bid;
+  logic  [         1:0] io_bresp;
+  logic                 io_arready;
+  logic                 io_rvalid;
+  logic  [ IO_ID_W-1:0] io_rid;
+  beat_t                io_rdata;
+  logic  [         1:0] io_rresp;
+  logic                 io_rlast;
+  logic  [        31:0] apb_prdata;
+  logic                 apb_pready;
+  logic                 apb_pslverr;
+  logic                 irq;
+
+  hk_top #(
+      .IO_ID_W(IO_ID_W)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slice_id       (slice_id),
+      .lnk_in_valid   (lnk_in_valid),
+      .lnk_in_ch      (lnk_in_ch),
+      .lnk_in_hdr     (lnk_in_hdr),
+      .lnk_in_data    (lnk_in_data),
+      .lnk_in_crd_rtn (lnk_in_crd_rtn),
+      .lnk_out_valid  (lnk_out_valid),
+      .lnk_out_ch     (lnk_out_ch),
+      .lnk_out_hdr    (lnk_out_hdr),
+      .lnk_out_data   (lnk_out_data),
+      .lnk_out_crd_rtn(lnk_out_crd_rtn),
+      .mem_awvalid    (mem_awvalid),
+      .mem_awready    (mem_awready),
+      .mem_awid       (mem_awid),
+      .mem_awaddr     (mem_awaddr),
+      .mem_awlen      (mem_awlen),
+      .mem_awsize     (mem_awsize),
+      .mem_awburst    (mem_awburst),
+      .mem_awlock     (mem_awlock),
+      .mem_awcache    (mem_awcache),
+      .mem_awprot     (mem_awprot),
+      .mem_wvalid     (mem_wvalid),
+      .mem_wready     (mem_wready),
+      .mem_wdata      (mem_wdata),
+      .mem_wstrb      (mem_wstrb),
+      .mem_wlast      (mem_wlast),
+      .mem_wuser      (mem_wuser),
+      .mem_bvalid     (mem_bvalid),
+      .mem_bready     (mem_bready),
+      .mem_bid        (mem_bid),
+      .mem_bresp      (mem_bresp),
+      .mem_arvalid    (mem_arvalid),
+      .mem_arready    (mem_arready),
+      .mem_arid       (mem_arid),
+      .mem_araddr     (mem_araddr),
+      .mem_arlen      (mem_arlen),
+      .mem_arsize     (mem_arsize),
+      .mem_arburst    (mem_arburst),
+      .mem_arlock     (mem_arlock),
+      .mem_arcache    (mem_arcache),
+      .mem_arprot     (mem_arprot),
+      .mem_rvalid     (mem_rvalid),
+      .mem_rready     (mem_rready),
+      .mem_rid        (mem_rid),
+      .mem_rdata      (mem_rdata),
+      .mem_rresp      (mem_rresp),
+      .mem_rlast      (mem_rlast),
+      .mem_ruser      (mem_ruser),
+      .io_awvalid     (1'b0),
+      .io_awready     (io_awready),
+      .io_awid        ('0),
+      .io_awaddr      ('0),
+      .io_awlen       ('0),
+      .io_awsize      ('0),
+      .io_awburst     ('0),
+      .io_awlock      (1'b0),
+      .io_awcache     ('0),
+      .io_awprot      ('0),
+      .io_wvalid      (1'b0),
+      .io_wready      (io_wready),
+      .io_wdata       ('0),
+      .io_wstrb       ('0),
+      .io_wlast       (1'b0),
+      .io_bvalid      (io_bvalid),
+      .io_bready      (1'b1),
+      .io_bid         (io_bid),
+      .io_bresp       (io_bresp),
+      .io_arvalid     (1'b0),
+      .io_arready     (io_arready),
+      .io_arid        ('0),
+      .io_araddr      ('0),
+      .io_arlen       ('0),
+      .io_arsize      ('0),
+      .io_arburst     ('0),
+      .io_arlock      (1'b0),
+      .io_arcache     ('0),
+      .io_arprot      ('0),
+      .io_rvalid      (io_rvalid),
+      .io_rready      (1'b1),
+      .io_rid         (io_rid),
+      .io_rdata       (io_rdata),
+      .io_rresp       (io_rresp),
+      .io_rlast       (io_rlast),
+      .apb_psel       (1'b0),
+      .apb_penable    (1'b0),
+      .apb_pwrite     (1'b0),
+      .apb_paddr      ('0),
+      .apb_pwdata     ('0),
+      .apb_prdata     (apb_prdata),
+      .apb_pready     (apb_pready),
+      .apb_pslverr    (apb_pslverr),
+      .irq            (irq)
+  );
+
+  // ---- Memory --------------------------------------------------------------------
+  hk_tb_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(mem_awvalid),
+      .awready(mem_awready),
+      .awid   (mem_awid),
+      .awaddr (mem_awaddr),
+      .awlen  (mem_awlen),
+      .awsize (mem_awsize),
+      .awburst(mem_awburst),
+      .wvalid (mem_wvalid),
+      .wready (mem_wready),
+      .wdata  (mem_wdata),
+      .wstrb  (mem_wstrb),
+      .wlast  (mem_wlast),
+      .wuser  (mem_wuser),
+      .bvalid (mem_bvalid),
+      .bready (mem_bready),
+      .bid    (mem_bid),
+      .bresp  (mem_bresp),
+      .arvalid(mem_arvalid),
+      .arready(mem_arready),
+      .arid   (mem_arid),
+      .araddr (mem_araddr),
+      .arlen  (mem_arlen),
+      .arsize (mem_arsize),
+      .arburst(mem_arburst),
+      .rvalid (mem_rvalid),
+      .rready (mem_rready),
+      .rid    (mem_rid),
+      .rdata  (mem_rdata),
+      .rresp  (mem_rresp),
+      .rlast  (mem_rlast),
+      .ruser  (mem_ruser)
+  );
+
+  // ---- Port assertions ---------------------------------------------------------------
+  hk_tb_port_chk u_port_chk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lnk_in_valid   (lnk_in_valid),
+      .lnk_in_ch      (lnk_in_ch),
+      .lnk_in_crd_rtn (lnk_in_crd_rtn),
+      .lnk_out_valid  (lnk_out_valid),
+      .lnk_out_ch     (lnk_out_ch),
+      .lnk_out_crd_rtn(lnk_out_crd_rtn),
+      .mem_awvalid    (mem_awvalid),
+      .mem_awready    (mem_awready),
+      .mem_awid       (mem_awid),
+      .mem_awaddr     (mem_awaddr),
+      .mem_awlen      (mem_awlen),
+      .mem_awsize     (mem_awsize),
+      .mem_awburst    (mem_awburst),
+      .mem_awlock     (mem_awlock),
+      .mem_awcache    (mem_awcache),
+      .mem_awprot     (mem_awprot),
+      .mem_wvalid     (mem_wvalid),
+      .mem_wready     (mem_wready),
+      .mem_wdata      (mem_wdata),
+      .mem_wstrb      (mem_wstrb),
+      .mem_wlast      (mem_wlast),
+      .mem_wuser      (mem_wuser),
+      .mem_bvalid     (mem_bvalid),
+      .mem_bready     (mem_bready),
+      .mem_bid        (mem_bid),
+      .mem_arvalid    (mem_arvalid),
+      .mem_arready    (mem_arready),
+      .mem_arid       (mem_arid),
+      .mem_araddr     (mem_araddr),
+      .mem_arlen      (mem_arlen),
+      .mem_arsize     (mem_arsize),
+      .mem_arburst    (mem_arburst),
+      .mem_arlock     (mem_arlock),
+      .mem_arcache    (mem_arcache),
+      .mem_arprot     (mem_arprot),
+      .mem_rvalid     (mem_rvalid),
+      .mem_rready     (mem_rready),
+      .mem_rid        (mem_rid),
+      .mem_rdata      (mem_rdata),
+      .mem_rlast      (mem_rlast),
+      .mem_ruser      (mem_ruser),
+      .io_awready     (io_awready),
+      .io_wready      (io_wready),
+      .io_arready     (io_arready)
+  );
+
+  // ---- Agents and network ----------------------------------------------------------
+  hk_tb_net   net;
+  hk_tb_agent agents          [NUM_AGENTS];
+
+  tb_flit_t   in_flit;
+  bit         out_depth_given;
+  string      test_name;
+
+  // Latency probes: the cycle a request header was accepted and the first
+  // memory read and snoop after it
+  bit         probe_on;
+  int         probe_req;
+  int         probe_ar;
+  int         probe_snp;
+  int         hot_retries;
+
+  function automatic bit env_busy();
+    if (net.busy() != 0 || mem_pending != 0) return 1'b1;
+    foreach (agents[a]) if (!agents[a].idle()) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void observe_out(tb_flit_t f);
+    if (probe_on && f.ch == CH_SNP && probe_req >= 0 && probe_snp < 0) probe_snp = cycle;
+    if (hot_on && f.hdr.opcode == OP_RETRY && f.dst < NUM_AGENTS) begin
+      int txn;
+      txn = int'(f.hdr.txn);
+      if (agents[f.dst].reqs.exists(txn) && agents[f.dst].reqs[txn].line == hot_line) begin
+        hot_retry_seen(f.dst);
+        hot_retries++;
+      end
+    end
+  endfunction
+
+  function automatic void observe_in(tb_flit_t f);
+    if (probe_on && f.ch == CH_REQ && probe_req < 0) probe_req = cycle;
+  endfunction
+
+  // At most one Retry reaches an agent per cycle, which keeps the order of
+  // its Retries, and so of its grants, defined
+  int retry_cycle[NUM_AGENTS];
+
+  function automatic void deliver();
+    tb_flit_t f;
+    bit       found;
+    found = net.pop_due(f);
+    while (found) begin
+      if (f.dst == HOME) begin
+        net.arrive_home(f);
+      end else if (f.hdr.opcode == OP_RETRY && retry_cycle[f.dst] == cycle) begin
+        net.defer(f);
+      end else begin
+        if (f.hdr.opcode == OP_RETRY) retry_cycle[f.dst] = cycle;
+        agents[f.dst].receive(f);
+      end
+      found = net.pop_due(f);
+    end
+  endfunction
+
+  // ---- Cycle step ------------------------------------------------------------------
+  // Outputs are sampled at the rising edge, so every event seen here belongs
+  // to the cycle that just ended. Inputs for the next cycle are driven with <=.
+  function automatic void env_step();
+    tb_flit_t f;
+
+    if (lnk_out_valid) begin
+      f.src = HOME;
+      f.hdr = flit_hdr_t'(lnk_out_hdr);
+      f.dst = int'(f.hdr.dst);
+      f.ch = lnk_out_ch;
+      f.data = lnk_out_data;
+      last_progress = cycle;
+      report_flit(0, f);
+      observe_out(f);
+      net.out_owed[f.ch]++;
+      net.send(f);
+    end
+
+    if (lnk_in_valid) begin
+      last_progress = cycle;
+      report_flit(1, in_flit);
+      observe_in(in_flit);
+    end
+
+    for (int ch = 0; ch < 3; ch++) if (lnk_in_crd_rtn[ch]) net.in_credit[ch]++;
+    if (!out_depth_given) begin
+      net.grant_out_depth();
+      out_depth_given = 1'b1;
+    end
+
+    if (probe_on && mem_arvalid && probe_req >= 0 && probe_ar < 0) probe_ar = cycle;
+
+    // Deliveries before the cores act, so an agent never sends a request in
+    // the cycle it takes a snoop for that line ahead of the snoop
+    deliver();
+    foreach (agents[a]) agents[a].step();
+    deliver();
+
+    if (net.pick_inbound(f)) begin
+      in_flit = f;
+      lnk_in_valid <= 1'b1;
+      lnk_in_ch    <= f.ch;
+      lnk_in_hdr   <= hdr_bits_t'(f.hdr);
+      lnk_in_data  <= f.data;
+    end else begin
+      lnk_in_valid <= 1'b0;
+      lnk_in_hdr   <= '0;
+      lnk_in_data  <= '0;
+    end
+    lnk_out_crd_rtn <= net.out_returns();
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      lnk_in_valid    <= 1'b0;
+      lnk_in_ch       <= CH_REQ;
+      lnk_in_hdr      <= '0;
+      lnk_in_data     <= '0;
+      lnk_out_crd_rtn <= '0;
+    end else begin
+      env_step();
+    end
+  end
+
+  // ---- Model step and watchdog ----------------------------------------------------------
+  always @(negedge clk) begin
+    if (model_on) model_add(hkm_cycle(cycle - 1));
+    if (model_errors != 0) fail($sformatf("%0d model errors", model_errors));
+    if (tb_errors != 0) fail($sformatf("%0d testbench errors", tb_errors));
+    if (rst_n && model_on && env_busy() && cycle - last_progress > wd_idle)
+      fail($sformatf(
+           "no progress for %0d cycles (%0d outstanding requests, %0d flits in the network)",
+           cycle - last_progress,
+           outstanding,
+           net.busy()
+           ));
+    if (cycle > wd_budget) fail($sformatf("cycle budget of %0d exceeded", wd_budget));
+  end
+
+  // ---- Filter error injection ----------------------------------------------------------
+  // The test sets a bank, group, row and mask, and the matching block flips the
+  // bits at the next rising edge.
+  bit               inject_go;
+  int               inject_bank;
+  int               inject_group;
+  int               inject_row;
+  logic [RAM_W-1:0] inject_mask;
+  logic [RAM_W-1:0] inject_seen;
+  bit               inject_done;
+
+`ifdef HK_FILTER_ROW
+  for (genvar b = 0; b < BANKS; b++) begin : g_inject_bank
+    for (genvar g = 0; g < WAY_GROUPS; g++) begin : g_inject_group
+      always @(posedge clk) begin
+        if (inject_go && inject_bank == b && inject_group == g) begin
+          inject_seen = `HK_FILTER_ROW(b, g) [inject_row];
+          `HK_FILTER_ROW(b, g) [inject_row] = inject_seen ^ inject_mask;
+          inject_done = 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
+  // ---- Run control ------------------------------------------------------------------------
+  task automatic fail(string msg);
+    $display("TEST FAILED tb_top %s seed=%0d cycle=%0d: %s", test_name, seed, cycle, msg);
+    $fatal(1, "cycle %0d: %s", cycle, msg);
+  endtask
+
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    model_on = 1'b0;
+    rst_n    = 1'b0;
+    repeat (cycles) @(negedge clk);
+    net.reset();
+    foreach (agents[a]) agents[a].reset();
+    outstanding     = 0;
+    out_depth_given = 1'b0;
+    last_progress   = cycle;
+    model_start();
+    model_on = 1'b1;
+    rst_n    = 1'b1;
+  endtask
+
+  `include "hk_tb_tests.svh"
+
+  initial begin
+    set_defaults();
+    cycle         = 0;
+    model_on      = 1'b0;
+    model_errors  = 0;
+    tb_errors     = 0;
+    last_progress = 0;
+    mem_pending   = 0;
+    outstanding   = 0;
+    cold_next     = 0;
+    probe_on      = 1'b0;
+    hot_retries   = 0;
+    foreach (retry_cycle[a]) retry_cycle[a] = -1;
+    inject_go   = 1'b0;
+    inject_done = 1'b0;
+    rst_n       = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
+    if (!$value$plusargs("slice=%d", slice)) slice = seed % (1 << SLICE_W);
+    slice_id = slice_t'(slice);
+    net = new(seed);
+    foreach (agents[a]) agents[a] = new(a, seed, net);
+    $display("tb_top: test %s seed %0d slice %0d agents %0d", test_name, seed, slice, NUM_AGENTS);
+    run_test(test_name);
+  end
+
+endmodule

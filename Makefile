@@ -10,7 +10,7 @@ JOBS       ?= 4
 RAM_MODELS = rtl/sim/fakeram7_256x256.sv rtl/sim/fakeram7_64x256.sv
 
 include tools/tools.mk
-include model/model.mk
+-include model/model.mk
 
 .PHONY: all lint test elab synth model clean
 
@@ -25,7 +25,7 @@ lint:
 
 # ---- Tests -----------------------------------------------------------------------
 test:
-	ALT_SIM="$(ALT_SIM)" VERILATOR="$(VERILATOR)" JOBS=$(JOBS) \
+	ALT_SIM="$(ALT_SIM)" ALT_SIM_RAND="$(ALT_SIM_RAND)" VERILATOR="$(VERILATOR)" JOBS=$(JOBS) \
 	  bash dv/run_tests.sh dv/tests.list $(BUILD)/test
 
 # ---- Elaboration -----------------------------------------------------------------

@@ -4,8 +4,10 @@
 # ============================================================================
 # Each line of the list: <tb> <test> <seed> [sims] [known: reason]
 # tb names dv/<area>/tb_<tb>.sv with its file list tb_<tb>.f; sims is v (the
-# default), a (the second simulator) or va. A test marked known is a listed
-# known issue: its failure is reported but does not fail the run.
+# default), a (the second simulator) or va, with r added for a random initial
+# state of the design. A test marked known is a listed known issue: its
+# failure is reported but does not fail the run. A test passes when its
+# simulator exits with 0 and it printed TEST PASSED.
 set -u
 list=$1
 out=$2
@@ -31,23 +33,32 @@ build_verilator() {
   [ -f "$dir/tb_$tb.c.f" ] && extra=$(cat "$dir/tb_$tb.c.f")
   # shellcheck disable=SC2086
   "$verilator" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
+    --x-assign unique --x-initial unique \
     -O2 -CFLAGS -O1 -f "$dir/tb_$tb.f" $extra --top-module "tb_$tb" \
     -Mdir "$out/v_$tb" -o "tb_$tb" >"$out/v_$tb.build.log" 2>&1
 }
 
 run_one() {
-  local sim=$1 tb=$2 test=$3 seed=$4 log=$5 dir extra
+  local sim=$1 tb=$2 test=$3 seed=$4 log=$5 rand=$6 dir extra status
   if [ "$sim" = v ]; then
-    timeout 600 "$out/v_$tb/tb_$tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" >"$log" 2>&1
+    local init=""
+    [ "$rand" = r ] && init="+verilator+rand+reset+2"
+    # shellcheck disable=SC2086
+    timeout 600 "$out/v_$tb/tb_$tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" $init >"$log" 2>&1
+    status=$?
   else
     dir=$(tb_dir "$tb")
     extra=""
     [ -f "$dir/tb_$tb.c.f" ] && extra=$(cat "$dir/tb_$tb.c.f")
     # shellcheck disable=SC2086
-    timeout 900 $ALT_SIM -f "$dir/tb_$tb.f" $extra --top "tb_$tb" --seed "$seed" \
+    local init=""
+    [ "$rand" = r ] && init="$ALT_SIM_RAND"
+    # shellcheck disable=SC2086
+    timeout 900 $ALT_SIM -f "$dir/tb_$tb.f" $extra --top "tb_$tb" --seed "$seed" $init \
       +test="$test" +seed="$seed" >"$log" 2>&1
+    status=$?
   fi
-  grep -q "^TEST PASSED" "$log" && ! grep -q "^TEST FAILED" "$log"
+  [ $status = 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -q "^TEST FAILED" "$log"
 }
 
 while read -r tb test seed rest; do
@@ -60,6 +71,9 @@ while read -r tb test seed rest; do
     '') ;;
     *) sims=$rest ;;
   esac
+  rand=""
+  case "$sims" in *r*) rand=r; sims=${sims//r/} ;; esac
+  [ -n "$sims" ] || sims=v
   for sim in $(echo "$sims" | grep -o .); do
     name="$sim:$tb/$test/$seed"
     if [ "$sim" = v ] && [ -z "${built[$tb]:-}" ]; then
@@ -69,7 +83,7 @@ while read -r tb test seed rest; do
     if [ "$sim" = v ] && [ "${built[$tb]}" = bad ]; then
       echo "build failed: $out/v_$tb.build.log" >"$log"
       ok=1
-    elif run_one "$sim" "$tb" "$test" "$seed" "$log"; then
+    elif run_one "$sim" "$tb" "$test" "$seed" "$log" "$rand"; then
       ok=0
     else
       ok=1

@@ -28,10 +28,10 @@ ELAB_CMD = $(GATESYN) lint --top hk_top --rules chip --no-latches \
 
 # ---- Second simulator -----------------------------------------------------------
 # Used by dv/run_tests.sh: $1 file list, $2 top, $3 extra sources, $4 seed, $5 plusargs.
-ALT_SIM = $(POPPY) sim
+ALT_SIM      = $(POPPY) sim
+ALT_SIM_RAND = --two-state=random:1 --two-state-module hk_top
 
 # ---- Synthesis ---------------------------------------------------------------------
 SYNTH_CMD = $(GATESYN) --top hk_top --threads 8 --same-polarity \
             $(foreach l,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),--lib $(l)) \
-            --sdc syn/hk_top.sdc $(foreach f,$(RAM_MODELS),--ours $(f)) \
-            $(foreach m,$(SYN_MACROS),--blackbox $(m))
+            --sdc syn/hk_top.sdc $(foreach m,$(SYN_MACROS),--blackbox $(m)) $(RAM_MODELS)

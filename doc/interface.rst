@@ -1,0 +1,681 @@
+.. ============================================================================
+.. interface.rst  Hokitika-HN interface specification
+.. ============================================================================
+
+####################################
+Hokitika-HN Interface Specification
+####################################
+
+.. sectnum::
+
+.. contents::
+   :local:
+   :depth: 1
+
+Design
+======
+
+Hokitika-HN is the home node of one memory slice of a coherent mesh. Memory is
+interleaved by line address over 16 slices, and every line homed in this slice
+is ordered by this block. The block keeps an inclusive snoop filter of 2,048
+sets by 12 ways for the lines of its slice, serializes the requests to each line
+in 64 transaction trackers, sends snoops to the caching agents, and reads and
+writes memory through a 256-bit AXI4 master. An I/O-coherent AXI4 slave and an
+APB maintenance port are part of the interface.
+
+Two variants are built from one RTL. FM32 serves 32 agents with a full-map
+sharer vector. LP64 serves 64 agents with four sharer pointers that overflow to
+a coarse vector of eight groups of eight agents. The variant is selected by
+defining ``HK_LP64`` for the whole build. Agent identifiers are 5 bits in FM32
+and 6 bits in LP64, and every field named *agent* below has that width.
+
+The mesh is reliable and unordered. It never loses or duplicates a message, and
+it promises no order between any two messages, even between one sender and one
+receiver. The protocol is built for that network: a line's requests wait at the
+home in a per-line queue, never in the network, and every transaction closes
+only when every message it caused has been answered.
+
+Clock and reset
+===============
+
+The block has one clock, ``clk``, with a target of 425 MHz, and one reset,
+``rst_n``, which is synchronous and active low. The SoC deasserts it
+synchronously. There is no other clock or reset domain.
+
+Reset clears every control state. After reset the block writes every row of the
+filter as empty, eight banks in parallel, which takes 256 cycles. The table
+below gives what each port does from the first cycle of reset until the filter
+initialization ends.
+
+.. table:: Port behaviour in reset and initialization
+
+   ==================  =====================================================
+   Port                Behaviour
+   ==================  =====================================================
+   Inbound link        No credit is returned, so the sender can send nothing
+   Outbound link       No flit is sent; credit returns are counted once reset
+                       is deasserted
+   Memory master       No AR or AW is issued; BREADY and RREADY may be high
+   I/O slave           AWREADY, WREADY and ARREADY are low
+   APB                 Accesses complete (see section 16)
+   ==================  =====================================================
+
+The filter holds no usable state after a reset. The agents and the memory
+behind the block must therefore be reset with it, and a transfer in flight at
+reset is lost. The first inbound credits are returned in the first cycle after
+initialization, and a request may arrive in the cycle after that.
+
+Ports
+=====
+
+All ports are synchronous to ``clk``. Widths that depend on the variant are
+given for FM32 and LP64.
+
+The table below lists the global ports.
+
+.. table:: Global ports
+
+   ============  =====  ======  ================================================
+   Name          Dir    Width   Description
+   ============  =====  ======  ================================================
+   clk           in     1       Clock
+   rst_n         in     1       Synchronous reset, active low
+   slice_id      in     4       Slice strap, compared with line address bits 3:0
+   irq           out    1       Interrupt (not functional in this release)
+   ============  =====  ======  ================================================
+
+The table below lists the link ports. ``HDR_W`` is 99 bits in FM32 and 102 bits
+in LP64 (section 4.2).
+
+.. table:: Link ports
+
+   ==================  =====  ======  ==========================================
+   Name                Dir    Width   Description
+   ==================  =====  ======  ==========================================
+   lnk_in_valid        in     1       An inbound flit is present
+   lnk_in_ch           in     2       Its channel (section 4.1)
+   lnk_in_hdr          in     HDR_W   Its header
+   lnk_in_data         in     256     Its data field
+   lnk_in_crd_rtn      out    4       One credit returned per asserted bit,
+                                      indexed by channel code
+   lnk_out_valid       out    1       An outbound flit is present
+   lnk_out_ch          out    2       Its channel
+   lnk_out_hdr         out    HDR_W   Its header
+   lnk_out_data        out    256     Its data field
+   lnk_out_crd_rtn     in     4       One credit returned per asserted bit,
+                                      indexed by channel code
+   ==================  =====  ======  ==========================================
+
+The memory master is a standard AXI4 master with 256-bit data. Its ports carry
+the prefix ``mem_``. The table below lists them and the values the block drives.
+
+.. table:: Memory master ports
+
+   ========================  ======  =====  =========================================
+   Name                      Dir     Width  Value or use
+   ========================  ======  =====  =========================================
+   mem_awvalid, awready      out/in  1      Write address handshake
+   mem_awid                  out     4      Write buffer entry, 16 IDs
+   mem_awaddr                out     48     Line address, bits 5:0 zero
+   mem_awlen                 out     8      1 (two beats)
+   mem_awsize                out     3      5 (32 bytes)
+   mem_awburst               out     2      INCR
+   mem_awlock                out     1      0
+   mem_awcache               out     4      0010
+   mem_awprot                out     3      000
+   mem_wvalid, wready        out/in  1      Write data handshake
+   mem_wdata                 out     256    Beat 0 then beat 1
+   mem_wstrb                 out     32     All ones
+   mem_wlast                 out     1      Set on beat 1
+   mem_wuser                 out     1      Poison of the line, on both beats
+   mem_bvalid, bready        in/out  1      Write response handshake
+   mem_bid                   in      4      Write ID
+   mem_bresp                 in      2      OKAY, or an error that is logged
+   mem_arvalid, arready      out/in  1      Read address handshake
+   mem_arid                  out     5      Read slot, 32 IDs
+   mem_araddr                out     48     Line address, bits 5:0 zero
+   mem_arlen                 out     8      1 (two beats)
+   mem_arsize                out     3      5
+   mem_arburst               out     2      INCR
+   mem_arlock                out     1      0
+   mem_arcache               out     4      0010
+   mem_arprot                out     3      000
+   mem_rvalid, rready        in/out  1      Read data handshake
+   mem_rid                   in      5      Read ID
+   mem_rdata                 in      256    Beat 0 then beat 1
+   mem_rresp                 in      2      An error poisons the line
+   mem_rlast                 in      1      Set on beat 1
+   mem_ruser                 in      1      Poison of the beat
+   ========================  ======  =====  =========================================
+
+The I/O slave is an AXI4 slave with 256-bit data and an ID width set by the
+top-level parameter ``IO_ID_W`` (8 by default). Its ports carry the prefix
+``io_`` and follow the AXI4 names: AW (id, addr, len, size, burst, lock, cache,
+prot), W (data, strb, last), B (id, resp), AR (as AW) and R (id, data, resp,
+last). Section 15 gives its rules. In this release the I/O unit is not built:
+every ready output is low and no response is given.
+
+The APB port is a 32-bit APB slave with the ports ``apb_psel``, ``apb_penable``,
+``apb_pwrite``, ``apb_paddr`` (12 bits), ``apb_pwdata``, ``apb_prdata``,
+``apb_pready`` and ``apb_pslverr``. In this release the maintenance unit is not
+built: every access completes at once with ``apb_pslverr`` set and read data 0.
+
+Link layer
+==========
+
+Channels and credits
+--------------------
+
+Each direction carries one flit per cycle. A flit has a header and a 256-bit
+data field and travels on one of the channels below. Each channel has its own
+credits, so a full channel never blocks another.
+
+.. table:: Channel codes
+
+   =====  =====  ===================================================
+   Code   Name   Carries
+   =====  =====  ===================================================
+   0      REQ    Requests from agents
+   1      RSP    Responses without data, in both directions
+   2      DAT    Data messages, in both directions
+   3      SNP    Snoops from the home
+   =====  =====  ===================================================
+
+Credits are counted per channel by the sender. Every sender's counters reset to
+zero. The receiver returns credits by asserting bit *ch* of its credit-return
+port for one cycle per credit, at most one credit per channel per cycle. A
+sender must not send a flit on a channel for which it holds no credit.
+
+The home's inbound buffers hold 8 REQ, 8 RSP and 8 DAT flits. After
+initialization the home returns 8 credits on each of these channels, one per
+cycle, and from then on returns one credit for each flit it has consumed.
+Requests are consumed within a few cycles whatever the home's load, by
+allocation, by joining a wait list, by Retry or by an error response. Responses
+and data are always consumed, because each is expected by a tracker whose data
+slot is already allocated. On the outbound link the home sends a flit only with
+a credit. Agents must eventually sink every response, snoop and data flit
+without waiting for any request of their own.
+
+Flit header
+-----------
+
+The header is the packed structure ``flit_hdr_t``. Its fields, from the most
+significant bit, are given in the table below. A field that a message does not
+use is zero.
+
+.. table:: Header fields
+
+   ========  =====  ============  ============  =================================================
+   Field     Width  FM32 bits     LP64 bits     Meaning
+   ========  =====  ============  ============  =================================================
+   opcode    5      98:94         101:97        Message (section 5)
+   src       agent  93:89         96:91         Sending agent, on flits sent by agents
+   dst       agent  88:84         90:85         Receiving agent, on flits sent to agents
+   txn       8      83:76         84:77         Requester's transaction identifier
+   htid      6      75:70         76:71         Home tracker index
+   addr      48     69:22         70:23         Physical address
+   fwd_id    agent  21:17         22:17         Requester, on forwarding snoops
+   fwd_txn   8      16:9          16:9          Requester's txn, on forwarding snoops
+   state     2      8:7           8:7           Cache state: 0 I, 1 S, 2 E, 3 M
+   atom_op   3      6:4           6:4           Atomic operation (section 12)
+   beat      1      3             3             Data beat index
+   poison    1      2             2             Data is poisoned
+   credit    1      1             1             Request is sent with a credit grant
+   err       1      0             0             Error response
+   ========  =====  ============  ============  =================================================
+
+A physical address is 48 bits and a line is 64 bytes. The line address is
+``addr[47:6]``. Its bits 3:0 (``addr[9:6]``) select the slice, the next 11 bits
+(``addr[20:10]``) the filter set, and the remaining 27 bits form the tag. Every
+message about a line carries the line's address; only Atomic uses
+``addr[5:3]``, which selects a 64-bit word.
+
+A data message is two flits, beat 0 (bytes 0 to 31 of the line) and beat 1.
+The two beats of one message may arrive in either order and with other flits
+between them. Both carry the same header apart from ``beat``, and the line's
+poison.
+
+Messages
+========
+
+The table below lists every message with its channel, direction and the header
+fields it uses besides ``opcode``.
+
+.. table:: Messages
+
+   ======  ================  =====  ===============  =============================================
+   Code    Message           Chan   Direction        Fields used
+   ======  ================  =====  ===============  =============================================
+   0x01    ReadShared        REQ    agent to home    src, txn, addr, credit
+   0x02    ReadUnique        REQ    agent to home    src, txn, addr, credit
+   0x03    CleanUnique       REQ    agent to home    src, txn, addr, credit
+   0x04    WriteBack         REQ    agent to home    src, txn, addr, credit
+   0x05    Evict             REQ    agent to home    src, txn, addr, credit
+   0x06    Atomic            REQ    agent to home    src, txn, addr, atom_op, credit; data
+   0x08    SnpResp           RSP    agent to home    src, htid, addr, state
+   0x09    FwdAck            RSP    agent to home    src, htid, addr
+   0x0a    CompAck           RSP    agent to home    src, txn, htid, addr
+   0x0c    SnpRespData       DAT    agent to home    src, htid, addr, state, beat, poison; data
+   0x0d    FwdAckData        DAT    agent to home    src, htid, addr, beat, poison; data
+   0x0e    WriteData         DAT    agent to home    src, txn, htid, addr, state, beat, poison; data
+   0x10    Comp              RSP    home to agent    dst, txn, htid, addr, err
+   0x11    CompDBID          RSP    home to agent    dst, txn, htid, addr
+   0x12    Retry             RSP    home to agent    dst, txn, addr
+   0x13    CreditGrant       RSP    home to agent    dst
+   0x14    SnpInv            SNP    home to agent    dst, htid, addr
+   0x15    SnpFwdShared      SNP    home to agent    dst, htid, addr, fwd_id, fwd_txn
+   0x16    SnpFwdUnique      SNP    home to agent    dst, htid, addr, fwd_id, fwd_txn
+   0x17    SnpCopy           SNP    home to agent    dst, htid, addr
+   0x18    CompData          DAT    home to agent    dst, txn, htid, addr, state, beat, poison; data
+   0x19    AtomicResult      DAT    home to agent    dst, txn, htid, addr, poison; data[63:0]
+   0x1c    FwdData           DAT    agent to agent   src, dst, txn, htid, addr, state, beat, poison;
+                                                     data
+   ======  ================  =====  ===============  =============================================
+
+Any other code on a channel is a protocol error (section 13). FwdData travels
+from the owner to the requester through the mesh and is never seen by the home.
+Its ``txn`` is the requester's (the snoop's ``fwd_txn``) and its ``htid`` the
+snoop's, so that the requester can send CompAck to the right tracker.
+
+Directory
+=========
+
+The filter records every line of the slice that any agent may hold. An entry
+holds a state, a sharer field and an owner. The states are I (the way is
+empty), S (one or more clean sharers, memory up to date) and E (exactly one
+owner, which may hold the line in E or M). The table below gives the entry
+layout, from the most significant bit. Each entry is protected by its own
+SECDED code of 8 check bits (Hamming code plus overall parity), and the
+all-zero word is an empty entry with no error.
+
+.. table:: Directory entry
+
+   ===========  ==========  ==========================================================
+   Field        FM32 bits   LP64 bits
+   ===========  ==========  ==========================================================
+   Tag          27          27
+   State        2           2
+   Sharers      32          29: a mode bit, four 6-bit pointers and four pointer valid
+                            bits, or eight coarse group bits in coarse mode
+   Owner        5           6
+   Check bits   8           8
+   Total        74          72
+   ===========  ==========  ==========================================================
+
+A transaction looks its line up once and writes its line's final entry in that
+same pass. That write is the transaction's *commit*, and the committed entries
+of a line form the sequence that verification compares. Copies that are still
+being invalidated or recalled after the commit are covered by the tracker that
+waits for their acknowledgements.
+
+Home actions
+============
+
+Requests
+--------
+
+Requests to one line are served one at a time in arrival order. The table below
+gives the home's action and the committed entry for each request and entry
+state. R is the requester. "From memory" means the data of the read issued
+with the lookup (section 11), and CompData waits for it.
+
+.. table:: Home action per request and entry
+
+   ===========  =====================  ================================================  =====================
+   Request      Entry found            Home action                                       Committed entry
+   ===========  =====================  ================================================  =====================
+   ReadShared   miss                   CompData E from memory                            E, owner R
+   ReadShared   S                      CompData S from memory                            S, R added
+   ReadShared   E, owner not R         SnpFwdShared to the owner. The owner sends        S, owner and R
+                                       FwdData S to R and FwdAck, or FwdAckData when
+                                       dirty, which the home writes to memory
+   ReadUnique   miss                   CompData E from memory                            E, owner R
+   ReadUnique   S                      SnpInv to every sharer but R, CompData E when     E, owner R
+                                       every ack and the memory data are in
+   ReadUnique   E, owner not R         SnpFwdUnique to the owner, which sends FwdData    E, owner R
+                                       E or M to R and FwdAck
+   CleanUnique  S with R a sharer      SnpInv to every other sharer, Comp when every     E, owner R
+                                       ack is in
+   CleanUnique  anything else          As ReadUnique (R lost its copy to a crossing      E, owner R
+                                       invalidation), memory read issued at the lookup
+   WriteBack    E, owner R             CompDBID. WriteData M is written to memory,       I
+                                       other states are dropped
+   WriteBack    S with R a sharer      CompDBID, WriteData dropped                       S without R, or I
+   WriteBack    R not recorded         CompDBID, WriteData dropped (stale)               unchanged
+   Evict        R owner or sharer      Comp                                              without R, or I
+   Evict        R not recorded         Comp (stale)                                      unchanged
+   Atomic       any                    SnpInv to every holder, R included. Dirty data    I
+                                       replaces the memory data, the operation is
+                                       applied, the line is written to memory and
+                                       AtomicResult returns the old word
+   ===========  =====================  ================================================  =====================
+
+ReadShared, ReadUnique and CleanUnique from the recorded E owner are protocol
+errors (section 13). WriteBack and Evict from the owner are normal.
+
+A miss that installs its line takes an empty way of the set if there is one.
+Otherwise it takes a victim, preferring S entries to E entries and choosing at
+random among equals. The victim's entry leaves the filter in the same write
+that installs the new line, and a recall tracker sends SnpInv to every holder
+of the victim, writes any dirty data it receives to memory, and keeps the
+victim line busy until every ack is in. Section 9.5 gives the case in which
+every way of the set is in use.
+
+Completion
+----------
+
+The home waits for CompAck after CompData or Comp of ReadShared, ReadUnique and
+CleanUnique, and for FwdAck or FwdAckData after a forwarding snoop, in either
+order. Invalidation acks may arrive before or after the memory data. CompData
+after SnpInv is sent only when every ack and the data are in. A WriteBack
+waits for its WriteData. A transaction that writes memory keeps its line busy
+until the write is in the write buffer, where every later read sees it. The
+line is released when everything the transaction sent has left and everything it
+waits for has arrived. The next request in the line's wait list then looks up.
+
+Responses, snoops and data leave in this order of priority whenever their
+channel has a credit: responses, then snoops, then data.
+
+Agent rules
+===========
+
+The protocol relies on the rules below, which every agent must keep.
+
+1. An agent has at most one request outstanding per line, and at most 8
+   requests outstanding to one home slice, counting requests that were retried
+   and wait for a credit grant. It sends ReadShared from I, ReadUnique from I or
+   S, CleanUnique from S, WriteBack from E or M, Evict from S or E, and Atomic
+   from any state.
+2. Once an agent sends Evict or WriteBack, its core can no longer read or write
+   the line. The agent keeps the data only to answer snoops, until Comp or
+   CompDBID arrives. Coherence is stated over the copies a core can use.
+3. After CompDBID the agent sends WriteData, two beats, with ``state`` set to
+   its state at that moment (M, E, S or I). The home writes memory only from M.
+4. An agent answers every snoop without waiting for any request of its own, and
+   a snoop for a line it does not hold is answered with SnpResp I. The answers
+   are given in the table below.
+5. The agent sends CompAck after CompData or Comp of ReadShared, ReadUnique or
+   CleanUnique, and after FwdData, but not after a Comp with ``err`` set.
+6. CompData with state I is poisoned and must not be cached. The agent uses it
+   once and sends CompAck.
+7. Retry carries the txn of the retried request. An agent counts its unspent
+   CreditGrants from each home and spends each one, as soon as it has a request
+   retried by that home, on the oldest such request in the order the Retries
+   arrived, resending it with ``credit`` set. A CreditGrant can arrive before
+   the Retry it answers.
+8. Every data message an agent sends carries the poison of the line it holds,
+   and an agent keeps the poison of every line it receives.
+
+The table below gives the snoop answers.
+
+.. table:: Snoop answers
+
+   ==============  =========================  ===========================================================
+   Snoop           Agent holds                Answer
+   ==============  =========================  ===========================================================
+   SnpInv          I, S or E                  SnpResp I, line dropped
+   SnpInv          M                          SnpRespData I with the line, line dropped
+   SnpFwdShared    E                          FwdData S to fwd_id, FwdAck; keeps S
+   SnpFwdShared    M                          FwdData S to fwd_id, FwdAckData with the line; keeps S
+   SnpFwdUnique    E or M                     FwdData E or M to fwd_id, FwdAck; goes to I
+   SnpCopy         E or M                     SnpRespData with the line and its state; keeps it
+   ==============  =========================  ===========================================================
+
+An agent with a pending Evict or WriteBack answers from its retained copy as if
+it still held the line. An owner that answers SnpFwdShared while its WriteBack
+is pending keeps S until CompDBID and then reports S in WriteData.
+
+Ordering and races
+==================
+
+This section gives the outcome wherever two operations can meet on one line or
+one resource. Everything not listed here is unordered.
+
+Requests to one line
+--------------------
+
+A request whose line is busy joins the tail of the line's wait list and looks up
+only when it reaches the head, so two requests to one line are committed in the
+order the home accepted them. Requests to different lines are unordered. A line
+is busy from its first request's acceptance until its last transaction is
+released, and a victim line is busy while its recall is in progress.
+
+Crossing requests and snoops
+----------------------------
+
+Because each transaction closes only when every ack is in, a request that
+crosses a snoop in the network is looked up after the snoop has been answered.
+The outcomes are these.
+
+* A forward reaching an owner whose WriteBack is in flight. The owner answers
+  from its retained copy. If the snoop was SnpFwdUnique, the WriteBack later
+  finds R not recorded and is dropped as stale (WriteData state I). If it was
+  SnpFwdShared, the line was written to memory by FwdAckData, the WriteBack
+  finds R a sharer, and R is removed (WriteData state S).
+* An Evict crossing SnpInv or a forward is answered in the same way, and the
+  Evict then finds R not recorded and gets Comp.
+* A CleanUnique from a sharer whose copy was invalidated by a crossing
+  ReadUnique finds R not recorded (or another owner) and is served as
+  ReadUnique, with CompData.
+* Invalidation acks and the memory data may arrive in either order. FwdAck and
+  CompAck may arrive in either order, and CompAck may arrive before FwdAck.
+* A CreditGrant may overtake its Retry (rule 7 of section 8).
+
+Pipeline
+--------
+
+The filter pipeline admits one operation per cycle. An operation whose set is
+being read or written by an older operation waits until that write is done, so
+two operations on one set are committed in the order they entered the
+pipeline. A read and a write to the same filter bank in one cycle conflict, and
+the write goes first. These waits change no outcome.
+
+Memory reads and writes
+-----------------------
+
+A read is issued with the lookup, never earlier, because an older transaction
+on the line may still write memory. A transaction that writes memory releases
+its line only after the write is in the write buffer, and a read that matches a
+buffered write takes its data from the youngest matching write. Two writes to
+one line reach memory in the order they entered the buffer.
+
+Victims and full sets
+---------------------
+
+A way whose line is held by any tracker is never chosen as a victim, including
+a line whose request was accepted but has not looked up yet. When the choice
+would hit such a line, the operation is repeated. When every usable way of a
+set is held, the miss claims one held way (an S entry before an E entry), a
+recall is queued on that way's line directly behind its active transaction,
+and the miss waits. When the recall reaches the head, its pass moves the way's
+entry, if the way still holds that line, into the recall tracker and installs
+the waiting request's line. A claimed way stays reserved for its miss even if
+the active transaction empties it. Only one miss can claim a way. A miss that
+finds every usable way held and claimed waits and looks up again, oldest first,
+when a claim in its set resolves. A miss therefore waits for at most one
+transaction on another line, plus the claims ahead of it in that set.
+
+I/O traffic
+-----------
+
+I/O operations (section 15) are ordered with agent requests by the same wait
+lists. I/O writes with the same AXI ID become visible in order. Reads and
+writes with different IDs are unordered.
+
+Flow control and fairness
+=========================
+
+A request is allocated a tracker, linked into its line's wait list, retried or
+answered with an error in the cycle after it is accepted. Of the 64 trackers,
+56 are general and 8 are reserved for victim recalls. A recall uses a reserved
+tracker, or a free general tracker when all 8 are busy and no credit grant is
+owed.
+
+The home sends Retry to a request without a credit when no general tracker is
+free for it or when any credit grant is owed. Each Retry adds one entry to a
+grant queue, which is therefore at most 256 entries deep in FM32 and 512 in
+LP64 (rule 1 of section 8). Each general tracker that becomes free while the
+queue is not empty is reserved for the agent at the queue's head, which is
+removed from the queue and sent CreditGrant. A request with ``credit`` set
+always takes a reserved tracker.
+
+A request therefore waits, after its first Retry, only for the grants queued
+ahead of it, and at most one request per other agent on its line can be among
+them. With 32 agents no request waits behind more than 31 other completions on
+its line. With 64 agents the bound is 63.
+
+Memory port
+===========
+
+A read is issued with the lookup of every ReadShared, ReadUnique and Atomic,
+whether the request is new or leaves a wait list, and by a CleanUnique that is
+served as ReadUnique. When the home forwards, or when its data will not be
+used, the read is dropped and its data discarded on arrival, so the tracker may
+be released before the read returns. Memory data never overwrites dirty data
+that an agent has sent for the same transaction.
+
+The write buffer holds 16 lines until their write responses. Memory bursts are
+two beats. Up to 32 reads and 16 writes are outstanding, each on its own ID,
+and reads and writes with different IDs may complete in any order.
+
+Each beat carries a poison bit in RUSER and WUSER. A line read with an error
+response or a poisoned beat is poisoned, and CompData and AtomicResult carry
+its poison. Dirty data from an agent replaces the line's poison with the
+poison it carries. A poisoned line is written to memory with WUSER set, so
+poisoned data is never stored as good data.
+
+Atomics
+=======
+
+Atomic operates on the 64-bit word at ``addr[5:3]`` of its line. The request's
+data field carries the operands: ``data[63:0]`` is the operand and
+``data[127:64]`` the new value of compare-and-swap. The table below lists the
+operations. Every operation returns the old word in AtomicResult
+``data[63:0]``, with the rest of the data field zero.
+
+.. table:: Atomic operations
+
+   =======  ============  ==================================================
+   atom_op  Operation     New word
+   =======  ============  ==================================================
+   0        Add           old + operand, modulo 2^64
+   1        Swap          operand
+   2        CAS           data[127:64] if old = operand, else old
+   3        Signed min    the smaller of old and operand, as signed numbers
+   4        Signed max    the larger, as signed numbers
+   5        Unsigned min  the smaller, as unsigned numbers
+   6        Unsigned max  the larger, as unsigned numbers
+   =======  ============  ==================================================
+
+The home invalidates every cached copy, the requester's included, applies the
+operation to the current line and writes the line to memory. AtomicResult is
+the completion, and the agent sends no CompAck. A poisoned line gives a
+poisoned AtomicResult and stays poisoned in memory.
+
+Errors
+======
+
+Nothing hangs on an error: every request completes. The table below gives the
+response to each error. The maintenance unit that will log errors and raise
+the interrupt is not built in this release.
+
+.. table:: Error responses
+
+   ==========================================  ==============================================================
+   Error                                       Response
+   ==========================================  ==============================================================
+   Single-bit filter error                     Corrected in the lookup, the corrected row is written back
+   Double-bit filter error                     The way is fenced: it is never hit or victimized and keeps its
+                                               raw bits until reset. A ReadShared, ReadUnique or CleanUnique
+                                               that misses in that set gets CompData with state I and poison,
+                                               and nothing is committed. An Atomic that misses there gets a
+                                               poisoned AtomicResult of 0 and memory is not written. A
+                                               WriteBack from an unrecorded requester in that set whose
+                                               WriteData has state M is written to memory with its poison
+   Memory read error response                  The line is poisoned (section 11)
+   Memory write error response                 Logged
+   Bad request opcode or wrong slice bits      Comp with err set, no tracker, no state change
+   ReadShared, ReadUnique or CleanUnique       Comp with err set, no state change, no CompAck expected
+   from the recorded E owner
+   Response or data no tracker expects         Dropped, its credit returned
+   ==========================================  ==============================================================
+
+A fenced way cannot be cleared safely while any agent may hold a line it
+tracked, because the lost tag leaves no way to snoop those copies. Misses in a
+fenced set are therefore never installed, so no later request is served stale
+data as good.
+
+LP64 variant
+============
+
+In LP64 an entry in pointer mode records up to four sharers as 6-bit pointers
+with valid bits. A fifth sharer converts the entry to coarse mode, in which
+group bit *g* is set when any of agents 8g to 8g+7 may hold the line. An entry
+returns to pointer mode when it becomes E or I. Invalidations of a coarse entry
+go to every agent of every set group, the requester excepted, and the home
+counts an ack from each. In coarse mode an Evict cannot clear a group bit, so
+the filter stays safe but imprecise. A group bit cannot show that the
+requester of a CleanUnique still holds its copy, so a CleanUnique that finds a
+coarse entry is served as ReadUnique, with data. The LP64 sharer encoding is not built in
+this release.
+
+I/O port
+========
+
+The I/O slave accepts bursts that stay within one line, because the lines of
+one page are spread over all slices. A burst that crosses a line is answered
+with SLVERR. A read takes a copy from an owner with SnpCopy, or reads memory,
+and changes no entry. A full-line write invalidates every holder, discards any
+dirty data and writes the new line. A partial write invalidates every holder,
+merges its bytes into the owner's dirty data or the memory data, and writes the
+whole line. A write starts its lookup only after the previous write with the
+same ID has released its line. Exclusive accesses get OKAY, which tells the
+master that the exclusive access failed. I/O operations hold at most 16 general
+trackers at once, and AR and AW are held off at that limit, so a master that
+stalls its R channel cannot take every tracker. The I/O unit is not built in
+this release.
+
+Maintenance port
+================
+
+The maintenance unit, which will hold the error log, the clean-and-invalidate
+by range, the filter sweep and the ECC scrub, is not built in this release.
+Every APB access completes in its first access cycle with PSLVERR set and
+PRDATA zero.
+
+Performance
+===========
+
+The figures below are the block's targets, each with the condition under which
+it is measured.
+
+.. table:: Performance targets
+
+   ========================================  ===========  =============================================================
+   Figure                                    Target       Condition
+   ========================================  ===========  =============================================================
+   Header accepted to first snoop or         7 cycles     Unloaded block, no competing traffic. The cycle in which the
+   memory read issued                                     request header is accepted is cycle 0
+   Completions on a line that a request      32           All agents issue ReadUnique to one line for 20,000 cycles,
+   waits behind after its first Retry                     while traffic to other lines keeps the general trackers full
+   AXI read data busy                        90%          Streaming cold misses against a memory of 50-cycle latency,
+                                                          with 36 to 56 misses outstanding
+   Clock                                     425 MHz      ASAP7, slow corner
+   ========================================  ===========  =============================================================
+
+Verification hooks
+==================
+
+The directory pipeline has a port ``commit`` (interface ``hk_commit_if``) that a
+bound monitor can watch. It pulses ``valid`` for every write of an operation's
+entry, with the line, the new entry and the tracker, and ``vic_valid`` with the
+line and recall tracker of a victim that leaves the filter in the same write.
+Two consecutive commits of the same entry for one line count as one.
+
+The filter's error injection works on the RAM model's rows. Set *s* is kept in
+bank ``s[2:0]``, row ``s[10:3]``, and way *w* in way group ``w / 3`` of that
+bank, at row bits ``74k+73`` down to ``74k`` for ``k = w mod 3`` (FM32; bits 255
+to 222 are zero). In a way's 74-bit word, bits 73 to 8 hold the entry (tag
+73:47, state 46:45, sharers 44:13, owner 12:8), bit 7 is the overall parity,
+which makes the word's parity even, and bits 6 to 0 are the Hamming check bits.
+Flipping any two bits of a word gives an uncorrectable error.

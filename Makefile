@@ -12,7 +12,7 @@ RAM_MODELS = rtl/sim/fakeram7_256x256.sv rtl/sim/fakeram7_64x256.sv
 include tools/tools.mk
 -include model/model.mk
 
-.PHONY: all lint test elab synth model clean
+.PHONY: all lint test elab synth model mutants clean
 
 all: lint test elab
 
@@ -27,6 +27,11 @@ lint:
 test:
 	ALT_SIM="$(ALT_SIM)" ALT_SIM_RAND="$(ALT_SIM_RAND)" VERILATOR="$(VERILATOR)" JOBS=$(JOBS) \
 	  bash dv/run_tests.sh dv/tests.list $(BUILD)/test
+
+# ---- Mutants --------------------------------------------------------------------
+# Each row of dv/mutants/mutants.tsv is a deliberate test bug, applied to a copy.
+mutants:
+	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --parallel 4
 
 # ---- Elaboration -----------------------------------------------------------------
 elab:

@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py  Apply each mutant to a copy and run its catching test
+# ============================================================================
+"""Every row of the table is a deliberate test bug. A mutant is killed when its
+catching test fails (an assertion, a model error or the cycle watchdog). A
+mutant that does not build, or whose old text is no longer on its line, is
+reported as such and counts as neither killed nor survived."""
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+COPY = ["rtl", "dv", "Makefile", "tools", "model"]
+
+
+def run_one(row, out, repo):
+    ident, path, line, _kind, old, new, test = row[:7]
+    work = os.path.join(out, f"m{ident}")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in COPY:
+        src = os.path.join(repo, item)
+        if os.path.isdir(src):
+            shutil.copytree(src, os.path.join(work, item))
+        elif os.path.exists(src):
+            shutil.copy(src, work)
+    target = os.path.join(work, path)
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    number = int(line)
+    if lines[number - 1].strip() != old:
+        return ident, "line-gone"
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + new
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    tb, name, seed = test.split()
+    with open(os.path.join(work, "one.list"), "w") as handle:
+        handle.write(f"{tb} {name} {seed}\n")
+    env = dict(os.environ, JOBS="2")
+    result = subprocess.run(["bash", "dv/run_tests.sh", "one.list", "build"], cwd=work,
+                            env=env, capture_output=True, text=True)
+    if "build failed" in open(os.path.join(work, "build", f"v_{tb}_{name}_{seed}.log")).read():
+        return ident, "no-build"
+    verdict = "survived" if result.returncode == 0 else "killed"
+    shutil.rmtree(os.path.join(work, "build", f"v_{tb}"), ignore_errors=True)
+    return ident, verdict
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--parallel", type=int, default=4)
+    args = parser.parse_args()
+    repo = os.getcwd()
+    with open(args.table) as handle:
+        rows = [r.rstrip("\n").split("\t") for r in handle if r.strip() and not r.startswith("#")]
+    waived = {r[0] for r in rows if len(r) > 7 and r[7].startswith("waived")}
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
+        for ident, verdict in pool.map(lambda r: run_one(r, args.out, repo), rows):
+            results[ident] = verdict
+            print(f"mutant {ident}: {verdict}", flush=True)
+    killed = sum(v == "killed" for v in results.values())
+    survived = [i for i, v in results.items() if v == "survived" and i not in waived]
+    broken = [i for i, v in results.items() if v in ("no-build", "line-gone")]
+    print(f"mutants: {killed} killed, {len(survived)} survived, {len(broken)} not run "
+          f"(no build or line gone), {len(waived)} waived")
+    sys.exit(1 if survived or broken else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -32,6 +32,6 @@ ALT_SIM      = $(POPPY) sim
 ALT_SIM_RAND = --two-state=random:1 --two-state-module hk_top
 
 # ---- Synthesis ---------------------------------------------------------------------
-SYNTH_CMD = $(GATESYN) --top hk_top --threads 8 --same-polarity \
-            $(foreach l,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS),--lib $(l)) \
-            --sdc syn/hk_top.sdc $(foreach m,$(SYN_MACROS),--blackbox $(m)) $(RAM_MODELS)
+# $(1) is the output folder.
+SYNTH_RUN = $(GATESYN) tools/synth.tcl $(1) $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) -- \
+            $(RAM_MODELS) $(shell cat rtl/hk.f)

@@ -40,7 +40,9 @@ elab:
 # ---- Synthesis of the full design --------------------------------------------------
 synth:
 	mkdir -p $(BUILD)/synth
-	$(SYNTH_CMD) -f rtl/hk.f -o $(BUILD)/synth/hk_top.v 2>&1 | tee $(BUILD)/synth/synth.log
+	$(call SYNTH_RUN,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 || \
+	  { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
+	grep -E "FLOW-04[0-2]" $(BUILD)/synth/synth.log
 
 clean:
 	rm -rf $(BUILD)

@@ -81,3 +81,5 @@ bind hk_tracker hk_tracker_chk u_chk (
 );
 
 bind hk_retry hk_retry_chk u_chk (.*);
+
+bind hk_race hk_race_chk u_chk (.*);

@@ -16,6 +16,16 @@ import sys
 COPY = ["rtl", "dv", "Makefile", "tools", "model"]
 
 
+def find_line(lines, number, old):
+    """The drawn line, or where the same text now stands nearest to it."""
+    if number <= len(lines) and lines[number - 1].strip() == old:
+        return number
+    places = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
+    if not places:
+        return None
+    return min(places, key=lambda place: abs(place - number))
+
+
 def run_one(row, out, repo):
     ident, path, line, _kind, old, new, test = row[:7]
     work = os.path.join(out, f"m{ident}")
@@ -30,8 +40,8 @@ def run_one(row, out, repo):
     target = os.path.join(work, path)
     with open(target) as handle:
         lines = handle.read().split("\n")
-    number = int(line)
-    if lines[number - 1].strip() != old:
+    number = find_line(lines, int(line), old)
+    if number is None:
         return ident, "line-gone"
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + new

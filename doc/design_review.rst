@@ -33,31 +33,31 @@ The table below lists the faults of the first review.
    ===  ==============================================  ==========  =================================================  ==============================
    1    CreditGrant overtakes its Retry and is          Hang        Agents count unspent grants per home and spend     top/grant_before_retry,
         dropped                                                     each on their oldest retried request               protocol model
-   2    Victim chosen on a line whose request has not   Hang        A line held by any tracker is never a victim,      top/victim_pending_line,
+   2    Victim chosen on a line whose request has not   Hang        A line held by any tracker is never a victim,      top/victim_unlooked,
         looked up yet                                               confirmed by a CAM search when the recall          unit dir_pipe, pipeline model
                                                                     tracker is allocated, with a replay on a hit
-   3    WriteBack from the owner classed as a           Data loss   Only ReadShared, ReadUnique and CleanUnique from   top/writeback_owner,
-        protocol error                                              the recorded owner are errors                      top/read_from_owner
-   4    Evict leaves a usable copy while its Comp is    Coherence   A core cannot use a line once its agent sends      top/evict_comp_in_flight,
+   3    WriteBack from the owner classed as a           Data loss   Only ReadShared, ReadUnique and CleanUnique from   top/wb_owner,
+        protocol error                                              the recorded owner are errors                      top/req_errors
+   4    Evict leaves a usable copy while its Comp is    Coherence   A core cannot use a line once its agent sends      top/evict_comp,
         in flight                                                   Evict or WriteBack; invariants are over usable     protocol model
                                                                     copies
-   5    Line released before its memory write is        Stale read  A transaction that writes memory releases its      top/release_after_post
+   5    Line released before its memory write is        Stale read  A transaction that writes memory releases its      top/release_write
         visible                                                     line only after the write is in the write buffer
-   6    Miss starves when every way of its set is       Unbounded   The miss claims a held way and queues a recall     top/full_set,
+   6    Miss starves when every way of its set is       Unbounded   The miss claims a held way and queues a recall     top/set_full,
         busy                                            wait        behind that line's active transaction              pipeline model
    7    Same-ID I/O reads hold a full set               Deadlock    An I/O read releases its line once its data is     Not built (I/O unit)
                                                                     in the data buffer
    8    Same-ID I/O writes hold lines in the same       Deadlock    A write looks up only after the previous write     Not built (I/O unit)
         loop                                                        with the same ID has released its line
-   9    Memory read error written back as good data     Corruption  Poison bit per data-buffer line, RUSER and WUSER   top/mem_error_poison
+   9    Memory read error written back as good data     Corruption  Poison bit per data-buffer line, RUSER and WUSER   top/mem_errors
                                                                     carry poison
-   10   Clearing a poisoned way loses coherence         Coherence   A fenced way stays fenced until reset or a         top/ded_fence
+   10   Clearing a poisoned way loses coherence         Coherence   A fenced way stays fenced until reset or a         top/dir_ecc, top/fenced_set
                                                                     software flush of every agent
    11   Warm streaming exceeds the one-flit links       Target      None: one header per cycle is required. The cold   top/stream (prints both)
                                                         miss        figure is the target, the warm one is listed
    12   Overload beyond the trackers halves             Target      None: Retry is required. The overload figure is    top/stream (prints it)
         throughput                                      miss        printed
-   13   Write path for dirty streams                    Target      Write buffer data in two beat banks                top/writeback_stream
+   13   Write path for dirty streams                    Target      Write buffer data in two beat banks                top/dirty_stream
                                                         miss
    14   Fairness test never retries on FM32, and LP64   Target      The test fills the trackers with other traffic;    top/fairness
         cannot reach 32                                 miss        the LP64 miss is listed
@@ -76,15 +76,15 @@ the plan.
    ===  ==============================================  ==========  =================================================  ==============================
    No.  Failing case                                    Severity    Fix                                                Covered by
    ===  ==============================================  ==========  =================================================  ==============================
-   1    After a double-bit error and the flush, a       Data loss   In a set with a fenced way, WriteData M from an    top/ded_writeback
+   1    After a double-bit error and the flush, a       Data loss   In a set with a fenced way, WriteData M from an    top/dir_ecc
         dirty WriteBack finds no entry and is dropped               unrecorded requester is written to memory
-   2    A line lost to a filter error is later served   Corruption  Misses in a fenced set return CompData I,          top/ded_fence
+   2    A line lost to a filter error is later served   Corruption  Misses in a fenced set return CompData I,          top/fenced_set, top/dir_ecc
         as good stale data after one poisoned miss                  poisoned and uncacheable, and commit nothing
    3    Dirty data from an agent clears poison          Corruption  Every data message carries poison; dirty data      top/dirty_poison
                                                                     replaces the line's poison with its own
-   4    Two misses claim the same busy way              Hang or     One claim per way, kept even if the way empties;   top/claim_two_misses,
+   4    Two misses claim the same busy way              Hang or     One claim per way, kept even if the way empties;   top/set_full, unit tracker/claim,
                                                         coherence   other misses claim another way or wait             pipeline model
-   5    Grants rotate by requester, so a retried        Fairness    One grant-queue entry per Retry, depth set by an   top/fairness_multi,
+   5    Grants rotate by requester, so a retried        Fairness    One grant-queue entry per Retry, depth set by an   top/grant_order, top/fairness,
         request waits behind 93 completions                         8-request limit per agent                          unit tracker
    6    A stalled I/O read channel takes every          Unbounded   I/O holds at most 16 general trackers, with AR     Not built (I/O unit)
         general tracker                                 wait        and AW held off at the limit

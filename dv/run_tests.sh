@@ -34,7 +34,7 @@ build_verilator() {
   # shellcheck disable=SC2086
   "$verilator" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
     --x-assign unique --x-initial unique \
-    -O2 -CFLAGS -O1 -f "$dir/tb_$tb.f" $extra --top-module "tb_$tb" \
+    ${VERILATOR_OPT:--O2 -CFLAGS -O1} -f "$dir/tb_$tb.f" $extra --top-module "tb_$tb" \
     -Mdir "$out/v_$tb" -o "tb_$tb" >"$out/v_$tb.build.log" 2>&1
 }
 

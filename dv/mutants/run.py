@@ -16,11 +16,17 @@ import sys
 COPY = ["rtl", "dv", "Makefile", "tools", "model"]
 
 
+def squeeze(text):
+    return " ".join(text.split())
+
+
 def find_line(lines, number, old):
-    """The drawn line, or where the same text now stands nearest to it."""
-    if number <= len(lines) and lines[number - 1].strip() == old:
+    """The drawn line, or where the same text now stands nearest to it.
+    Formatting may realign a line, so spaces do not count."""
+    old = squeeze(old)
+    if number <= len(lines) and squeeze(lines[number - 1]) == old:
         return number
-    places = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
+    places = [i + 1 for i, text in enumerate(lines) if squeeze(text) == old]
     if not places:
         return None
     return min(places, key=lambda place: abs(place - number))
@@ -50,7 +56,8 @@ def run_one(row, out, repo):
     tb, name, seed = test.split()
     with open(os.path.join(work, "one.list"), "w") as handle:
         handle.write(f"{tb} {name} {seed}\n")
-    env = dict(os.environ, JOBS="2")
+    # A mutant build is run once, so it is compiled for speed of building.
+    env = dict(os.environ, JOBS="2", VERILATOR_OPT="-O1 -CFLAGS -O0")
     result = subprocess.run(["bash", "dv/run_tests.sh", "one.list", "build"], cwd=work,
                             env=env, capture_output=True, text=True)
     if "build failed" in open(os.path.join(work, "build", f"v_{tb}_{name}_{seed}.log")).read():

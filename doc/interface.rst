@@ -184,7 +184,8 @@ credits, so a full channel never blocks another.
 Credits are counted per channel by the sender. Every sender's counters reset to
 zero. The receiver returns credits by asserting bit *ch* of its credit-return
 port for one cycle per credit, at most one credit per channel per cycle. A
-sender must not send a flit on a channel for which it holds no credit.
+sender must not send a flit on a channel for which it holds no credit. A
+receiver may give the home at most 63 credits on a channel at any time.
 
 The home's inbound buffers hold 8 REQ, 8 RSP and 8 DAT flits. After
 initialization the home returns 8 credits on each of these channels, one per
@@ -506,7 +507,9 @@ Flow control and fairness
 =========================
 
 A request is allocated a tracker, linked into its line's wait list, retried or
-answered with an error in the cycle after it is accepted. Of the 64 trackers,
+answered with an error in the cycle after it is accepted, or one cycle later
+when a victim recall is allocated in that cycle or the queue of Retry and
+CreditGrant messages is nearly full. Of the 64 trackers,
 56 are general and 8 are reserved for victim recalls. A recall uses a reserved
 tracker, or a free general tracker when all 8 are busy and no credit grant is
 owed.

@@ -53,6 +53,7 @@ static const char *const stat_names[HKM_STAT_COUNT] = {
   "memory_writes",
   "coalesced_writes",
   "stores",
+  "dropped_strays",
   "flits",
   "max_rules_per_cycle",
   "max_in_flight",
@@ -489,7 +490,22 @@ static void ev_run_cycle(long long cycle) {
     }
     if (left == 0) break;
 
-    // Nothing enabled: every remaining event of the cycle is unexplained.
+    // Nothing enabled: an agent send that no rule explains may be a fault the
+    // testbench announced. Only then is it taken as one, so a message that a
+    // rule explains later in the cycle is never mistaken for a fault.
+    for (int i = 0; i < hkm.n_ev && done < 0; i++) {
+      if (hkm.ev[i].cycle != cycle || hkm.ev[i].kind != EV_AGENT_SEND) continue;
+      hkm.cycle = cycle;
+      if (hkm_agent_fault(&hkm.ev[i])) done = i;
+    }
+    if (done >= 0) {
+      memmove(&hkm.ev[done], &hkm.ev[done + 1], (size_t)(hkm.n_ev - done - 1) * sizeof *hkm.ev);
+      hkm.n_ev--;
+      fired++;
+      continue;
+    }
+
+    // Every remaining event of the cycle is unexplained.
     for (int i = 0; i < hkm.n_ev;) {
       char seen[512];
       char rule[64];
@@ -660,10 +676,40 @@ int hkm_fence(int cycle, long long line) {
   return 0;
 }
 
+int hkm_expect_agent_fault(int cycle, int agent) {
+  char seen[64];
+  if (hkm.n_faults == HKM_MAX_FAULTS || agent < 0 || agent >= hkm.num_agents) {
+    hkm.cycle = cycle;
+    snprintf(seen, sizeof seen, "agent %d, %d faults announced", agent, hkm.n_faults + 1);
+    hkm_error("agent fault", "an agent and at most 64 faults announced at once", seen);
+    return 1;
+  }
+  hkm.faults[hkm.n_faults].cycle = cycle;
+  hkm.faults[hkm.n_faults].agent = agent;
+  hkm.n_faults++;
+  return 0;
+}
+
+// Announced faults whose cycle has passed without the message
+static void faults_unsent(long long bound) {
+  char seen[96];
+  for (int i = 0; i < hkm.n_faults;) {
+    if (hkm.faults[i].cycle > bound) {
+      i++;
+      continue;
+    }
+    snprintf(seen, sizeof seen, "none from agent %d in cycle %lld", hkm.faults[i].agent,
+             hkm.faults[i].cycle);
+    hkm_error("agent fault", "the announced stray message", seen);
+    hkm.faults[i] = hkm.faults[--hkm.n_faults];
+  }
+}
+
 int hkm_cycle(int cycle) {
   long long before = hkm.errors;
   ev_run(cycle);
   hkm.cycle = cycle;
+  faults_unsent(cycle);
   return (int)(hkm.errors - before);
 }
 
@@ -672,6 +718,7 @@ int hkm_final(int cycle) {
   char seen[200];
   ev_run(LLONG_MAX - 1);
   hkm.cycle = cycle;
+  faults_unsent(LLONG_MAX);
   for (int l = 0; l < hkm.n_lines; l++) {
     hkm_line *ln = &hkm.lines[l];
     for (int m = ln->mhead; m >= 0; m = hkm.msgs[m].next) {

@@ -53,6 +53,9 @@ void hkm_slice(int slice_id);
 // An uncorrectable error was injected into the filter way that holds line (or
 // into an empty way of line's set, when the model holds no entry for line).
 int  hkm_fence(int cycle, long long line);
+// The agent sends, in this cycle, a response or data message to the home that
+// no tracker expects. The home must drop it without a change of state.
+int  hkm_expect_agent_fault(int cycle, int agent);
 
 // ---- Statistics ----------------------------------------------------------------
 enum {
@@ -94,6 +97,7 @@ enum {
   HKM_STAT_MEM_WRITES,
   HKM_STAT_COALESCED_WRITES,
   HKM_STAT_STORES,
+  HKM_STAT_DROPPED_STRAYS,
   HKM_STAT_FLITS,
   HKM_STAT_MAX_RULES_PER_CYCLE,
   HKM_STAT_MAX_IN_FLIGHT,
@@ -267,6 +271,7 @@ typedef struct {
   int       prev;
   int       next;
   long long cycle;
+  int       fault;
 } hkm_msg;
 
 // ---- Home transactions ------------------------------------------------------------
@@ -414,6 +419,14 @@ typedef struct {
   int       tid;
 } hkm_event;
 
+// ---- Deliberate agent faults ---------------------------------------------------------
+#define HKM_MAX_FAULTS 64
+
+typedef struct {
+  long long cycle;
+  int       agent;
+} hkm_fault;
+
 // ---- Whole model ----------------------------------------------------------------------
 typedef struct {
   int        num_agents;
@@ -463,6 +476,9 @@ typedef struct {
   int        n_ev;
   int        cap_ev;
 
+  hkm_fault  faults[HKM_MAX_FAULTS];
+  int        n_faults;
+
   char       why[512];
   long long  stat[HKM_STAT_COUNT];
 } hkm_model;
@@ -500,6 +516,7 @@ void        hkm_check_cover(int line, const char *rule);
 int         hkm_agent_send(hkm_event *e);
 int         hkm_agent_deliver(hkm_event *e);
 int         hkm_agent_store(hkm_event *e);
+int         hkm_agent_fault(hkm_event *e);
 void        hkm_agent_final(void);
 
 // Home rules

@@ -359,6 +359,36 @@ int hkm_agent_send(hkm_event *e) {
   }
 }
 
+// A response or data message to the home that no rule explains, sent where
+// the testbench announced a fault. The agent's state does not change.
+int hkm_agent_fault(hkm_event *e) {
+  int a = e->src;
+  int f;
+  int m;
+  if (e->dst != hkm.home) return 0;
+  switch (e->h.op) {
+    case OP_SNP_RESP:
+    case OP_FWD_ACK:
+    case OP_COMP_ACK:
+    case OP_SNP_RESP_DATA:
+    case OP_FWD_ACK_DATA:
+    case OP_WRITE_DATA:
+      break;
+    default:
+      return 0;
+  }
+  for (f = 0; f < hkm.n_faults; f++) {
+    if (hkm.faults[f].agent == a && hkm.faults[f].cycle == e->cycle) break;
+  }
+  if (f == hkm.n_faults) return 0;
+  hkm.faults[f] = hkm.faults[--hkm.n_faults];
+  m = hkm_msg_sent(a, hkm.home, &e->h, hkm_line_get(e->h.addr >> 6), e->data);
+  hkm.msgs[m].fault = 1;
+  hkm_trace("agent %d sends stray %s htid=%u txn=%u line=%llx", a, hkm_op_name((int)e->h.op),
+            e->h.htid, e->h.txn, (unsigned long long)(e->h.addr >> 6));
+  return 1;
+}
+
 // ---- Receiving ---------------------------------------------------------------------------
 
 static void owe_compack(int a, int line, int txn, int htid) {

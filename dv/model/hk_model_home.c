@@ -743,6 +743,47 @@ static void home_write_data(int a, const hkm_hdr *h, const hkm_val *v, int line)
   try_release(ti);
 }
 
+// A tracker that would take this message as its own
+static int tracker_expects(int a, const hkm_hdr *h, int line) {
+  int ti = h->htid < HKM_NUM_TRK ? hkm.tid_map[h->htid] : -1;
+  hkm_htxn *t;
+  if (ti < 0) {
+    ti = hkm.lines[line].active;
+    if (ti < 0 || hkm.tx[ti].tid >= 0) return 0;
+  }
+  t = &hkm.tx[ti];
+  if (t->line != line || t->state != H_ACTIVE) return 0;
+  switch (h->op) {
+    case OP_SNP_RESP:
+    case OP_SNP_RESP_DATA:
+      return ((t->ack_wait >> a) & 1u) && t->fwd_owner < 0;
+    case OP_FWD_ACK:
+    case OP_FWD_ACK_DATA:
+      return t->fwd_owner == a && ((t->ack_wait >> a) & 1u);
+    case OP_COMP_ACK:
+      return t->agent == a && t->txn == (int)h->txn && t->compack_wait;
+    case OP_WRITE_DATA:
+      return t->agent == a && t->txn == (int)h->txn && t->wdata_wait;
+    default:
+      return 0;
+  }
+}
+
+// A stray message is dropped: nothing at the home changes, so any later
+// message it caused finds no rule.
+static void home_stray(int a, const hkm_hdr *h, int line) {
+  char seen[128];
+  if (tracker_expects(a, h, line)) {
+    snprintf(seen, sizeof seen, "%s from agent %d htid=%u txn=%u is expected by a live tracker",
+             hkm_op_name((int)h->op), a, h->htid, h->txn);
+    hkm_error("agent fault", "a message no tracker expects", seen);
+    return;
+  }
+  hkm.stat[HKM_STAT_DROPPED_STRAYS]++;
+  hkm_trace("home drops stray %s from agent %d htid=%u line=%llx", hkm_op_name((int)h->op), a,
+            h->htid, (unsigned long long)hkm_line_addr(line));
+}
+
 int hkm_home_accept(hkm_event *e) {
   int a = e->src;
   int m = hkm_msg_find(a, hkm.home, &e->h, (int)e->h.beat, 1, e->data);
@@ -750,6 +791,7 @@ int hkm_home_accept(hkm_event *e) {
   hkm_hdr h;
   hkm_val v;
   int line;
+  int fault;
 
   if (m < 0) {
     hkm_why("%s from agent %d in flight", hkm_op_name((int)e->h.op), a);
@@ -762,7 +804,12 @@ int hkm_home_accept(hkm_event *e) {
   line = p->line;
   memcpy(&v.w[0], p->data[0], sizeof p->data[0]);
   memcpy(&v.w[4], p->data[1], sizeof p->data[1]);
+  fault = p->fault;
   hkm_msg_free(m);
+  if (fault) {
+    home_stray(a, &h, line);
+    return 1;
+  }
 
   switch (h.op) {
     case OP_SNP_RESP:

@@ -1165,6 +1165,71 @@ static void sc_claim_recall(void) {
   comp_ack(14, 1, 23, lines[0]);
 }
 
+// Announced strays while a tracker is busy on another line: the home drops
+// them and the transaction goes on.
+static void sc_stray_dropped(void) {
+  unsigned long long l = lineaddr(26, 18);
+  unsigned long long other = lineaddr(27, 18);
+  line_t v0 = initial(l);
+  line_t junk = pattern(26);
+  request(0, RS, 1, l);
+  commit(l, E, 0, 0, 4);
+  tick();
+  mem_read(l, &v0, 0);
+  tick();
+  comp_data(0, 1, 4, l, E, &v0);
+  errs += hkm_expect_agent_fault(cyc, 2);
+  errs += hkm_expect_agent_fault(cyc, 3);
+  flits(0, 2, HOME, mk(COMP_ACK, 2, 0, 9, 63, other), NULL);
+  flits(0, 3, HOME, mk(SNP_RESP_DATA, 3, 0, 0, 4, l), junk.w);
+  tick();
+  flits(1, 2, HOME, mk(COMP_ACK, 2, 0, 9, 63, other), NULL);
+  flits(1, 3, HOME, mk(SNP_RESP_DATA, 3, 0, 0, 4, l), junk.w);
+  tick();
+  comp_ack(0, 1, 4, l);
+}
+
+// A stray that was not announced is an agent error.
+static void bad_stray_unannounced(void) {
+  unsigned long long l = lineaddr(28, 18);
+  msg(2, HOME, mk(COMP_ACK, 2, 0, 9, 63, l), NULL);
+}
+
+// An announced stray that a live tracker expects is no stray: here a FwdAck
+// sent before the forward reached the owner.
+static void bad_stray_expected(void) {
+  unsigned long long l = lineaddr(29, 18);
+  hdr_t fwd = fwd_snoop(SNP_FWD_U, 1, 5, l, 2, 1);
+  read_miss(1, RS, 1, 4, l);
+  request(2, RU, 1, l);
+  commit(l, E, 0, 2, 5);
+  tick();
+  flits(0, HOME, 1, fwd, NULL);
+  errs += hkm_expect_agent_fault(cyc, 1);
+  flits(0, 1, HOME, mk(FWD_ACK, 1, 0, 0, 5, l), NULL);
+  tick();
+  flits(1, 1, HOME, mk(FWD_ACK, 1, 0, 0, 5, l), NULL);
+  tick();
+}
+
+// The home may not act on a dropped stray.
+static void bad_stray_answered(void) {
+  unsigned long long l = lineaddr(30, 18);
+  hdr_t h;
+  errs += hkm_expect_agent_fault(cyc, 2);
+  msg(2, HOME, mk(COMP_ACK, 2, 0, 9, 63, l), NULL);
+  h = mk(COMP, 0, 2, 9, 63, l);
+  h.err = 1;
+  msg(HOME, 2, h, NULL);
+}
+
+// An announced stray must be sent in its cycle.
+static void bad_stray_missing(void) {
+  errs += hkm_expect_agent_fault(cyc, 5);
+  tick();
+  tick();
+}
+
 // Unchanged entries written again count once.
 static void sc_duplicate_commit(void) {
   unsigned long long l = lineaddr(25, 17);
@@ -2214,6 +2279,7 @@ static const scenario_t scenarios[] = {
   {"duplicate_commit",              sc_duplicate_commit,              1, 32},
   {"install_shared_tid",            sc_install_shared_tid,            1, 32},
   {"txn_reuse",                     sc_txn_reuse,                     1, 32},
+  {"stray_dropped",                 sc_stray_dropped,                 1, 32},
   {"lp64_coarse",                   sc_lp64_coarse,                   1, 64},
   {"random_1",                      sc_random_1,                      1, 32},
   {"random_2",                      sc_random_2,                      1, 32},
@@ -2248,7 +2314,11 @@ static const scenario_t scenarios[] = {
   {"bad_readunique_state_s",        bad_readunique_state_s,           0, 32},
   {"bad_too_many_requests",         bad_too_many_requests,            0, 32},
   {"bad_victim_busy_line",          bad_victim_busy_line,             0, 32},
-  {"bad_fenced_without_notice",     bad_fenced_without_notice,        0, 32}
+  {"bad_fenced_without_notice",     bad_fenced_without_notice,        0, 32},
+  {"bad_stray_unannounced",         bad_stray_unannounced,            0, 32},
+  {"bad_stray_expected",            bad_stray_expected,               0, 32},
+  {"bad_stray_answered",            bad_stray_answered,               0, 32},
+  {"bad_stray_missing",             bad_stray_missing,                0, 32}
 };
 
 int main(int argc, char **argv) {

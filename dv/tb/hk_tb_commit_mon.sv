@@ -28,6 +28,10 @@ module hk_tb_commit_mon
         model_add(hkm_commit(
                   cycle, longint'(line), int'(entry.state), sharers, int'(entry.owner), int'(tid)));
       end
+      if (valid && log_on)
+        commit_log.push_back('{cycle: cycle, line: longint'(line), state: int'(entry.state),
+                             owner: int'(entry.owner), victim: vic_valid,
+                             victim_line: longint'(vic_line)});
     end
     if (rst_n && valid && hot_on && longint'(line) == hot_line)
       hot_commit_seen(int'(entry.owner), int'(entry.state));

@@ -60,6 +60,10 @@ package hk_tb_pkg;
     input int cycle,
     input longint line
   );
+  import "DPI-C" function int hkm_expect_agent_fault(
+    input int cycle,
+    input int agent
+  );
   import "DPI-C" function int hkm_max_retry_wait();
   import "DPI-C" function longint hkm_stat(input int id);
   import "DPI-C" function string hkm_stat_name(input int id);
@@ -162,6 +166,32 @@ package hk_tb_pkg;
   int hot_wait_max;
   int hot_done;
 
+  // Event logs of the directed tests: every inbound flit and every commit
+  typedef struct {
+    int      cycle;
+    int      src;
+    opcode_e op;
+    longint  line;
+  } tb_accept_t;
+
+  typedef struct {
+    int     cycle;
+    longint line;
+    int     state;
+    int     owner;
+    bit     victim;
+    longint victim_line;
+  } tb_commit_t;
+
+  bit log_on;
+  tb_accept_t accept_log[$];
+  tb_commit_t commit_log[$];
+
+  // CompData checked against memory: served while memory still held older data
+  bit bypass_watch[longint];
+  int bypass_served;
+  int bypass_checked;
+
   localparam int MEM_ERR_SLVERR = 1;
   localparam int MEM_ERR_POISON = 2;
 
@@ -217,6 +247,12 @@ package hk_tb_pkg;
     foreach (hot_wait_start[i]) hot_wait_start[i] = -1;
     hot_wait_max = 0;
     hot_done     = 0;
+    log_on       = 1'b0;
+    accept_log.delete();
+    commit_log.delete();
+    bypass_watch.delete();
+    bypass_served  = 0;
+    bypass_checked = 0;
   endfunction
 
   // ---- Helpers -------------------------------------------------------------------

@@ -139,6 +139,7 @@ task automatic finish_test();
   wait_idle();
   model_add(hkm_final(cycle));
   hkm_report();
+  check_credits("at the end");
   if (model_errors != 0) fail($sformatf("%0d model errors at the end", model_errors));
   if (tb_errors != 0) fail($sformatf("%0d testbench errors", tb_errors));
   foreach (required[i])
@@ -883,28 +884,6 @@ task automatic t_req_errors();
   finish_test();
 endtask
 
-// A CompAck and a SnpResp that no tracker expects, sent while every tracker
-// is idle. The home drops both and returns their credits.
-task automatic t_stray_response();
-  longint   line;
-  tb_flit_t f;
-  net_delay_max = 3;
-  start();
-  line = mk_line(1150, 42);
-  run_cmd(0, OP_READ_UNIQUE, line);
-  settle(5);
-  f          = agents[2].make(OP_COMP_ACK, CH_RSP, HOME, line);
-  f.hdr.txn  = 8'd77;
-  f.hdr.htid = tid_t'(NUM_TRK - 1);
-  agents[2].send(f);
-  f          = agents[3].make(OP_SNP_RESP, CH_RSP, HOME, line);
-  f.hdr.htid = tid_t'(NUM_TRK - 2);
-  agents[3].send(f);
-  settle(5);
-  for (int i = 0; i < 2 * IN_RSP_DEPTH; i++) send_cmd(4 + i, OP_READ_SHARED, line);
-  finish_test();
-endtask
-
 task automatic t_atomics();
   longint line;
   net_delay_max = 5;
@@ -934,6 +913,438 @@ task automatic t_atomics();
       settle(5);
     end
   end
+  finish_test();
+endtask
+
+// ---- Stray responses ---------------------------------------------------------------------
+// Every inbound channel holds its full depth of credits once the link is idle
+task automatic check_credits(string when);
+  int depth[3];
+  depth = '{IN_REQ_DEPTH, IN_RSP_DEPTH, IN_DAT_DEPTH};
+  for (int ch = 0; ch < 3; ch++)
+    if (net.in_credit[ch] != depth[ch])
+      tb_error(
+          $sformatf(
+          "%s: %s credits expected %0d seen %0d", when, chan_e'(ch), depth[ch], net.in_credit[ch]));
+endtask
+
+// A response or data message no tracker expects, announced to the model so
+// it checks that the home drops it
+task automatic send_stray(int agent, opcode_e op, int htid, int txn, longint line, bit [63:0] fill);
+  tb_flit_t f;
+  bit       data_msg;
+  data_msg = op == OP_SNP_RESP_DATA || op == OP_FWD_ACK_DATA || op == OP_WRITE_DATA;
+  f = agents[agent].make(op, data_msg ? CH_DAT : CH_RSP, HOME, line);
+  f.hdr.htid = tid_t'(htid);
+  if (op == OP_COMP_ACK || op == OP_WRITE_DATA) f.hdr.txn = txn_t'(txn);
+  if (op == OP_WRITE_DATA) f.hdr.state = ST_M;
+  model_add(hkm_expect_agent_fault(cycle, agent));
+  if (data_msg) agents[agent].send_line(f, {8{fill}}, fill[0]);
+  else agents[agent].send(f);
+endtask
+
+function automatic opcode_e stray_op(int index);
+  opcode_e ops[6];
+  ops = '{OP_COMP_ACK, OP_SNP_RESP, OP_FWD_ACK, OP_SNP_RESP_DATA, OP_FWD_ACK_DATA, OP_WRITE_DATA};
+  return ops[index%6];
+endfunction
+
+// Strays of every kind while no tracker is busy, then a burst deeper than the
+// inbound buffers. The home drops each one and returns its credit, and the
+// line they name is served as before.
+task automatic t_stray_response();
+  longint line;
+  net_delay_max = 3;
+  need("dropped_strays");
+  start();
+  line = mk_line(1150, 42);
+  run_cmd(0, OP_READ_UNIQUE, line);
+  run_store(0, line);
+  settle(5);
+
+  for (int i = 0; i < 6; i++)
+    send_stray(2 + i, stray_op(i), NUM_TRK - 1 - i, 77 + i, line, 64'hdead_0000 + 64'(i));
+  settle(5);
+  check_credits("after strays to an idle home");
+
+  for (int i = 0; i < 2 * IN_RSP_DEPTH; i++)
+    send_stray(8 + i % 8, stray_op(i), i * 5 % NUM_TRK, i, mk_line(1151 + i % 3, 42), 64'(i));
+  settle(5);
+  check_credits("after a burst of strays");
+
+  for (int i = 0; i < 2 * IN_RSP_DEPTH; i++) send_cmd(4 + i, OP_READ_SHARED, line);
+  finish_test();
+endtask
+
+// Strays from agents that take no part in the traffic, so no tracker expects
+// anything from them, with any tracker index, while trackers are busy. Only
+// the kinds selected by +stray_kinds (a bit per kind, all by default) are sent.
+task automatic t_stray_live();
+  hk_tb_rng rng;
+  int       sent;
+  int       kinds;
+  int       kind;
+  rng = new(seed, 3100);
+  if (!$value$plusargs("stray_kinds=%d", kinds)) kinds = 63;
+  net_delay_max = 3;
+  pool_small();
+  active_agents = 16;
+  issue_pm      = 80;
+  need("dropped_strays");
+  start();
+  random_on = 1'b1;
+  sent      = 0;
+  repeat (4000) begin
+    @(negedge clk);
+    kind = rng.range(0, 5);
+    if (rng.pct(5) && kinds[kind]) begin
+      send_stray(24 + rng.range(0, 7), stray_op(kind), rng.range(0, NUM_TRK - 1), rng.range(0, 255),
+                 pool[rng.range(0, pool.size()-1)], rng.next64());
+      sent++;
+    end
+  end
+  random_on = 1'b0;
+  $display("tb_top: %0d strays under traffic", sent);
+  settle(5);
+  check_credits("after strays under traffic");
+  finish_test();
+endtask
+
+// ---- Claims, victim window and write buffer bypass ---------------------------------------
+// The first request for a line from an agent accepted at or after a cycle, -1
+// when there is none
+function automatic int accepted_at(int agent, opcode_e op, longint line, int after);
+  foreach (accept_log[i])
+  if (accept_log[i].cycle >= after && accept_log[i].src == agent && accept_log[i].op == op &&
+        accept_log[i].line == line)
+    return accept_log[i].cycle;
+  return -1;
+endfunction
+
+// The first commit of a line to E with this owner at or after a cycle
+function automatic int commit_index(longint line, int owner, int after);
+  foreach (commit_log[i])
+  if (commit_log[i].cycle >= after && commit_log[i].line == line &&
+        commit_log[i].state == int'(DIR_E) && commit_log[i].owner == owner)
+    return i;
+  return -1;
+endfunction
+
+// Twelve lines in one set: line shared_index in S (agents 0 and 1), the others
+// in E, owned by agents 2 to 12
+task automatic fill_set(int set, int tag, int shared_index, output longint lines[WAYS]);
+  int owner;
+  foreach (lines[i]) lines[i] = mk_line(tag + i, set);
+  run_cmd(0, OP_READ_SHARED, lines[shared_index]);
+  run_cmd(1, OP_READ_SHARED, lines[shared_index]);
+  owner = 2;
+  foreach (lines[i]) begin
+    if (i == shared_index) continue;
+    send_cmd(owner, OP_READ_UNIQUE, lines[i]);
+    owner++;
+  end
+  settle(5);
+endtask
+
+// Every way of a set is held by a long transaction and one holds an S entry.
+// Two misses to new lines of the set arrive one cycle apart: one claims the S
+// way, the other another way, or it waits. Acks are slow, so the set stays full.
+task automatic t_claim_two();
+  longint lines        [WAYS];
+  longint miss         [   2];
+  int     agent        [   2];
+  int     hold;
+  int     shared_index;
+  int     accepted     [   2];
+  int     index        [   2];
+  int     last;
+  int     first_ack;
+  int     on_shared;
+  int     looked;
+  string  way_kind;
+  need("victims");
+  net_delay_max = 3;
+  mem_lat       = 20;
+  start();
+  log_on = 1'b1;
+  for (int round = 0; round < 4; round++) begin
+    int set;
+    set          = 700 + round * 37;
+    shared_index = (round * 5) % WAYS;
+    fill_set(set, 10, shared_index, lines);
+
+    // Holders: a ReadShared keeps the S entry, forwarding ReadUniques keep E
+    net_extra[OP_COMP_ACK]     = 800;
+    net_extra[OP_FWD_ACK]      = 800;
+    net_extra[OP_FWD_ACK_DATA] = 800;
+    hold                       = cycle;
+    foreach (lines[i])
+    send_cmd(20 + i, i == shared_index ? OP_READ_SHARED : OP_READ_UNIQUE, lines[i]);
+    looked = 0;
+    for (int wait_cycles = 0; wait_cycles < 300 && looked < WAYS; wait_cycles++) begin
+      @(negedge clk);
+      looked = 0;
+      foreach (lines[i])
+      if (commit_index(lines[i], i == shared_index ? -1 : 20 + i, hold) >= 0) looked++;
+      foreach (commit_log[k])
+      if (commit_log[k].cycle >= hold && commit_log[k].line == lines[shared_index] &&
+            commit_log[k].state == int'(DIR_S))
+        looked++;
+    end
+    if (looked != WAYS)
+      fail($sformatf("round %0d: %0d of %0d holders committed", round, looked, WAYS));
+    repeat (10) @(negedge clk);
+
+    // The two misses reach the port together and are accepted one after the other
+    agent[0]      = 14 + round % 2;
+    agent[1]      = 15 - round % 2;
+    miss[0]       = mk_line(10 + WAYS, set);
+    miss[1]       = mk_line(11 + WAYS, set);
+    net_delay_min = 1;
+    net_delay_max = 1;
+    send_cmd(agent[0], OP_READ_SHARED, miss[0]);
+    send_cmd(agent[1], round < 2 ? OP_READ_SHARED : OP_READ_UNIQUE, miss[1]);
+    repeat (4) @(negedge clk);
+    net_delay_min = 0;
+    net_delay_max = 3;
+    wait_idle();
+    foreach (net_extra[i]) net_extra[i] = 0;
+
+    // The case: both misses accepted one cycle apart while every holder waited
+    // for its acks
+    foreach (miss[m])
+    accepted[m] = accepted_at(agent[m], m == 1 && round >= 2 ? OP_READ_UNIQUE : OP_READ_SHARED,
+                              miss[m], hold);
+    if (accepted[0] < 0 || accepted[1] < 0 || (accepted[0] - accepted[1] != 1 &&
+                                               accepted[1] - accepted[0] != 1))
+      fail($sformatf(
+           "round %0d: misses accepted in cycles %0d and %0d, expected one cycle apart",
+           round,
+           accepted[0],
+           accepted[1]
+           ));
+    last = accepted[0] > accepted[1] ? accepted[0] : accepted[1];
+    first_ack = -1;
+    foreach (accept_log[k])
+    if (accept_log[k].cycle >= hold && first_ack < 0 &&
+          (accept_log[k].op == OP_COMP_ACK || accept_log[k].op == OP_FWD_ACK ||
+           accept_log[k].op == OP_FWD_ACK_DATA)) begin
+      foreach (lines[i]) if (accept_log[k].line == lines[i]) first_ack = accept_log[k].cycle;
+    end
+    if (first_ack >= 0 && first_ack <= last + 8)
+      fail($sformatf(
+           "round %0d: a holder ack arrived in cycle %0d, before the misses looked up (cycle %0d)",
+           round,
+           first_ack,
+           last
+           ));
+
+    // Each miss installed in place of a held line, after that line's holder
+    // ended, and exactly one of them took the S way
+    on_shared = 0;
+    foreach (miss[m]) begin
+      int slot;
+      index[m] = commit_index(miss[m], agent[m], accepted[m]);
+      if (index[m] < 0) fail($sformatf("round %0d: no commit of miss %0d", round, m));
+      if (!commit_log[index[m]].victim)
+        fail($sformatf("round %0d: miss %0d installed without a victim", round, m));
+      slot = -1;
+      foreach (lines[i]) if (lines[i] == commit_log[index[m]].victim_line) slot = i;
+      if (slot < 0)
+        fail($sformatf(
+             "round %0d: miss %0d took the way of line %0h, expected a held line of the set",
+             round,
+             m,
+             commit_log[index[m]].victim_line
+             ));
+      if (commit_log[index[m]].cycle <= first_ack)
+        fail($sformatf(
+             "round %0d: miss %0d installed in cycle %0d while every way was held (first ack %0d)",
+             round,
+             m,
+             commit_log[index[m]].cycle,
+             first_ack
+             ));
+      if (slot == shared_index) on_shared++;
+      way_kind = slot == shared_index ? "the S" : "an E";
+      $display("tb_top: claim_two round %0d miss %0d accepted %0d installed %0d over %s line %0h",
+               round, m, accepted[m], commit_log[index[m]].cycle, way_kind,
+               commit_log[index[m]].victim_line);
+    end
+    if (commit_log[index[0]].victim_line == commit_log[index[1]].victim_line)
+      fail(
+          $sformatf(
+          "round %0d: both misses took the way of line %0h", round, commit_log[index[0]].victim_line
+          ));
+    if (on_shared != 1)
+      fail($sformatf("round %0d: %0d misses took the S way, expected exactly one", round, on_shared
+           ));
+    settle(5);
+  end
+  finish_test();
+endtask
+
+// A miss whose victim, the only S line of a full set, gets a new request
+// accepted a few cycles before or after the miss: the victim choice must
+// notice the request (busy mask, or the CAM check and a replay) or the
+// request must wait behind the recall.
+task automatic t_victim_window();
+  longint  lines         [WAYS];
+  longint  miss;
+  int      accepted_miss;
+  int      accepted_late;
+  int      index;
+  int      offset;
+  int      seen          [int];
+  int      redirected;
+  opcode_e late_op;
+  int      late_agent;
+  string   victim_kind;
+  net_delay_max = 3;
+  mem_lat       = 30;
+  need("victims");
+  start();
+  log_on     = 1'b1;
+  redirected = 0;
+  for (int round = 0; round < 2 * 11; round++) begin
+    int set;
+    int start_cycle;
+    offset = -3 + round % 11;
+    set    = 1200 + round * 29;
+    fill_set(set, 20, 0, lines);
+    miss = mk_line(20 + WAYS, set);
+    case (round % 3)
+      0: begin
+        late_op    = OP_READ_SHARED;
+        late_agent = 15;
+      end
+      1: begin
+        late_op    = OP_READ_UNIQUE;
+        late_agent = 15;
+      end
+      default: begin
+        late_op    = OP_EVICT;
+        late_agent = 1;
+      end
+    endcase
+
+    // Zero network delay: a command is accepted one cycle after its issue
+    net_delay_max = 0;
+    start_cycle   = cycle;
+    if (offset < 0) begin
+      send_cmd(late_agent, late_op, lines[0]);
+      repeat (-offset) @(negedge clk);
+      send_cmd(14, OP_READ_SHARED, miss);
+    end else begin
+      send_cmd(14, OP_READ_SHARED, miss);
+      repeat (offset) @(negedge clk);
+      send_cmd(late_agent, late_op, lines[0]);
+    end
+    wait_idle();
+    net_delay_max = 3;
+
+    accepted_miss = accepted_at(14, OP_READ_SHARED, miss, start_cycle);
+    accepted_late = accepted_at(late_agent, late_op, lines[0], start_cycle);
+    index         = commit_index(miss, 14, start_cycle);
+    if (accepted_miss < 0 || accepted_late < 0 || index < 0 || !commit_log[index].victim)
+      fail($sformatf(
+           "round %0d: miss accepted %0d, late request accepted %0d, install %0d",
+           round,
+           accepted_miss,
+           accepted_late,
+           index
+           ));
+    seen[accepted_late-accepted_miss] = 1;
+    if (accepted_late > accepted_miss && commit_log[index].victim_line != lines[0]) redirected++;
+    victim_kind = commit_log[index].victim_line == lines[0] ? "the S line" : "an E line";
+    $display(
+        "tb_top: victim_window offset %0d: %s accepted %0d, miss accepted %0d, installed %0d over %s",
+        accepted_late - accepted_miss, late_op.name(), accepted_late, accepted_miss,
+        commit_log[index].cycle, victim_kind);
+    settle(5);
+  end
+  for (int o = -3; o <= 3; o++)
+    if (o != 0 && !seen.exists(o)) fail($sformatf("no request was accepted at offset %0d", o));
+  if (redirected == 0)
+    fail(
+        "no later request turned the miss away from the S line, so the victim check was not reached");
+  finish_test();
+endtask
+
+// WriteBack of a dirty line followed at once by ReadShared of the line from
+// another agent, over many lines and several passes, with memory slow to take
+// writes: the read must see the write still in the write buffer.
+task automatic t_wb_stream_bypass();
+  localparam int LINES = 48;
+  localparam int PASSES = 4;
+  longint   lines       [LINES];
+  int       holder;
+  int       reader;
+  int       pairs;
+  int       tight;
+  int       start_cycle;
+  hk_tb_rng rng;
+  rng = new(seed, 3200);
+  need("writeback_owner_dirty");
+  net_delay_min = 0;
+  net_delay_max = 0;
+  mem_lat       = 40;
+  mem_aw_pct    = 8;
+  mem_w_pct     = 8;
+  start();
+  log_on = 1'b1;
+  foreach (lines[i]) begin
+    lines[i] = mk_line(1400 + i / 16, (i * 53 + 7) % NUM_SETS);
+    bypass_watch[lines[i]] = 1'b1;
+    send_cmd(i % NUM_AGENTS, OP_READ_UNIQUE, lines[i]);
+  end
+  wait_idle();
+  pairs = 0;
+  tight = 0;
+  for (int pass = 0; pass < PASSES; pass++) begin
+    // A read that overtook its WriteBack was forwarded and left the next
+    // holder in S, which must take the line unique before its store
+    foreach (lines[i]) begin
+      holder = (i + pass * 7) % NUM_AGENTS;
+      if (agents[holder].state_of(lines[i]) == ST_S) send_cmd(holder, OP_READ_UNIQUE, lines[i]);
+    end
+    wait_idle();
+    foreach (lines[i]) send_store((i + pass * 7) % NUM_AGENTS, lines[i]);
+    wait_idle();
+    start_cycle = cycle;
+    foreach (lines[i]) begin
+      holder = (i + pass * 7) % NUM_AGENTS;
+      reader = (i + pass * 7 + 7) % NUM_AGENTS;
+      send_cmd(holder, OP_WRITE_BACK, lines[i]);
+      @(negedge clk);
+      send_cmd(reader, OP_READ_SHARED, lines[i]);
+      // Gaps long enough that the link is seldom busy when the pair arrives
+      repeat (rng.range(6, 12)) @(negedge clk);
+    end
+    wait_idle();
+    foreach (lines[i]) begin
+      int wb;
+      int rs;
+      holder = (i + pass * 7) % NUM_AGENTS;
+      reader = (i + pass * 7 + 7) % NUM_AGENTS;
+      wb = accepted_at(holder, OP_WRITE_BACK, lines[i], start_cycle);
+      rs = accepted_at(reader, OP_READ_SHARED, lines[i], start_cycle);
+      if (wb < 0 || rs < 0)
+        fail($sformatf("pass %0d line %0d: a request was never accepted", pass, i));
+      pairs++;
+      if (rs == wb + 1) tight++;
+    end
+  end
+  $display(
+      "tb_top: wb_stream_bypass %0d pairs, %0d read the cycle after the WriteBack, %0d of %0d reads served ahead of memory",
+      pairs, tight, bypass_served, bypass_checked);
+  if (tight < pairs / 2)
+    fail($sformatf("only %0d of %0d reads followed their WriteBack at once", tight, pairs));
+  if (bypass_served < pairs / 4)
+    fail($sformatf(
+         "only %0d reads were served while memory held older data, so the bypass was not reached",
+         bypass_served
+         ));
   finish_test();
 endtask
 
@@ -1069,6 +1480,10 @@ task automatic run_test(string name);
     "dirty_poison":       t_dirty_poison();
     "req_errors":         t_req_errors();
     "stray_response":     t_stray_response();
+    "stray_live":         t_stray_live();
+    "claim_two":          t_claim_two();
+    "victim_window":      t_victim_window();
+    "wb_stream_bypass":   t_wb_stream_bypass();
     "atomics":            t_atomics();
     "latency":            t_latency();
     "fairness":           t_fairness();

@@ -294,6 +294,7 @@ module tb_top;
 
   function automatic void observe_out(tb_flit_t f);
     if (probe_on && f.ch == CH_SNP && probe_req >= 0 && probe_snp < 0) probe_snp = cycle;
+    observe_bypass(f);
     if (hot_on && f.hdr.opcode == OP_RETRY && f.dst < NUM_AGENTS) begin
       int txn;
       txn = int'(f.hdr.txn);
@@ -306,6 +307,20 @@ module tb_top;
 
   function automatic void observe_in(tb_flit_t f);
     if (probe_on && f.ch == CH_REQ && probe_req < 0) probe_req = cycle;
+    if (log_on)
+      accept_log.push_back('{cycle: cycle, src: f.src, op: f.hdr.opcode,
+                           line: longint'(addr_line(f.hdr.addr))});
+  endfunction
+
+  // A CompData beat that differs from memory was served from the write buffer
+  function automatic void observe_bypass(tb_flit_t f);
+    longint     line;
+    line_data_t stored;
+    line = longint'(addr_line(f.hdr.addr));
+    if (f.hdr.opcode != OP_COMP_DATA || f.hdr.beat != 1'b0 || !bypass_watch.exists(line)) return;
+    stored = u_mem.contents.exists(line) ? u_mem.contents[line] : mem_init_value(line);
+    bypass_checked++;
+    if (stored[DATA_W-1:0] != f.data) bypass_served++;
   endfunction
 
   // At most one Retry reaches an agent per cycle, which keeps the order of

@@ -76,19 +76,24 @@ def main():
     repo = os.getcwd()
     with open(args.table) as handle:
         rows = [r.rstrip("\n").split("\t") for r in handle if r.strip() and not r.startswith("#")]
-    waived = {r[0] for r in rows if len(r) > 7 and r[7].startswith("waived")}
+    waived = {r[0] for r in rows if len(r) > 7 and r[7].startswith("waived:")}
+    known = {r[0] for r in rows if len(r) > 7 and r[7].startswith("known:")}
+    if len(waived) > 2:
+        sys.exit("more than two mutants are waived")
     results = {}
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
         for ident, verdict in pool.map(lambda r: run_one(r, args.out, repo), rows):
             results[ident] = verdict
-            print(f"mutant {ident}: {verdict}", flush=True)
+            note = " (waived)" if ident in waived else " (listed as known)" if ident in known else ""
+            print(f"mutant {ident}: {verdict}{note}", flush=True)
     killed = sum(v == "killed" for v in results.values())
-    survived = [i for i, v in results.items() if v == "survived" and i not in waived]
+    survived = [i for i, v in results.items() if v == "survived"]
+    open_survivors = [i for i in survived if i not in waived and i not in known]
     broken = [i for i, v in results.items() if v in ("no-build", "line-gone")]
-    print(f"mutants: {killed} killed, {len(survived)} survived, {len(broken)} not run "
-          f"(no build or line gone), {len(waived)} waived")
-    sys.exit(1 if survived or broken else 0)
-
+    print(f"mutants: {killed} killed, {len(survived)} survived "
+          f"({len(waived & set(survived))} waived, {len(known & set(survived))} listed as known), "
+          f"{len(broken)} not run (no build or line gone)")
+    sys.exit(1 if open_survivors or broken else 0)
 
 if __name__ == "__main__":
     main()

@@ -12,72 +12,72 @@ package hk_pkg;
   localparam bit LP64 = 1'b0;
 `endif
 
-  localparam int NUM_AGENTS     = LP64 ? 64 : 32;
-  localparam int AGENT_W        = LP64 ? 6 : 5;
-  localparam int MAX_AGENT_REQ  = 8;
-  localparam int NUM_PTRS       = 4;
+  localparam int NUM_AGENTS = LP64 ? 64 : 32;
+  localparam int AGENT_W = LP64 ? 6 : 5;
+  localparam int MAX_AGENT_REQ = 8;
+  localparam int NUM_PTRS = 4;
   // Coarse groups of the LP64 encoding, which is not built yet
   /* verilator lint_off UNUSEDPARAM */
-  localparam int NUM_GROUPS     = 8;
+  localparam int NUM_GROUPS = 8;
   /* verilator lint_on UNUSEDPARAM */
 
   // ---- Addresses ---------------------------------------------------------------
-  localparam int ADDR_W         = 48;
-  localparam int LINE_OFS_W     = 6;
-  localparam int LINE_W         = ADDR_W - LINE_OFS_W;
-  localparam int SLICE_W        = 4;
-  localparam int SET_W          = 11;
-  localparam int TAG_W          = LINE_W - SLICE_W - SET_W;
-  localparam int NUM_SETS       = 1 << SET_W;
+  localparam int ADDR_W = 48;
+  localparam int LINE_OFS_W = 6;
+  localparam int LINE_W = ADDR_W - LINE_OFS_W;
+  localparam int SLICE_W = 4;
+  localparam int SET_W = 11;
+  localparam int TAG_W = LINE_W - SLICE_W - SET_W;
+  localparam int NUM_SETS = 1 << SET_W;
 
-  typedef logic [ADDR_W-1:0]  addr_t;
-  typedef logic [LINE_W-1:0]  line_t;
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [LINE_W-1:0] line_t;
   typedef logic [SLICE_W-1:0] slice_t;
-  typedef logic [SET_W-1:0]   set_t;
-  typedef logic [TAG_W-1:0]   tag_t;
+  typedef logic [SET_W-1:0] set_t;
+  typedef logic [TAG_W-1:0] tag_t;
 
   // ---- Filter geometry -----------------------------------------------------------
-  localparam int WAYS           = 12;
-  localparam int WAY_W          = 4;
-  localparam int BANKS          = 8;
-  localparam int BANK_W         = 3;
-  localparam int WAY_GROUPS     = 4;
+  localparam int WAYS = 12;
+  localparam int WAY_W = 4;
+  localparam int BANKS = 8;
+  localparam int BANK_W = 3;
+  localparam int WAY_GROUPS = 4;
   localparam int WAYS_PER_GROUP = 3;
-  localparam int ROWS           = NUM_SETS / BANKS;
-  localparam int ROW_W          = SET_W - BANK_W;
-  localparam int RAM_W          = 256;
+  localparam int ROWS = NUM_SETS / BANKS;
+  localparam int ROW_W = SET_W - BANK_W;
+  localparam int RAM_W = 256;
 
   typedef logic [WAY_W-1:0] way_t;
-  typedef logic [WAYS-1:0]  way_mask_t;
+  typedef logic [WAYS-1:0] way_mask_t;
 
   // ---- Trackers ----------------------------------------------------------------
-  localparam int NUM_TRK        = 64;
-  localparam int TID_W          = 6;
+  localparam int NUM_TRK = 64;
+  localparam int TID_W = 6;
   localparam int NUM_RECALL_TRK = 8;
-  localparam int NUM_GEN_TRK    = NUM_TRK - NUM_RECALL_TRK;
-  localparam int ACK_W          = AGENT_W + 1;
-  localparam int TXN_W          = 8;
+  localparam int NUM_GEN_TRK = NUM_TRK - NUM_RECALL_TRK;
+  localparam int ACK_W = AGENT_W + 1;
+  localparam int TXN_W = 8;
 
-  typedef logic [TID_W-1:0]      tid_t;
-  typedef logic [NUM_TRK-1:0]    tid_mask_t;
-  typedef logic [AGENT_W-1:0]    agent_t;
+  typedef logic [TID_W-1:0] tid_t;
+  typedef logic [NUM_TRK-1:0] tid_mask_t;
+  typedef logic [AGENT_W-1:0] agent_t;
   typedef logic [NUM_AGENTS-1:0] agent_vec_t;
-  typedef logic [TXN_W-1:0]      txn_t;
-  typedef logic [ACK_W-1:0]      ack_cnt_t;
+  typedef logic [TXN_W-1:0] txn_t;
+  typedef logic [ACK_W-1:0] ack_cnt_t;
 
   // ---- Data --------------------------------------------------------------------
-  localparam int DATA_W         = 256;
-  localparam int BEATS          = 2;
-  localparam int OPND_W         = 128;
-  localparam int WORD_W         = 64;
-  localparam int DBUF_RD_LAT    = 2;
+  localparam int DATA_W = 256;
+  localparam int BEATS = 2;
+  localparam int OPND_W = 128;
+  localparam int WORD_W = 64;
+  localparam int DBUF_RD_LAT = 2;
 
   typedef logic [DATA_W-1:0] beat_t;
   typedef logic [OPND_W-1:0] opnd_t;
   typedef logic [WORD_W-1:0] word_t;
 
   // ---- Link channels -------------------------------------------------------------
-  localparam int NUM_CH         = 4;
+  localparam int NUM_CH = 4;
 
   typedef enum logic [1:0] {
     CH_REQ = 2'd0,
@@ -86,37 +86,37 @@ package hk_pkg;
     CH_SNP = 2'd3
   } chan_e;
 
-  localparam int IN_REQ_DEPTH   = 8;
-  localparam int IN_RSP_DEPTH   = 8;
-  localparam int IN_DAT_DEPTH   = 8;
-  localparam int CRD_W          = 6;
+  localparam int IN_REQ_DEPTH = 8;
+  localparam int IN_RSP_DEPTH = 8;
+  localparam int IN_DAT_DEPTH = 8;
+  localparam int CRD_W = 6;
 
   // ---- Opcodes -------------------------------------------------------------------
   typedef enum logic [4:0] {
-    OP_NONE         = 5'h00,
-    OP_READ_SHARED  = 5'h01,
-    OP_READ_UNIQUE  = 5'h02,
-    OP_CLEAN_UNIQUE = 5'h03,
-    OP_WRITE_BACK   = 5'h04,
-    OP_EVICT        = 5'h05,
-    OP_ATOMIC       = 5'h06,
-    OP_SNP_RESP     = 5'h08,
-    OP_FWD_ACK      = 5'h09,
-    OP_COMP_ACK     = 5'h0a,
-    OP_SNP_RESP_DATA = 5'h0c,
-    OP_FWD_ACK_DATA = 5'h0d,
-    OP_WRITE_DATA   = 5'h0e,
-    OP_COMP         = 5'h10,
-    OP_COMP_DBID    = 5'h11,
-    OP_RETRY        = 5'h12,
-    OP_CREDIT_GRANT = 5'h13,
-    OP_SNP_INV      = 5'h14,
+    OP_NONE           = 5'h00,
+    OP_READ_SHARED    = 5'h01,
+    OP_READ_UNIQUE    = 5'h02,
+    OP_CLEAN_UNIQUE   = 5'h03,
+    OP_WRITE_BACK     = 5'h04,
+    OP_EVICT          = 5'h05,
+    OP_ATOMIC         = 5'h06,
+    OP_SNP_RESP       = 5'h08,
+    OP_FWD_ACK        = 5'h09,
+    OP_COMP_ACK       = 5'h0a,
+    OP_SNP_RESP_DATA  = 5'h0c,
+    OP_FWD_ACK_DATA   = 5'h0d,
+    OP_WRITE_DATA     = 5'h0e,
+    OP_COMP           = 5'h10,
+    OP_COMP_DBID      = 5'h11,
+    OP_RETRY          = 5'h12,
+    OP_CREDIT_GRANT   = 5'h13,
+    OP_SNP_INV        = 5'h14,
     OP_SNP_FWD_SHARED = 5'h15,
     OP_SNP_FWD_UNIQUE = 5'h16,
-    OP_SNP_COPY     = 5'h17,
-    OP_COMP_DATA    = 5'h18,
-    OP_ATOMIC_RESULT = 5'h19,
-    OP_FWD_DATA     = 5'h1c
+    OP_SNP_COPY       = 5'h17,
+    OP_COMP_DATA      = 5'h18,
+    OP_ATOMIC_RESULT  = 5'h19,
+    OP_FWD_DATA       = 5'h1c
   } opcode_e;
 
   // ---- Cache and directory states ----------------------------------------------
@@ -170,9 +170,9 @@ package hk_pkg;
   // FM32: a full-map sharer vector. LP64: mode bit, four 6-bit pointers with
   // valid bits, or eight coarse group bits in coarse mode.
   localparam int PTR_FIELD_W = 1 + NUM_PTRS * AGENT_W + NUM_PTRS;
-  localparam int SHARER_W    = LP64 ? PTR_FIELD_W : NUM_AGENTS;
-  localparam int ENTRY_W     = TAG_W + 2 + SHARER_W + AGENT_W;
-  localparam int ECC_W       = 8;
+  localparam int SHARER_W = LP64 ? PTR_FIELD_W : NUM_AGENTS;
+  localparam int ENTRY_W = TAG_W + 2 + SHARER_W + AGENT_W;
+  localparam int ECC_W = 8;
   localparam int ENTRY_RAW_W = ENTRY_W + ECC_W;
 
   typedef logic [SHARER_W-1:0] sharers_t;
@@ -188,10 +188,10 @@ package hk_pkg;
 
   // ---- Pipeline operations ---------------------------------------------------------
   typedef enum logic [1:0] {
-    LK_REQ      = 2'd0,
-    LK_INSTALL  = 2'd1,
-    LK_IO       = 2'd2,
-    LK_MAINT    = 2'd3
+    LK_REQ     = 2'd0,
+    LK_INSTALL = 2'd1,
+    LK_IO      = 2'd2,
+    LK_MAINT   = 2'd3
   } lk_kind_e;
 
   // LK_INSTALL: tid is the recall tracker (line is the victim), aux_tid the
@@ -216,10 +216,10 @@ package hk_pkg;
 
   // Snoop jobs
   typedef enum logic [1:0] {
-    SNP_INV      = 2'd0,
-    SNP_FWD_S    = 2'd1,
-    SNP_FWD_U    = 2'd2,
-    SNP_COPY     = 2'd3
+    SNP_INV   = 2'd0,
+    SNP_FWD_S = 2'd1,
+    SNP_FWD_U = 2'd2,
+    SNP_COPY  = 2'd3
   } snp_kind_e;
 
   // dbuf writer kinds: memory data never overwrites a beat written by agent data

@@ -7,60 +7,60 @@ module hk_top
 #(
     parameter int IO_ID_W = 8
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  slice_t               slice_id,
+    input logic   clk,
+    input logic   rst_n,
+    input slice_t slice_id,
 
     // ---- Inbound link -------------------------------------------------------
-    input  logic                 lnk_in_valid,
-    input  chan_e                lnk_in_ch,
-    input  logic [HDR_W-1:0]     lnk_in_hdr,
-    input  beat_t                lnk_in_data,
-    output logic [NUM_CH-1:0]    lnk_in_crd_rtn,
+    input  logic               lnk_in_valid,
+    input  chan_e              lnk_in_ch,
+    input  logic  [ HDR_W-1:0] lnk_in_hdr,
+    input  beat_t              lnk_in_data,
+    output logic  [NUM_CH-1:0] lnk_in_crd_rtn,
 
     // ---- Outbound link ------------------------------------------------------
-    output logic                 lnk_out_valid,
-    output chan_e                lnk_out_ch,
-    output logic [HDR_W-1:0]     lnk_out_hdr,
-    output beat_t                lnk_out_data,
-    input  logic [NUM_CH-1:0]    lnk_out_crd_rtn,
+    output logic               lnk_out_valid,
+    output chan_e              lnk_out_ch,
+    output logic  [ HDR_W-1:0] lnk_out_hdr,
+    output beat_t              lnk_out_data,
+    input  logic  [NUM_CH-1:0] lnk_out_crd_rtn,
 
     // ---- Memory master, AXI4 ------------------------------------------------
     output logic                 mem_awvalid,
     input  logic                 mem_awready,
-    output logic [3:0]           mem_awid,
+    output logic  [         3:0] mem_awid,
     output addr_t                mem_awaddr,
-    output logic [7:0]           mem_awlen,
-    output logic [2:0]           mem_awsize,
-    output logic [1:0]           mem_awburst,
+    output logic  [         7:0] mem_awlen,
+    output logic  [         2:0] mem_awsize,
+    output logic  [         1:0] mem_awburst,
     output logic                 mem_awlock,
-    output logic [3:0]           mem_awcache,
-    output logic [2:0]           mem_awprot,
+    output logic  [         3:0] mem_awcache,
+    output logic  [         2:0] mem_awprot,
     output logic                 mem_wvalid,
     input  logic                 mem_wready,
     output beat_t                mem_wdata,
-    output logic [DATA_W/8-1:0]  mem_wstrb,
+    output logic  [DATA_W/8-1:0] mem_wstrb,
     output logic                 mem_wlast,
     output logic                 mem_wuser,
     input  logic                 mem_bvalid,
     output logic                 mem_bready,
-    input  logic [3:0]           mem_bid,
-    input  logic [1:0]           mem_bresp,
+    input  logic  [         3:0] mem_bid,
+    input  logic  [         1:0] mem_bresp,
     output logic                 mem_arvalid,
     input  logic                 mem_arready,
-    output logic [4:0]           mem_arid,
+    output logic  [         4:0] mem_arid,
     output addr_t                mem_araddr,
-    output logic [7:0]           mem_arlen,
-    output logic [2:0]           mem_arsize,
-    output logic [1:0]           mem_arburst,
+    output logic  [         7:0] mem_arlen,
+    output logic  [         2:0] mem_arsize,
+    output logic  [         1:0] mem_arburst,
     output logic                 mem_arlock,
-    output logic [3:0]           mem_arcache,
-    output logic [2:0]           mem_arprot,
+    output logic  [         3:0] mem_arcache,
+    output logic  [         2:0] mem_arprot,
     input  logic                 mem_rvalid,
     output logic                 mem_rready,
-    input  logic [4:0]           mem_rid,
+    input  logic  [         4:0] mem_rid,
     input  beat_t                mem_rdata,
-    input  logic [1:0]           mem_rresp,
+    input  logic  [         1:0] mem_rresp,
     input  logic                 mem_rlast,
     input  logic                 mem_ruser,
 
@@ -69,69 +69,69 @@ module hk_top
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 io_awvalid,
     output logic                 io_awready,
-    input  logic [IO_ID_W-1:0]   io_awid,
+    input  logic  [ IO_ID_W-1:0] io_awid,
     input  addr_t                io_awaddr,
-    input  logic [7:0]           io_awlen,
-    input  logic [2:0]           io_awsize,
-    input  logic [1:0]           io_awburst,
+    input  logic  [         7:0] io_awlen,
+    input  logic  [         2:0] io_awsize,
+    input  logic  [         1:0] io_awburst,
     input  logic                 io_awlock,
-    input  logic [3:0]           io_awcache,
-    input  logic [2:0]           io_awprot,
+    input  logic  [         3:0] io_awcache,
+    input  logic  [         2:0] io_awprot,
     input  logic                 io_wvalid,
     output logic                 io_wready,
     input  beat_t                io_wdata,
-    input  logic [DATA_W/8-1:0]  io_wstrb,
+    input  logic  [DATA_W/8-1:0] io_wstrb,
     input  logic                 io_wlast,
     output logic                 io_bvalid,
     input  logic                 io_bready,
-    output logic [IO_ID_W-1:0]   io_bid,
-    output logic [1:0]           io_bresp,
+    output logic  [ IO_ID_W-1:0] io_bid,
+    output logic  [         1:0] io_bresp,
     input  logic                 io_arvalid,
     output logic                 io_arready,
-    input  logic [IO_ID_W-1:0]   io_arid,
+    input  logic  [ IO_ID_W-1:0] io_arid,
     input  addr_t                io_araddr,
-    input  logic [7:0]           io_arlen,
-    input  logic [2:0]           io_arsize,
-    input  logic [1:0]           io_arburst,
+    input  logic  [         7:0] io_arlen,
+    input  logic  [         2:0] io_arsize,
+    input  logic  [         1:0] io_arburst,
     input  logic                 io_arlock,
-    input  logic [3:0]           io_arcache,
-    input  logic [2:0]           io_arprot,
+    input  logic  [         3:0] io_arcache,
+    input  logic  [         2:0] io_arprot,
     output logic                 io_rvalid,
     input  logic                 io_rready,
-    output logic [IO_ID_W-1:0]   io_rid,
+    output logic  [ IO_ID_W-1:0] io_rid,
     output beat_t                io_rdata,
-    output logic [1:0]           io_rresp,
+    output logic  [         1:0] io_rresp,
     output logic                 io_rlast,
 
     // ---- Maintenance, APB ---------------------------------------------------
-    input  logic                 apb_psel,
-    input  logic                 apb_penable,
-    input  logic                 apb_pwrite,
-    input  logic [11:0]          apb_paddr,
-    input  logic [31:0]          apb_pwdata,
-    output logic [31:0]          apb_prdata,
-    output logic                 apb_pready,
-    output logic                 apb_pslverr,
-    output logic                 irq
+    input  logic        apb_psel,
+    input  logic        apb_penable,
+    input  logic        apb_pwrite,
+    input  logic [11:0] apb_paddr,
+    input  logic [31:0] apb_pwdata,
+    output logic [31:0] apb_prdata,
+    output logic        apb_pready,
+    output logic        apb_pslverr,
+    output logic        irq
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ---- Unit connections -----------------------------------------------------
-  hk_req_if     req_bus ();
-  hk_evt_if     evt_bus ();
-  hk_lookup_if  lookup_bus ();
-  hk_busy_if    busy_bus ();
-  hk_decide_if  decide_bus ();
-  hk_commit_if  commit_bus ();
-  hk_trk_if     trk_bus ();
-  hk_snpjob_if  snpjob_bus ();
-  hk_mem_if     mem_bus ();
-  hk_atom_if    atom_bus ();
-  hk_msg_if     rsp_race_bus ();
-  hk_msg_if     rsp_retry_bus ();
-  hk_msg_if     snp_bus ();
-  hk_msg_if     dat_race_bus ();
-  hk_msg_if     dat_atom_bus ();
+  hk_req_if req_bus ();
+  hk_evt_if evt_bus ();
+  hk_lookup_if lookup_bus ();
+  hk_busy_if busy_bus ();
+  hk_decide_if decide_bus ();
+  hk_commit_if commit_bus ();
+  hk_trk_if trk_bus ();
+  hk_snpjob_if snpjob_bus ();
+  hk_mem_if mem_bus ();
+  hk_atom_if atom_bus ();
+  hk_msg_if rsp_race_bus ();
+  hk_msg_if rsp_retry_bus ();
+  hk_msg_if snp_bus ();
+  hk_msg_if dat_race_bus ();
+  hk_msg_if dat_atom_bus ();
   hk_dbuf_wr_if dbuf_wr_in_bus ();
   hk_dbuf_wr_if dbuf_wr_mem_bus ();
   hk_dbuf_wr_if dbuf_wr_atom_bus ();
@@ -145,114 +145,114 @@ module hk_top
 
   // ---- Inbound link ---------------------------------------------------------
   hk_ingress u_ingress (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .slice_id   (slice_id),
-      .init_done  (init_done),
-      .in_valid   (lnk_in_valid),
-      .in_ch      (lnk_in_ch),
-      .in_hdr     (lnk_in_hdr),
-      .in_data    (lnk_in_data),
-      .in_crd_rtn (lnk_in_crd_rtn),
-      .req        (req_bus.src),
-      .evt        (evt_bus.src),
-      .dbuf_wr    (dbuf_wr_in_bus.src)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slice_id  (slice_id),
+      .init_done (init_done),
+      .in_valid  (lnk_in_valid),
+      .in_ch     (lnk_in_ch),
+      .in_hdr    (lnk_in_hdr),
+      .in_data   (lnk_in_data),
+      .in_crd_rtn(lnk_in_crd_rtn),
+      .req       (req_bus.src),
+      .evt       (evt_bus.src),
+      .dbuf_wr   (dbuf_wr_in_bus.src)
   );
 
   // ---- Trackers and Retry -----------------------------------------------------
   hk_tracker u_tracker (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req         (req_bus.dst),
-      .lookup      (lookup_bus.trk),
-      .busy        (busy_bus.trk),
-      .trk         (trk_bus.trk),
-      .atom        (atom_bus.trk),
-      .rsp_out     (rsp_retry_bus.src),
-      .alloc_valid (alloc_valid),
-      .alloc_tid   (alloc_tid)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (req_bus.dst),
+      .lookup     (lookup_bus.trk),
+      .busy       (busy_bus.trk),
+      .trk        (trk_bus.trk),
+      .atom       (atom_bus.trk),
+      .rsp_out    (rsp_retry_bus.src),
+      .alloc_valid(alloc_valid),
+      .alloc_tid  (alloc_tid)
   );
 
   // ---- Directory pipeline -----------------------------------------------------
   hk_dir_pipe u_dir_pipe (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lookup    (lookup_bus.pipe),
-      .busy      (busy_bus.pipe),
-      .decide    (decide_bus.pipe),
-      .commit    (commit_bus.pipe),
-      .mem       (mem_bus.pipe),
-      .init_done (init_done)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lookup   (lookup_bus.pipe),
+      .busy     (busy_bus.pipe),
+      .decide   (decide_bus.pipe),
+      .commit   (commit_bus.pipe),
+      .mem      (mem_bus.pipe),
+      .init_done(init_done)
   );
 
   // ---- Protocol decisions and progress ----------------------------------------
   hk_race u_race (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .alloc_valid (alloc_valid),
-      .alloc_tid   (alloc_tid),
-      .decide      (decide_bus.race),
-      .trk         (trk_bus.race),
-      .evt         (evt_bus.dst),
-      .snpjob      (snpjob_bus.race),
-      .rsp_out     (rsp_race_bus.src),
-      .dat_out     (dat_race_bus.src),
-      .mem         (mem_bus.race),
-      .atom        (atom_bus.race)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_tid  (alloc_tid),
+      .decide     (decide_bus.race),
+      .trk        (trk_bus.race),
+      .evt        (evt_bus.dst),
+      .snpjob     (snpjob_bus.race),
+      .rsp_out    (rsp_race_bus.src),
+      .dat_out    (dat_race_bus.src),
+      .mem        (mem_bus.race),
+      .atom       (atom_bus.race)
   );
 
   // ---- Snoops -------------------------------------------------------------------
   hk_snoop u_snoop (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .job     (snpjob_bus.snp),
-      .snp_out (snp_bus.src)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .job    (snpjob_bus.snp),
+      .snp_out(snp_bus.src)
   );
 
   // ---- Memory master ------------------------------------------------------------
   hk_mem u_mem (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cmd         (mem_bus.mem),
-      .dbuf_wr     (dbuf_wr_mem_bus.src),
-      .dbuf_rd     (dbuf_rd_mem_bus.src),
-      .awvalid     (mem_awvalid),
-      .awready     (mem_awready),
-      .awid        (mem_awid),
-      .awaddr      (mem_awaddr),
-      .awlen       (mem_awlen),
-      .awsize      (mem_awsize),
-      .awburst     (mem_awburst),
-      .awlock      (mem_awlock),
-      .awcache     (mem_awcache),
-      .awprot      (mem_awprot),
-      .wvalid      (mem_wvalid),
-      .wready      (mem_wready),
-      .wdata       (mem_wdata),
-      .wstrb       (mem_wstrb),
-      .wlast       (mem_wlast),
-      .wuser       (mem_wuser),
-      .bvalid      (mem_bvalid),
-      .bready      (mem_bready),
-      .bid         (mem_bid),
-      .bresp       (mem_bresp),
-      .arvalid     (mem_arvalid),
-      .arready     (mem_arready),
-      .arid        (mem_arid),
-      .araddr      (mem_araddr),
-      .arlen       (mem_arlen),
-      .arsize      (mem_arsize),
-      .arburst     (mem_arburst),
-      .arlock      (mem_arlock),
-      .arcache     (mem_arcache),
-      .arprot      (mem_arprot),
-      .rvalid      (mem_rvalid),
-      .rready      (mem_rready),
-      .rid         (mem_rid),
-      .rdata       (mem_rdata),
-      .rresp       (mem_rresp),
-      .rlast       (mem_rlast),
-      .ruser       (mem_ruser)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cmd    (mem_bus.mem),
+      .dbuf_wr(dbuf_wr_mem_bus.src),
+      .dbuf_rd(dbuf_rd_mem_bus.src),
+      .awvalid(mem_awvalid),
+      .awready(mem_awready),
+      .awid   (mem_awid),
+      .awaddr (mem_awaddr),
+      .awlen  (mem_awlen),
+      .awsize (mem_awsize),
+      .awburst(mem_awburst),
+      .awlock (mem_awlock),
+      .awcache(mem_awcache),
+      .awprot (mem_awprot),
+      .wvalid (mem_wvalid),
+      .wready (mem_wready),
+      .wdata  (mem_wdata),
+      .wstrb  (mem_wstrb),
+      .wlast  (mem_wlast),
+      .wuser  (mem_wuser),
+      .bvalid (mem_bvalid),
+      .bready (mem_bready),
+      .bid    (mem_bid),
+      .bresp  (mem_bresp),
+      .arvalid(mem_arvalid),
+      .arready(mem_arready),
+      .arid   (mem_arid),
+      .araddr (mem_araddr),
+      .arlen  (mem_arlen),
+      .arsize (mem_arsize),
+      .arburst(mem_arburst),
+      .arlock (mem_arlock),
+      .arcache(mem_arcache),
+      .arprot (mem_arprot),
+      .rvalid (mem_rvalid),
+      .rready (mem_rready),
+      .rid    (mem_rid),
+      .rdata  (mem_rdata),
+      .rresp  (mem_rresp),
+      .rlast  (mem_rlast),
+      .ruser  (mem_ruser)
   );
 
   // ---- Data buffer --------------------------------------------------------------
@@ -271,12 +271,12 @@ module hk_top
 
   // ---- Far atomics --------------------------------------------------------------
   hk_atomic u_atomic (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .ctl     (atom_bus.atom),
-      .dbuf_rd (dbuf_rd_atom_bus.src),
-      .dbuf_wr (dbuf_wr_atom_bus.src),
-      .res_out (dat_atom_bus.src)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .ctl    (atom_bus.atom),
+      .dbuf_rd(dbuf_rd_atom_bus.src),
+      .dbuf_wr(dbuf_wr_atom_bus.src),
+      .res_out(dat_atom_bus.src)
   );
 
   // ---- Outbound link ------------------------------------------------------------

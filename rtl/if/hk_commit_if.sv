@@ -19,7 +19,25 @@ interface hk_commit_if;
   line_t      vic_line;
   dir_entry_t vic_entry;
 
-  modport pipe(output valid, output tid, output line, output entry, output vic_valid, output vic_tid, output vic_line, output vic_entry);
-  modport mon(input valid, input tid, input line, input entry, input vic_valid, input vic_tid, input vic_line, input vic_entry);
+  modport pipe(
+      output valid,
+      output tid,
+      output line,
+      output entry,
+      output vic_valid,
+      output vic_tid,
+      output vic_line,
+      output vic_entry
+  );
+  modport mon(
+      input valid,
+      input tid,
+      input line,
+      input entry,
+      input vic_valid,
+      input vic_tid,
+      input vic_line,
+      input vic_entry
+  );
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */

@@ -16,7 +16,31 @@ interface hk_dbuf_rd_if;
   beat_t rdata;
   logic  rpoison;
 
-  modport src(output valid, output tid, output beat, input ready, input rvalid, input rdata, input rpoison);
-  modport dst(input valid, input tid, input beat, output ready, output rvalid, output rdata, output rpoison);
-  modport mon(input valid, input tid, input beat, input ready, input rvalid, input rdata, input rpoison);
+  modport src(
+      output valid,
+      output tid,
+      output beat,
+      input ready,
+      input rvalid,
+      input rdata,
+      input rpoison
+  );
+  modport dst(
+      input valid,
+      input tid,
+      input beat,
+      output ready,
+      output rvalid,
+      output rdata,
+      output rpoison
+  );
+  modport mon(
+      input valid,
+      input tid,
+      input beat,
+      input ready,
+      input rvalid,
+      input rdata,
+      input rpoison
+  );
 endinterface

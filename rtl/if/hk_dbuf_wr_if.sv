@@ -16,7 +16,31 @@ interface hk_dbuf_wr_if;
   logic     poison;
   dw_kind_e kind;
 
-  modport src(output valid, output tid, output beat, output data, output poison, output kind, input ready);
-  modport dst(input valid, input tid, input beat, input data, input poison, input kind, output ready);
-  modport mon(input valid, input tid, input beat, input data, input poison, input kind, input ready);
+  modport src(
+      output valid,
+      output tid,
+      output beat,
+      output data,
+      output poison,
+      output kind,
+      input ready
+  );
+  modport dst(
+      input valid,
+      input tid,
+      input beat,
+      input data,
+      input poison,
+      input kind,
+      output ready
+  );
+  modport mon(
+      input valid,
+      input tid,
+      input beat,
+      input data,
+      input poison,
+      input kind,
+      input ready
+  );
 endinterface

@@ -35,18 +35,54 @@ interface hk_decide_if;
   tid_t        vic_tid;
 
   modport pipe(
-      output valid, output op, output hit, output hit_way, output hit_entry,
-      output alloc_kind, output alloc_way, output alloc_entry, output alloc_line, output fenced,
-      input wr_en, input wr_way, input wr_entry, input replay, input vic_tid
+      output valid,
+      output op,
+      output hit,
+      output hit_way,
+      output hit_entry,
+      output alloc_kind,
+      output alloc_way,
+      output alloc_entry,
+      output alloc_line,
+      output fenced,
+      input wr_en,
+      input wr_way,
+      input wr_entry,
+      input replay,
+      input vic_tid
   );
   modport race(
-      input valid, input op, input hit, input hit_way, input hit_entry,
-      input alloc_kind, input alloc_way, input alloc_entry, input alloc_line, input fenced,
-      output wr_en, output wr_way, output wr_entry, output replay, output vic_tid
+      input valid,
+      input op,
+      input hit,
+      input hit_way,
+      input hit_entry,
+      input alloc_kind,
+      input alloc_way,
+      input alloc_entry,
+      input alloc_line,
+      input fenced,
+      output wr_en,
+      output wr_way,
+      output wr_entry,
+      output replay,
+      output vic_tid
   );
   modport mon(
-      input valid, input op, input hit, input hit_way, input hit_entry,
-      input alloc_kind, input alloc_way, input alloc_entry, input alloc_line, input fenced,
-      input wr_en, input wr_way, input wr_entry, input replay, input vic_tid
+      input valid,
+      input op,
+      input hit,
+      input hit_way,
+      input hit_entry,
+      input alloc_kind,
+      input alloc_way,
+      input alloc_entry,
+      input alloc_line,
+      input fenced,
+      input wr_en,
+      input wr_way,
+      input wr_entry,
+      input replay,
+      input vic_tid
   );
 endinterface

@@ -19,7 +19,31 @@ interface hk_lookup_if;
   logic   n_take;
   logic   n_kill;
 
-  modport trk(output q_valid, output q_op, input q_take, output n_valid, output n_op, input n_take, output n_kill);
-  modport pipe(input q_valid, input q_op, output q_take, input n_valid, input n_op, output n_take, input n_kill);
-  modport mon(input q_valid, input q_op, input q_take, input n_valid, input n_op, input n_take, input n_kill);
+  modport trk(
+      output q_valid,
+      output q_op,
+      input q_take,
+      output n_valid,
+      output n_op,
+      input n_take,
+      output n_kill
+  );
+  modport pipe(
+      input q_valid,
+      input q_op,
+      output q_take,
+      input n_valid,
+      input n_op,
+      output n_take,
+      input n_kill
+  );
+  modport mon(
+      input q_valid,
+      input q_op,
+      input q_take,
+      input n_valid,
+      input n_op,
+      input n_take,
+      input n_kill
+  );
 endinterface

@@ -38,16 +38,44 @@ interface hk_mem_if;
 
   modport pipe(output rd0_valid, output rd0_tid, output rd0_line);
   modport race(
-      output rd1_valid, output rd1_tid, output rd1_line, output drop_valid, output drop_tid,
-      input rd_done, input rd_done_tid, input rd_poison,
-      output wr_valid, output wr_tid, output wr_line, input wr_ready, input wr_posted, input wr_posted_tid,
-      input rd_err, input wr_err, input err_line
+      output rd1_valid,
+      output rd1_tid,
+      output rd1_line,
+      output drop_valid,
+      output drop_tid,
+      input rd_done,
+      input rd_done_tid,
+      input rd_poison,
+      output wr_valid,
+      output wr_tid,
+      output wr_line,
+      input wr_ready,
+      input wr_posted,
+      input wr_posted_tid,
+      input rd_err,
+      input wr_err,
+      input err_line
   );
   modport mem(
-      input rd0_valid, input rd0_tid, input rd0_line,
-      input rd1_valid, input rd1_tid, input rd1_line, input drop_valid, input drop_tid,
-      output rd_done, output rd_done_tid, output rd_poison,
-      input wr_valid, input wr_tid, input wr_line, output wr_ready, output wr_posted, output wr_posted_tid,
-      output rd_err, output wr_err, output err_line
+      input rd0_valid,
+      input rd0_tid,
+      input rd0_line,
+      input rd1_valid,
+      input rd1_tid,
+      input rd1_line,
+      input drop_valid,
+      input drop_tid,
+      output rd_done,
+      output rd_done_tid,
+      output rd_poison,
+      input wr_valid,
+      input wr_tid,
+      input wr_line,
+      output wr_ready,
+      output wr_posted,
+      output wr_posted_tid,
+      output rd_err,
+      output wr_err,
+      output err_line
   );
 endinterface

@@ -18,7 +18,37 @@ interface hk_snpjob_if;
   txn_t       fwd_txn;
   tid_mask_t  done;
 
-  modport race(output valid, output tid, output kind, output targets, output line, output fwd_id, output fwd_txn, input ready, input done);
-  modport snp(input valid, input tid, input kind, input targets, input line, input fwd_id, input fwd_txn, output ready, output done);
-  modport mon(input valid, input tid, input kind, input targets, input line, input fwd_id, input fwd_txn, input ready, input done);
+  modport race(
+      output valid,
+      output tid,
+      output kind,
+      output targets,
+      output line,
+      output fwd_id,
+      output fwd_txn,
+      input ready,
+      input done
+  );
+  modport snp(
+      input valid,
+      input tid,
+      input kind,
+      input targets,
+      input line,
+      input fwd_id,
+      input fwd_txn,
+      output ready,
+      output done
+  );
+  modport mon(
+      input valid,
+      input tid,
+      input kind,
+      input targets,
+      input line,
+      input fwd_id,
+      input fwd_txn,
+      input ready,
+      input done
+  );
 endinterface

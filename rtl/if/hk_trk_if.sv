@@ -23,78 +23,132 @@ interface hk_trk_if;
   import hk_pkg::*;
 
   // Entry view
-  tid_mask_t ent_valid;
-  tid_mask_t ent_recall;
-  line_t     ent_line   [NUM_TRK];
-  opcode_e   ent_opcode [NUM_TRK];
-  agent_t    ent_src    [NUM_TRK];
-  txn_t      ent_txn    [NUM_TRK];
-  atom_op_e  ent_atom_op[NUM_TRK];
-  logic [2:0] ent_word  [NUM_TRK];
+  tid_mask_t       ent_valid;
+  tid_mask_t       ent_recall;
+  line_t           ent_line       [NUM_TRK];
+  opcode_e         ent_opcode     [NUM_TRK];
+  agent_t          ent_src        [NUM_TRK];
+  txn_t            ent_txn        [NUM_TRK];
+  atom_op_e        ent_atom_op    [NUM_TRK];
+  logic      [2:0] ent_word       [NUM_TRK];
 
   // Way holds
-  logic      hold_valid;
-  tid_t      hold_tid;
-  set_t      hold_set;
-  way_t      hold_way;
+  logic            hold_valid;
+  tid_t            hold_tid;
+  set_t            hold_set;
+  way_t            hold_way;
 
   // Victim recall
-  logic      rc_valid;
-  line_t     rc_line;
-  logic      rc_ok;
-  tid_t      rc_tid;
+  logic            rc_valid;
+  line_t           rc_line;
+  logic            rc_ok;
+  tid_t            rc_tid;
 
   // Claims
-  logic      cl_valid;
-  tid_t      cl_tid;
-  set_t      cl_set;
-  way_t      cl_way;
-  line_t     cl_line;
-  logic      cl_ok;
+  logic            cl_valid;
+  tid_t            cl_tid;
+  set_t            cl_set;
+  way_t            cl_way;
+  line_t           cl_line;
+  logic            cl_ok;
 
   // Parking, replay, install pass
-  logic      park_valid;
-  tid_t      park_tid;
-  logic      replay_valid;
-  tid_t      replay_tid;
-  logic      inst_valid;
-  tid_t      inst_tid;
-  tid_t      inst_aux;
+  logic            park_valid;
+  tid_t            park_tid;
+  logic            replay_valid;
+  tid_t            replay_tid;
+  logic            inst_valid;
+  tid_t            inst_tid;
+  tid_t            inst_aux;
 
   // Release
-  logic      rel_valid [2];
-  tid_t      rel_tid   [2];
+  logic            rel_valid      [      2];
+  tid_t            rel_tid        [      2];
 
   // Ack counters
-  logic      ack_load_valid;
-  tid_t      ack_load_tid;
-  ack_cnt_t  ack_cnt;
-  logic      ack_dec_valid [2];
-  tid_t      ack_dec_tid   [2];
-  tid_mask_t ack_zero;
+  logic            ack_load_valid;
+  tid_t            ack_load_tid;
+  ack_cnt_t        ack_cnt;
+  logic            ack_dec_valid  [      2];
+  tid_t            ack_dec_tid    [      2];
+  tid_mask_t       ack_zero;
 
   modport trk(
-      output ent_valid, output ent_recall, output ent_line, output ent_opcode, output ent_src,
-      output ent_txn, output ent_atom_op, output ent_word,
-      input hold_valid, input hold_tid, input hold_set, input hold_way,
-      input rc_valid, input rc_line, output rc_ok, output rc_tid,
-      input cl_valid, input cl_tid, input cl_set, input cl_way, input cl_line, output cl_ok,
-      input park_valid, input park_tid, input replay_valid, input replay_tid,
-      input inst_valid, input inst_tid, input inst_aux,
-      input rel_valid, input rel_tid,
-      input ack_load_valid, input ack_load_tid, input ack_cnt, input ack_dec_valid, input ack_dec_tid,
+      output ent_valid,
+      output ent_recall,
+      output ent_line,
+      output ent_opcode,
+      output ent_src,
+      output ent_txn,
+      output ent_atom_op,
+      output ent_word,
+      input hold_valid,
+      input hold_tid,
+      input hold_set,
+      input hold_way,
+      input rc_valid,
+      input rc_line,
+      output rc_ok,
+      output rc_tid,
+      input cl_valid,
+      input cl_tid,
+      input cl_set,
+      input cl_way,
+      input cl_line,
+      output cl_ok,
+      input park_valid,
+      input park_tid,
+      input replay_valid,
+      input replay_tid,
+      input inst_valid,
+      input inst_tid,
+      input inst_aux,
+      input rel_valid,
+      input rel_tid,
+      input ack_load_valid,
+      input ack_load_tid,
+      input ack_cnt,
+      input ack_dec_valid,
+      input ack_dec_tid,
       output ack_zero
   );
   modport race(
-      input ent_valid, input ent_recall, input ent_line, input ent_opcode, input ent_src,
-      input ent_txn, input ent_atom_op, input ent_word,
-      output hold_valid, output hold_tid, output hold_set, output hold_way,
-      output rc_valid, output rc_line, input rc_ok, input rc_tid,
-      output cl_valid, output cl_tid, output cl_set, output cl_way, output cl_line, input cl_ok,
-      output park_valid, output park_tid, output replay_valid, output replay_tid,
-      output inst_valid, output inst_tid, output inst_aux,
-      output rel_valid, output rel_tid,
-      output ack_load_valid, output ack_load_tid, output ack_cnt, output ack_dec_valid, output ack_dec_tid,
+      input ent_valid,
+      input ent_recall,
+      input ent_line,
+      input ent_opcode,
+      input ent_src,
+      input ent_txn,
+      input ent_atom_op,
+      input ent_word,
+      output hold_valid,
+      output hold_tid,
+      output hold_set,
+      output hold_way,
+      output rc_valid,
+      output rc_line,
+      input rc_ok,
+      input rc_tid,
+      output cl_valid,
+      output cl_tid,
+      output cl_set,
+      output cl_way,
+      output cl_line,
+      input cl_ok,
+      output park_valid,
+      output park_tid,
+      output replay_valid,
+      output replay_tid,
+      output inst_valid,
+      output inst_tid,
+      output inst_aux,
+      output rel_valid,
+      output rel_tid,
+      output ack_load_valid,
+      output ack_load_tid,
+      output ack_cnt,
+      output ack_dec_valid,
+      output ack_dec_tid,
       input ack_zero
   );
 endinterface

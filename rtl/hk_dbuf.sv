@@ -98,54 +98,51 @@ module hk_dbuf
   end
 
   // ---- Bank arbitration -----------------------------------------------------------
-  // Each bank has a one-entry write skid. A write is taken into the skid and
-  // reaches the RAM on a cycle the bank is not read, so a memory beat does not
-  // lose its cycle to an egress read on the same bank. A read waits only when
-  // the skid must drain for a new write, and never twice in a row.
-  typedef logic [NUM_WR-1:0] wr_mask_t;
+  // Each bank has a two-entry write skid, drained to the RAM on cycles the bank
+  // is not read. A write is taken only while the skid has a free entry, which
+  // is registered state, so no writer waits on a read in the same cycle.
+  // Writers and readers are ordered by registered flags: agent data and
+  // egress reads go first unless another port was refused on that bank in the
+  // previous cycle. Those two grants therefore never wait on another port's
+  // valid. A read goes ahead of the drain unless the skid is full, and never
+  // waits for the drain twice in a row.
+  localparam int SKID = 2;
+
   typedef logic [NUM_RD-1:0] rd_mask_t;
+  typedef logic [SKID-1:0] skid_mask_t;
 
-  function automatic wr_mask_t wr_pick(wr_mask_t req, wr_mask_t after);
-    wr_mask_t upper;
-    wr_mask_t pool;
-    upper = req & after;
-    pool  = (upper != '0) ? upper : req;
-    return pool & (~pool + wr_mask_t'(1));
-  endfunction
-
-  function automatic rd_mask_t rd_pick(rd_mask_t req, rd_mask_t after);
-    rd_mask_t upper;
-    rd_mask_t pool;
-    upper = req & after;
-    pool  = (upper != '0) ? upper : req;
-    return pool & (~pool + rd_mask_t'(1));
-  endfunction
-
-  wr_mask_t wr_grant    [NUM_BANKS];
-  rd_mask_t rd_grant    [NUM_BANKS];
-  wr_mask_t wr_after    [NUM_BANKS];
-  rd_mask_t rd_after    [NUM_BANKS];
-  logic     rd_waited   [NUM_BANKS];
-  logic     rd_go       [NUM_BANKS];
-  logic     drain       [NUM_BANKS];
-  logic     skid_load   [NUM_BANKS];
-  logic     skid_valid  [NUM_BANKS];
-  row_t     skid_row    [NUM_BANKS];
-  beat_t    skid_data   [NUM_BANKS];
-  row_t     rd_pick_row [NUM_BANKS];
-  row_t     wr_pick_row [NUM_BANKS];
-  beat_t    wr_pick_data[NUM_BANKS];
+  logic       [NUM_WR-1:0] wr_grant    [NUM_BANKS];
+  rd_mask_t                rd_grant    [NUM_BANKS];
+  rd_mask_t                rd_urgent   [NUM_BANKS];
+  logic       [NUM_WR-1:0] wr_urgent   [NUM_BANKS];
+  logic                    rd_waited   [NUM_BANKS];
+  logic                    rd_go       [NUM_BANKS];
+  logic                    drain       [NUM_BANKS];
+  logic                    skid_load   [NUM_BANKS];
+  skid_mask_t              skid_valid  [NUM_BANKS];
+  logic                    skid_old    [NUM_BANKS];
+  row_t                    skid_row    [NUM_BANKS] [SKID];
+  beat_t                   skid_data   [NUM_BANKS] [SKID];
+  logic                    skid_full   [NUM_BANKS];
+  logic                    load_slot   [NUM_BANKS];
+  logic                    drain_slot  [NUM_BANKS];
+  row_t                    rd_pick_row [NUM_BANKS];
+  row_t                    wr_pick_row [NUM_BANKS];
+  beat_t                   wr_pick_data[NUM_BANKS];
+  logic                    wr_pick_keep[NUM_BANKS];
+  skid_mask_t              skid_keep   [NUM_BANKS];
+  logic                    drain_keep  [NUM_BANKS];
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_arb
-    wr_mask_t wr_req;
-    rd_mask_t rd_req;
-    wr_mask_t wr_pick_b;
-    rd_mask_t rd_pick_b;
-    logic     wr_any;
-    logic     rd_any;
-    logic     wr_slot;
-    logic     rd_first;
+    logic     [NUM_WR-1:0] wr_req;
+    rd_mask_t              rd_req;
+    logic                  rd_any;
+    logic                  rd_ok;
+    logic                  room;
 
+    // Memory data over an agent beat still takes a skid entry, marked so that
+    // it neither drains into the RAM nor forwards. This keeps the mark lookup
+    // out of the grant.
     for (genvar w = 0; w < NUM_WR; w++) begin : g_wreq
       assign wr_req[w] = req_valid[w] && req_bank[w] == bank_t'(b);
     end
@@ -153,55 +150,75 @@ module hk_dbuf
       assign rd_req[r] = req_valid[NUM_WR+r] && req_bank[NUM_WR+r] == bank_t'(b);
     end
 
-    assign wr_pick_b = wr_pick(wr_req, wr_after[b]);
-    assign rd_pick_b = rd_pick(rd_req, rd_after[b]);
-    assign wr_any    = wr_req != '0;
-    assign rd_any    = rd_req != '0;
+    assign rd_any = rd_req != '0;
+    assign skid_full[b] = &skid_valid[b];
+    assign room = !skid_full[b];
+
+    // Writer order
+    assign wr_grant[b][0] = wr_req[0] && room && !wr_urgent[b][1] && !wr_urgent[b][2];
+    assign wr_grant[b][1] = wr_req[1] && room && !wr_grant[b][0]
+        && !(wr_urgent[b][2] && !wr_urgent[b][1] && wr_req[2]);
+    assign wr_grant[b][2] = wr_req[2] && room && !wr_grant[b][0] && !wr_grant[b][1];
 
     always_comb begin
-      wr_slot = 1'b0;
-      wr_pick_row[b] = '0;
+      wr_pick_row[b]  = '0;
       wr_pick_data[b] = '0;
-      rd_pick_row[b] = '0;
+      wr_pick_keep[b] = 1'b0;
+      rd_pick_row[b]  = '0;
       for (int w = 0; w < NUM_WR; w++) begin
-        if (wr_pick_b[w]) begin
-          wr_slot    = wr_effect[w];
+        if (wr_grant[b][w]) begin
           wr_pick_row[b]  = req_tid[w][TID_W-1:1];
           wr_pick_data[b] = wr_data[w];
+          wr_pick_keep[b] = wr_effect[w];
         end
       end
       for (int r = 0; r < NUM_RD; r++) begin
-        if (rd_pick_b[r]) rd_pick_row[b] = req_tid[NUM_WR+r][TID_W-1:1];
+        if (rd_grant[b][r]) rd_pick_row[b] = req_tid[NUM_WR+r][TID_W-1:1];
       end
     end
 
-    // A null write (memory data over an agent beat) needs no skid entry.
-    assign rd_first     = rd_any && (!(skid_valid[b] && wr_slot) || rd_waited[b]);
-    assign rd_go[b]     = rd_first;
-    assign drain[b]     = skid_valid[b] && !rd_first;
-    assign wr_grant[b]  = (rd_first && skid_valid[b] && wr_slot) ? '0 : wr_pick_b;
-    assign rd_grant[b]  = rd_first ? rd_pick_b : '0;
-    assign skid_load[b] = wr_any && wr_slot && !(rd_first && skid_valid[b]);
+    // Reader order
+    assign rd_ok = !skid_full[b] || rd_waited[b];
+    assign rd_grant[b][0] = rd_req[0] && rd_ok && !rd_urgent[b][1] && !rd_urgent[b][2];
+    assign rd_grant[b][1] = rd_req[1] && rd_ok && !rd_grant[b][0]
+        && !(rd_urgent[b][2] && !rd_urgent[b][1] && rd_req[2]);
+    assign rd_grant[b][2] = rd_req[2] && rd_ok && !rd_grant[b][0] && !rd_grant[b][1];
+
+    // RAM port: a read, or the oldest skid entry
+    assign rd_go[b] = rd_grant[b] != '0;
+    assign drain[b] = (skid_valid[b] != '0) && !rd_go[b];
+    assign skid_load[b] = wr_grant[b] != '0;
+    assign load_slot[b] = skid_valid[b][0];
+    assign drain_slot[b] = skid_full[b] ? skid_old[b] : skid_valid[b][1];
+    assign drain_keep[b] = skid_keep[b][drain_slot[b]];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        wr_after[b]   <= '0;
-        rd_after[b]   <= '0;
+        rd_urgent[b]  <= '0;
+        wr_urgent[b]  <= '0;
         rd_waited[b]  <= 1'b0;
-        skid_valid[b] <= 1'b0;
+        skid_valid[b] <= '0;
+        skid_old[b]   <= 1'b0;
       end else begin
-        if (wr_grant[b] != '0) wr_after[b] <= ~(wr_grant[b] | (wr_grant[b] - wr_mask_t'(1)));
-        if (rd_grant[b] != '0) rd_after[b] <= ~(rd_grant[b] | (rd_grant[b] - rd_mask_t'(1)));
-        rd_waited[b] <= rd_any && !rd_first;
-        if (skid_load[b]) skid_valid[b] <= 1'b1;
-        else if (drain[b]) skid_valid[b] <= 1'b0;
+        rd_urgent[b] <= rd_req & ~rd_grant[b];
+        wr_urgent[b] <= wr_req & ~wr_grant[b];
+        rd_waited[b] <= rd_any && !rd_ok;
+        for (int e = 0; e < SKID; e++) begin
+          if (skid_load[b] && load_slot[b] == e[0]) skid_valid[b][e] <= 1'b1;
+          else if (drain[b] && drain_slot[b] == e[0]) skid_valid[b][e] <= 1'b0;
+        end
+        // The entry that stays behind a load is the older one
+        if (skid_load[b]) skid_old[b] <= !load_slot[b];
       end
     end
 
     always_ff @(posedge clk) begin
-      if (skid_load[b]) begin
-        skid_row[b]  <= wr_pick_row[b];
-        skid_data[b] <= wr_pick_data[b];
+      for (int e = 0; e < SKID; e++) begin
+        if (skid_load[b] && load_slot[b] == e[0]) begin
+          skid_row[b][e]  <= wr_pick_row[b];
+          skid_data[b][e] <= wr_pick_data[b];
+          skid_keep[b][e] <= wr_pick_keep[b];
+        end
       end
     end
   end
@@ -223,53 +240,90 @@ module hk_dbuf
         .WIDTH(DATA_W)
     ) u_ram (
         .clk  (clk),
-        .ce   (rd_go[b] || drain[b]),
-        .we   (drain[b]),
-        .addr (drain[b] ? skid_row[b] : rd_pick_row[b]),
-        .wdata(skid_data[b]),
+        .ce   (rd_go[b] || (drain[b] && drain_keep[b])),
+        .we   (drain[b] && drain_keep[b]),
+        .addr (drain[b] ? skid_row[b][drain_slot[b]] : rd_pick_row[b]),
+        .wdata(skid_data[b][drain_slot[b]]),
         .rdata(bank_rdata[b])
     );
   end
 
   // ---- Poison and mark update --------------------------------------------------------
   // Opening a line clears it, and wins over a stale write in the same cycle.
+  // The open is applied a cycle after allocation, before any write of the new
+  // transaction can arrive.
+  logic open_q;
+  tid_t open_tid_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      poison     <= '0;
-      agent_mark <= '0;
+      open_q     <= 1'b0;
+      open_tid_q <= '0;
     end else begin
+      open_q     <= open_valid;
+      open_tid_q <= open_tid;
+    end
+  end
+
+  // The line's poison (either beat) is also kept as one flag per line, so a
+  // read selects a single bit.
+  logic [NUM_TRK-1:0][BEATS-1:0] poison_next;
+  logic [NUM_TRK-1:0]            line_poison;
+
+  always_comb begin
+    poison_next = poison;
+    for (int w = 0; w < NUM_WR; w++) begin
+      if (req_valid[w] && req_ready[w] && wr_effect[w]) begin
+        poison_next[req_tid[w]][req_beat[w]] = wr_poison[w];
+      end
+    end
+    if (open_q) poison_next[open_tid_q] = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      poison      <= '0;
+      line_poison <= '0;
+      agent_mark  <= '0;
+    end else begin
+      poison <= poison_next;
+      for (int t = 0; t < NUM_TRK; t++) line_poison[t] <= |poison_next[t];
       for (int w = 0; w < NUM_WR; w++) begin
-        if (req_valid[w] && req_ready[w] && wr_effect[w]) begin
-          poison[req_tid[w]][req_beat[w]] <= wr_poison[w];
-          if (wr_kind[w] == DW_AGENT) agent_mark[req_tid[w]][req_beat[w]] <= 1'b1;
+        if (req_valid[w] && req_ready[w] && wr_effect[w] && wr_kind[w] == DW_AGENT) begin
+          agent_mark[req_tid[w]][req_beat[w]] <= 1'b1;
         end
       end
-      if (open_valid) begin
-        poison[open_tid]     <= '0;
-        agent_mark[open_tid] <= '0;
-      end
+      if (open_q) agent_mark[open_tid_q] <= '0;
     end
   end
 
   // ---- Read return ------------------------------------------------------------------
-  // A read of the row held in its bank's skid takes the skid data, which
-  // cannot change before the RAM output is used a cycle later.
+  // A read of a row held in its bank's skid takes the youngest such entry. The
+  // entry cannot drain or be reloaded before the RAM output is used a cycle
+  // later, because the read holds the RAM port and loads go to a free entry.
   logic  rd_acc        [NUM_RD];
   logic  rd_pipe       [NUM_RD];
   bank_t rd_pipe_bank  [NUM_RD];
   logic  rd_pipe_fwd   [NUM_RD];
+  logic  rd_pipe_slot  [NUM_RD];
   logic  rd_pipe_poison[NUM_RD];
   logic  rd_rvalid     [NUM_RD];
   beat_t rd_rdata      [NUM_RD];
   logic  rd_rpoison    [NUM_RD];
 
   for (genvar r = 0; r < NUM_RD; r++) begin : g_rd
-    bank_t acc_bank;
-    row_t  acc_row;
+    bank_t      acc_bank;
+    row_t       acc_row;
+    skid_mask_t acc_match;
 
     assign rd_acc[r] = req_valid[NUM_WR+r] && req_ready[NUM_WR+r];
     assign acc_bank  = req_bank[NUM_WR+r];
     assign acc_row   = req_tid[NUM_WR+r][TID_W-1:1];
+
+    for (genvar e = 0; e < SKID; e++) begin : g_match
+      assign acc_match[e] = skid_valid[acc_bank][e] && skid_keep[acc_bank][e]
+          && skid_row[acc_bank][e] == acc_row;
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -284,11 +338,13 @@ module hk_dbuf
     always_ff @(posedge clk) begin
       if (rd_acc[r]) begin
         rd_pipe_bank[r]   <= acc_bank;
-        rd_pipe_fwd[r]    <= skid_valid[acc_bank] && skid_row[acc_bank] == acc_row;
-        rd_pipe_poison[r] <= |poison[req_tid[NUM_WR+r]];
+        rd_pipe_fwd[r]    <= acc_match != '0;
+        rd_pipe_slot[r]   <= (&acc_match) ? !skid_old[acc_bank] : acc_match[1];
+        rd_pipe_poison[r] <= line_poison[req_tid[NUM_WR+r]];
       end
       if (rd_pipe[r]) begin
-        rd_rdata[r]   <= rd_pipe_fwd[r] ? skid_data[rd_pipe_bank[r]] : bank_rdata[rd_pipe_bank[r]];
+        rd_rdata[r]   <= rd_pipe_fwd[r] ? skid_data[rd_pipe_bank[r]][rd_pipe_slot[r]]
+                                        : bank_rdata[rd_pipe_bank[r]];
         rd_rpoison[r] <= rd_pipe_poison[r];
       end
     end

@@ -41,14 +41,28 @@ module hk_ingress
   end
 
   // ---- Request buffer ------------------------------------------------------
+  // The head request sits in its own register, loaded from the FIFO or, when
+  // the FIFO is empty, straight from the link. The tracker CAM then starts at
+  // a flop rather than at the FIFO's read select, with no added latency.
   logic             req_push;
   logic             req_pop;
   logic             req_empty;
   logic             req_full;
-  logic [REQ_W-1:0] req_head;
+  logic             fifo_push;
+  logic             fifo_pop;
+  logic             fifo_empty;
+  logic [REQ_W-1:0] fifo_head;
+  logic [REQ_W-1:0] push_word;
+  logic             head_valid_q;
+  logic [REQ_W-1:0] head_q;
+  logic             head_free;
 
-  assign req_push = in_valid && (in_ch == CH_REQ) && !req_full;
-  assign req_pop  = req.valid && req.ready;
+  assign req_push  = in_valid && (in_ch == CH_REQ) && !req_full;
+  assign req_pop   = req.valid && req.ready;
+  assign push_word = {req_bad, in_data[OPND_W-1:0], in_hdr};
+  assign head_free = !head_valid_q || req_pop;
+  assign fifo_pop  = head_free && !fifo_empty;
+  assign fifo_push = req_push && !(head_free && fifo_empty);
 
   hk_fifo #(
       .WIDTH(REQ_W),
@@ -56,18 +70,28 @@ module hk_ingress
   ) u_req_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (req_push),
-      .push_data({req_bad, in_data[OPND_W-1:0], in_hdr}),
-      .pop      (req_pop),
-      .head     (req_head),
-      .empty    (req_empty),
+      .push     (fifo_push),
+      .push_data(push_word),
+      .pop      (fifo_pop),
+      .head     (fifo_head),
+      .empty    (fifo_empty),
       .full     (req_full)
   );
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) head_valid_q <= 1'b0;
+    else if (head_free) head_valid_q <= !fifo_empty || req_push;
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_free) head_q <= fifo_empty ? push_word : fifo_head;
+  end
+
+  assign req_empty = !head_valid_q;
   assign req.valid = !req_empty;
-  assign req.bad   = req_head[REQ_W-1];
-  assign req.opnd  = req_head[HDR_W+:OPND_W];
-  assign req.hdr   = flit_hdr_t'(req_head[HDR_W-1:0]);
+  assign req.bad   = head_q[REQ_W-1];
+  assign req.opnd  = head_q[HDR_W+:OPND_W];
+  assign req.hdr   = flit_hdr_t'(head_q[HDR_W-1:0]);
 
   // ---- Response stage ------------------------------------------------------
   // The response port never stalls. One register is enough for this channel,
@@ -94,14 +118,25 @@ module hk_ingress
   assign evt.rsp_hdr   = rsp_hdr_q;
 
   // ---- Data buffer ---------------------------------------------------------
-  logic                  dat_push;
-  logic                  dat_pop;
-  logic                  dat_empty;
-  logic                  dat_full;
-  logic      [DAT_W-1:0] dat_head;
-  flit_hdr_t             dat_head_hdr;
-  logic                  dat_head_keep;
-  logic                  dat_write;
+  // Beats for a tracker that expects no data are dropped at the head. Kept
+  // beats pass through a two-entry stage in front of hk_dbuf, so a buffer slot
+  // and its credit are freed whatever the data buffer's arbitration does.
+  localparam int STAGE_W = DATA_W + HDR_W;
+
+  logic                    dat_push;
+  logic                    dat_pop;
+  logic                    dat_empty;
+  logic                    dat_full;
+  logic      [  DAT_W-1:0] dat_head;
+  flit_hdr_t               dat_head_hdr;
+  logic                    dat_head_keep;
+  logic                    dat_keep;
+  logic                    stage_push;
+  logic                    stage_pop;
+  logic                    stage_empty;
+  logic                    stage_full;
+  logic      [STAGE_W-1:0] stage_head;
+  flit_hdr_t               stage_hdr;
 
   assign dat_push = in_valid && (in_ch == CH_DAT) && !dat_full;
 
@@ -119,22 +154,59 @@ module hk_ingress
       .full     (dat_full)
   );
 
-  assign dat_head_hdr   = flit_hdr_t'(dat_head[HDR_W-1:0]);
-  assign dat_head_keep  = dat_head[DAT_W-1];
+  // Only the tracker index of the head is read here; the stage takes the rest
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_head;
+  assign unused_head   = ^dat_head_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Beats for a tracker that expects no data are dropped at the head.
-  assign dat_write      = !dat_empty && dat_head_keep && evt.dat_ok[dat_head_hdr.htid];
-  assign dat_pop        = !dat_empty && (!dat_write || dbuf_wr.ready);
+  assign dat_head_hdr  = flit_hdr_t'(dat_head[HDR_W-1:0]);
+  assign dat_head_keep = dat_head[DAT_W-1];
+  assign dat_keep      = dat_head_keep && evt.dat_ok[dat_head_hdr.htid];
+  assign dat_pop       = !dat_empty && (!dat_keep || !stage_full);
+  assign stage_push    = dat_pop && dat_keep;
 
-  assign dbuf_wr.valid  = dat_write;
-  assign dbuf_wr.tid    = dat_head_hdr.htid;
-  assign dbuf_wr.beat   = dat_head_hdr.beat;
-  assign dbuf_wr.data   = dat_head[HDR_W+:DATA_W];
-  assign dbuf_wr.poison = dat_head_hdr.poison;
+  hk_fifo #(
+      .WIDTH(STAGE_W),
+      .DEPTH(2)
+  ) u_dat_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (stage_push),
+      .push_data(dat_head[STAGE_W-1:0]),
+      .pop      (stage_pop),
+      .head     (stage_head),
+      .empty    (stage_empty),
+      .full     (stage_full)
+  );
+
+  assign stage_hdr      = flit_hdr_t'(stage_head[HDR_W-1:0]);
+  assign stage_pop      = dbuf_wr.valid && dbuf_wr.ready;
+
+  assign dbuf_wr.valid  = !stage_empty;
+  assign dbuf_wr.tid    = stage_hdr.htid;
+  assign dbuf_wr.beat   = stage_hdr.beat;
+  assign dbuf_wr.data   = stage_head[HDR_W+:DATA_W];
+  assign dbuf_wr.poison = stage_hdr.poison;
   assign dbuf_wr.kind   = DW_AGENT;
 
-  assign evt.dat_valid  = dat_write && dbuf_wr.ready;
-  assign evt.dat_hdr    = dat_head_hdr;
+  // The beat event leaves a cycle after the write, which keeps the write
+  // arbitration of hk_dbuf off the ack counters. Nothing reads the line
+  // before hk_race has seen the event.
+  logic      dat_evt_q;
+  flit_hdr_t dat_evt_hdr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dat_evt_q <= 1'b0;
+    else dat_evt_q <= stage_pop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_pop) dat_evt_hdr_q <= stage_hdr;
+  end
+
+  assign evt.dat_valid = dat_evt_q;
+  assign evt.dat_hdr   = dat_evt_hdr_q;
 
   // ---- Credit return -------------------------------------------------------
   // Each channel starts owing its full depth. Nothing is returned until the
@@ -155,15 +227,24 @@ module hk_ingress
   assign freed[CH_RSP] = rsp_seen_q;
   assign freed[CH_DAT] = dat_pop;
 
+  // A freed flit only selects between precomputed counts, so the late pop
+  // decision does not pass through the counter arithmetic.
   for (genvar ch = 0; ch < NUM_IN_CH; ch++) begin : g_crd
-    assign give[ch] = init_done && ((crd_owed_q[ch] != '0) || freed[ch]);
+    logic             owed_any;
+    logic [CRD_W-1:0] owed_kept;
+    logic [CRD_W-1:0] owed_freed;
+
+    assign owed_any   = crd_owed_q[ch] != '0;
+    assign give[ch]   = init_done && (owed_any || freed[ch]);
+    assign owed_kept  = (init_done && owed_any) ? crd_owed_q[ch] - CRD_W'(1) : crd_owed_q[ch];
+    assign owed_freed = init_done ? crd_owed_q[ch] : crd_owed_q[ch] + CRD_W'(1);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         crd_owed_q[ch] <= CRD_DEPTH[ch];
         crd_rtn_q[ch]  <= 1'b0;
       end else begin
-        crd_owed_q[ch] <= crd_owed_q[ch] + CRD_W'(freed[ch]) - CRD_W'(give[ch]);
+        crd_owed_q[ch] <= freed[ch] ? owed_freed : owed_kept;
         crd_rtn_q[ch]  <= give[ch];
       end
     end

@@ -14,7 +14,8 @@ module hk_dbuf_chk
     input logic       rd_go     [4],
     input logic       drain     [4],
     input logic       skid_load [4],
-    input logic       skid_valid[4],
+    input logic [1:0] skid_valid[4],
+    input logic       skid_full [4],
     input logic       rd_waited [4],
     input logic       rd_acc    [3],
     input logic       rd_rvalid [3]
@@ -45,8 +46,16 @@ module hk_dbuf_chk
     else $error("bank %0d read grant without RAM access", b);
 
     a_skid_room :
-    assert property (@(posedge clk) disable iff (!rst_n) skid_load[b] && skid_valid[b] |-> drain[b])
-    else $error("bank %0d skid overwritten before it drained", b);
+    assert property (@(posedge clk) disable iff (!rst_n) skid_load[b] |-> !skid_full[b])
+    else $error("bank %0d skid loaded while full", b);
+
+    a_drain_held :
+    assert property (@(posedge clk) disable iff (!rst_n) drain[b] |-> skid_valid[b] != '0)
+    else $error("bank %0d drained an empty skid", b);
+
+    a_skid_drain :
+    assert property (@(posedge clk) disable iff (!rst_n) skid_full[b] && !rd_waited[b] |-> drain[b])
+    else $error("bank %0d full skid not drained", b);
 
     a_read_wait :
     assert property (@(posedge clk) disable iff (!rst_n) rd_waited[b] |=> !rd_waited[b])

@@ -63,6 +63,14 @@ module hk_mem_wbuf
   typedef logic [W_LIST_PTR_W:0] w_list_cnt_t;
   typedef logic [1:0] small_cnt_t;
 
+  // Log-depth prefix OR: every bit at or above the lowest set bit
+  function automatic entry_mask_t entry_spread(entry_mask_t x);
+    entry_mask_t r;
+    r = x;
+    for (int s = 1; s < ENTRIES; s = s * 2) r = r | (r << s);
+    return r;
+  endfunction
+
   function automatic entry_idx_t entry_encode(entry_mask_t onehot);
     entry_idx_t idx;
     idx = '0;
@@ -107,33 +115,31 @@ module hk_mem_wbuf
   // A write replaces the line's newest entry while that entry is still unissued.
   // Otherwise it takes a free entry and, if the line is already buffered, waits
   // for the older write's B, so both reach memory in order.
-  logic       wr_fire;
-  logic       match_any;
-  entry_idx_t match_idx;
-  logic       replace;
-  logic       free_any;
-  entry_idx_t free_idx;
-  entry_idx_t target;
-  logic       b_fire;
-  small_cnt_t fill_count;
+  // The entry updates use one-hot masks, so the line compare is not encoded
+  // and decoded again on its way to the entry flags.
+  logic        wr_fire;
+  logic        match_any;
+  entry_idx_t  match_idx;
+  logic        replace;
+  logic        free_any;
+  entry_mask_t free_hot;
+  entry_idx_t  free_idx;
+  entry_mask_t target_hot;
+  entry_idx_t  target;
+  logic        b_fire;
+  entry_mask_t b_hot;
+  small_cnt_t  fill_count;
 
-  always_comb begin
-    free_any = 1'b0;
-    free_idx = '0;
-    for (int e = ENTRIES - 1; e >= 0; e--) begin
-      if (!entry_valid[e]) begin
-        free_any = 1'b1;
-        free_idx = entry_idx_t'(e);
-      end
-    end
-  end
-
-  assign match_any = wr_match != '0;
-  assign match_idx = entry_encode(wr_match);
-  assign replace   = match_any && entry_filled[match_idx] && !entry_issued[match_idx];
-  assign target    = replace ? match_idx : free_idx;
-  assign wr_ready  = free_any && fill_count != small_cnt_t'(FILL_DEPTH);
-  assign wr_fire   = wr_valid && wr_ready;
+  assign free_any   = !(&entry_valid);
+  assign free_hot   = ~entry_valid & ~(entry_spread(~entry_valid) << 1);
+  assign free_idx   = entry_encode(free_hot);
+  assign match_any  = wr_match != '0;
+  assign match_idx  = entry_encode(wr_match);
+  assign replace    = (wr_match & entry_filled & ~entry_issued) != '0;
+  assign target_hot = replace ? wr_match : free_hot;
+  assign target     = replace ? match_idx : free_idx;
+  assign wr_ready   = free_any && fill_count != small_cnt_t'(FILL_DEPTH);
+  assign wr_fire    = wr_valid && wr_ready;
 
   // ---- Fill from the data buffer --------------------------------------------------
   tid_t       fill_tid     [ FILL_DEPTH];
@@ -211,46 +217,84 @@ module hk_mem_wbuf
 
   // ---- Issue -------------------------------------------------------------------------
   // No entry issues in a cycle that accepts a write, so a replace never races
-  // the issue of its target.
+  // the issue of its target. The next entry to issue is picked a cycle ahead
+  // into a candidate register, which keeps the round-robin search off AWREADY
+  // and the entry flags. The candidate is kept until it issues, or dropped if
+  // a replace refills it.
   entry_mask_t issuable;
   entry_mask_t issue_after;
-  entry_mask_t issue_pool;
   entry_mask_t issue_pick;
   entry_idx_t  issue_idx;
   logic        issue_go;
   logic        aw_valid;
   entry_idx_t  aw_entry;
   line_t       aw_line;
-  entry_idx_t  w_list_entry [W_LIST_DEPTH];
+  entry_idx_t  w_list_entry    [W_LIST_DEPTH];
   w_list_ptr_t w_list_head;
   w_list_ptr_t w_list_tail;
   w_list_cnt_t w_list_count;
 
+  // The picks above the pointer and over all entries are formed side by side
+  // and selected last.
+  entry_mask_t pick_pool;
+  entry_mask_t pick_upper_pool;
+  entry_mask_t pick_upper;
+  entry_mask_t pick_all;
+  entry_mask_t pick_next;
+  entry_idx_t  pick_next_idx;
+  logic        upper_any;
+  entry_mask_t cand_q;
+  entry_idx_t  cand_idx_q;
+  logic        cand_live;
+
   assign issuable = entry_valid & entry_filled & ~entry_issued & ~entry_wait;
-  assign issue_pool = ((issuable & issue_after) != '0) ? (issuable & issue_after) : issuable;
-  assign issue_pick = issue_pool & (~issue_pool + entry_mask_t'(1));
-  assign issue_idx = entry_encode(issue_pick);
-  assign issue_go   = issuable != '0 && (!aw_valid || awready) &&
+  assign pick_pool = issuable & ~cand_q;
+  assign pick_upper_pool = pick_pool & issue_after;
+  assign upper_any = pick_upper_pool != '0;
+  assign pick_upper = pick_upper_pool & ~(entry_spread(pick_upper_pool) << 1);
+  assign pick_all = pick_pool & ~(entry_spread(pick_pool) << 1);
+  assign pick_next = upper_any ? pick_upper : pick_all;
+  assign pick_next_idx = upper_any ? entry_encode(pick_upper) : entry_encode(pick_all);
+
+  assign cand_live = (cand_q & issuable) != '0;
+  assign issue_pick = cand_q;
+  assign issue_idx = cand_idx_q;
+  assign issue_go   = cand_live && (!aw_valid || awready) &&
       w_list_count != w_list_cnt_t'(W_LIST_DEPTH) && !wr_fire;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_valid    <= 1'b0;
       issue_after <= '0;
+      cand_q      <= '0;
+      cand_idx_q  <= '0;
     end else begin
       if (issue_go) begin
         aw_valid    <= 1'b1;
-        issue_after <= ~(issue_pick | (issue_pick - entry_mask_t'(1)));
+        issue_after <= entry_spread(issue_pick) << 1;
       end else if (awready) begin
         aw_valid <= 1'b0;
       end
+      if (!cand_live || issue_go) begin
+        cand_q     <= pick_next;
+        cand_idx_q <= pick_next_idx;
+      end
+    end
+  end
+
+  line_t issue_line;
+
+  always_comb begin
+    issue_line = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (issue_pick[e]) issue_line = issue_line | entry_line[e];
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue_go) begin
       aw_entry <= issue_idx;
-      aw_line  <= entry_line[issue_idx];
+      aw_line  <= issue_line;
     end
   end
 
@@ -276,41 +320,47 @@ module hk_mem_wbuf
       entry_wait   <= '0;
       entry_poison <= '0;
     end else begin
-      if (b_fire) begin
-        entry_valid[bid] <= 1'b0;
-        for (int e = 0; e < ENTRIES; e++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (b_fire) begin
+          if (b_hot[e]) entry_valid[e] <= 1'b0;
           if (entry_valid[e] && entry_older[e] == bid) entry_wait[e] <= 1'b0;
         end
-      end
-      if (issue_go) entry_issued[issue_idx] <= 1'b1;
-      if (fill_return) begin
-        entry_poison[return_entry] <= entry_poison[return_entry] || dbuf_rd.rpoison;
-        if (return_beat) entry_filled[return_entry] <= 1'b1;
-      end
-      if (wr_fire) begin
-        entry_filled[target] <= 1'b0;
-        entry_poison[target] <= 1'b0;
-        if (!replace) begin
-          entry_valid[target]  <= 1'b1;
-          entry_issued[target] <= 1'b0;
-          entry_newest[target] <= 1'b1;
-          entry_wait[target]   <= match_any && !(b_fire && bid == match_idx);
-          if (match_any) entry_newest[match_idx] <= 1'b0;
+        if (issue_go && issue_pick[e]) entry_issued[e] <= 1'b1;
+        if (fill_return && return_entry == entry_idx_t'(e)) begin
+          entry_poison[e] <= entry_poison[e] || dbuf_rd.rpoison;
+          if (return_beat) entry_filled[e] <= 1'b1;
         end
+        if (wr_fire && target_hot[e]) begin
+          entry_filled[e] <= 1'b0;
+          entry_poison[e] <= 1'b0;
+          if (!replace) begin
+            entry_valid[e]  <= 1'b1;
+            entry_issued[e] <= 1'b0;
+            entry_newest[e] <= 1'b1;
+            entry_wait[e]   <= match_any && !(b_fire && (b_hot & wr_match) != '0);
+          end
+        end
+        if (wr_fire && !replace && wr_match[e]) entry_newest[e] <= 1'b0;
       end
     end
   end
 
+  assign b_hot = entry_mask_t'(1) << bid;
+
   always_ff @(posedge clk) begin
-    if (wr_fire && !replace) begin
-      entry_line[target]  <= wr_line;
-      entry_older[target] <= match_idx;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (wr_fire && !replace && target_hot[e]) begin
+        entry_line[e]  <= wr_line;
+        entry_older[e] <= match_idx;
+      end
     end
   end
 
   // ---- Beat banks -----------------------------------------------------------------------
-  // Fill writes land at a fixed latency and always win. A waiting bypass
-  // stops new fills and W reads until it gets both banks in one cycle.
+  // Fill writes land at a fixed latency and always win. A bypass goes ahead
+  // of a W read, which keeps the W channel's ready out of the read queue's
+  // head. A waiting bypass stops new fills and W reads until it gets both
+  // banks in one cycle.
   logic       w_read;
   logic       w_beat;
   logic       w_space;
@@ -329,8 +379,8 @@ module hk_mem_wbuf
   assign w_space      = w_fifo_count + small_cnt_t'(w_pending) - small_cnt_t'(w_fifo_pop) <
       small_cnt_t'(W_FIFO_DEPTH);
   assign w_fill_clash = fill_return && return_beat == w_beat;
-  assign w_read = w_list_count != '0 && !w_fill_clash && w_space && !bypass_hold;
-  assign bypass_ok = !fill_return && !w_read;
+  assign w_read = w_list_count != '0 && !w_fill_clash && w_space && !bypass_hold && !bypass_start;
+  assign bypass_ok = !fill_return;
 
   for (genvar b = 0; b < BEATS; b++) begin : g_bank
     assign bank_fill[b] = fill_return && int'(return_beat) == b;

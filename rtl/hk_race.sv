@@ -23,6 +23,14 @@ module hk_race
     return valid ? tid_mask_t'(1) << tid : '0;
   endfunction
 
+  // Log-depth prefix OR: every bit at or above the lowest set bit
+  function automatic tid_mask_t tid_spread(tid_mask_t x);
+    tid_mask_t r;
+    r = x;
+    for (int k = 1; k < NUM_TRK; k = k * 2) r = r | (r << k);
+    return r;
+  endfunction
+
   // ---- Interface inputs ----------------------------------------------------
   logic        dec_valid;
   lk_kind_e    dec_kind;
@@ -300,20 +308,27 @@ module hk_race
   tid_t       drop_tid;
   logic       drop_any;
   tid_t       drop_pick;
+  logic       drop_load;
+  logic       drop_pend;
+  tid_t       drop_pend_tid;
+  logic       drop_pend_ok;
   tid_mask_t  want_drop;
+  tid_mask_t  drop_waiting;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      load_valid   <= 1'b0;
-      load_tid     <= '0;
-      load_targets <= '0;
-      loaded_valid <= 1'b0;
-      loaded_tid   <= '0;
-      rd1_valid    <= 1'b0;
-      rd1_tid      <= '0;
-      rd1_line     <= '0;
-      drop_valid   <= 1'b0;
-      drop_tid     <= '0;
+      load_valid    <= 1'b0;
+      load_tid      <= '0;
+      load_targets  <= '0;
+      loaded_valid  <= 1'b0;
+      loaded_tid    <= '0;
+      rd1_valid     <= 1'b0;
+      rd1_tid       <= '0;
+      rd1_line      <= '0;
+      drop_valid    <= 1'b0;
+      drop_tid      <= '0;
+      drop_pend     <= 1'b0;
+      drop_pend_tid <= '0;
     end else begin
       load_valid   <= snp_valid && snp_ready && snp_kind == SNP_INV;
       load_tid     <= snp_tid;
@@ -323,8 +338,10 @@ module hk_race
       rd1_valid    <= late_read;
       rd1_tid      <= req_tid;
       rd1_line     <= req_line;
-      drop_valid   <= drop_read || drop_any;
-      drop_tid     <= drop_read ? req_tid : drop_pick;
+      drop_valid   <= drop_read || drop_pend_ok;
+      drop_tid     <= drop_read ? req_tid : drop_pend_tid;
+      drop_pend    <= drop_load || (drop_pend && drop_read && drop_pend_ok);
+      if (drop_load) drop_pend_tid <= drop_pick;
     end
   end
 
@@ -339,25 +356,35 @@ module hk_race
   assign mem.drop_tid       = drop_tid;
 
   // A read whose data is replaced by dirty snoop data is dropped when the P5
-  // drop leaves the port free.
-  hk_race_pick u_pick_drop (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_drop),
-      .take   (!drop_read),
-      .grant  (drop_grant),
-      .index  (drop_pick),
-      .any    (drop_any)
-  );
+  // drop leaves the port free. The pick waits in a register for that, so the
+  // P5 decision stays off the pick. A waiting drop whose read has finished
+  // is discarded, because its tracker may be released and reused. The lowest
+  // tracker goes first: a drop only saves time, and a read left waiting
+  // still ends with its rd_done.
+  tid_mask_t drop_first;
+
+  assign drop_any     = want_drop != '0;
+  assign drop_first   = want_drop & ~(tid_spread(want_drop) << 1);
+  assign drop_grant   = drop_first;
+  assign drop_load    = drop_any && !drop_pend;
+  assign drop_waiting = tid_bit(drop_pend, drop_pend_tid);
+
+  always_comb begin
+    drop_pick = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (drop_first[t]) drop_pick = drop_pick | tid_t'(unsigned'(t));
+    end
+  end
+
+  assign drop_pend_ok = drop_pend && rd_live[drop_pend_tid]
+      && !(rd_done && rd_done_tid == drop_pend_tid);
 
   // ---- P5 set-up register --------------------------------------------------
   // Progress starts one cycle after P5 to keep the decision off the slot
   // inputs. Nothing but rd_done can reach the transaction that early, and
   // rd_done is recorded in any state.
   logic    setup_req;
-  tid_t    setup_req_tid;
   logic    setup_recall;
-  tid_t    setup_recall_tid;
   logic    setup_recall_job;
   logic    setup_read_reset;
   logic    setup_keep_read;
@@ -377,12 +404,25 @@ module hk_race
   logic    setup_exec_fail;
   logic    setup_snp_post;
 
+  // The set-up trackers are also kept one-hot, so no decoder sits in front of
+  // the 64 slots. A late read always names the set-up request's tracker.
+  tid_mask_t setup_req_hot;
+  tid_mask_t setup_recall_hot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_req_hot    <= '0;
+      setup_recall_hot <= '0;
+    end else begin
+      setup_req_hot    <= tid_bit(1'b1, req_tid);
+      setup_recall_hot <= tid_bit(1'b1, recall_tid);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       setup_req        <= 1'b0;
-      setup_req_tid    <= '0;
       setup_recall     <= 1'b0;
-      setup_recall_tid <= '0;
       setup_recall_job <= 1'b0;
       setup_read_reset <= 1'b0;
       setup_keep_read  <= 1'b0;
@@ -403,9 +443,7 @@ module hk_race
       setup_snp_post   <= 1'b0;
     end else begin
       setup_req        <= set_req;
-      setup_req_tid    <= req_tid;
       setup_recall     <= set_recall;
-      setup_recall_tid <= recall_tid;
       setup_recall_job <= recall_job;
       setup_read_reset <= read_reset;
       setup_keep_read  <= keep_read;
@@ -428,6 +466,21 @@ module hk_race
   end
 
   // ---- Event decode --------------------------------------------------------
+  // Allocation reaches the slots a cycle late, which keeps the recall CAM off
+  // them. A recall's P5 set-up lands in the same cycle and takes precedence.
+  logic alloc_seen;
+  tid_t alloc_seen_tid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_seen     <= 1'b0;
+      alloc_seen_tid <= '0;
+    end else begin
+      alloc_seen     <= alloc_valid;
+      alloc_seen_tid <= alloc_tid;
+    end
+  end
+
   tid_mask_t alloc_hit;
   tid_mask_t set_req_hit;
   tid_mask_t set_recall_hit;
@@ -447,12 +500,12 @@ module hk_race
   logic      rsp_valid;
   tid_t      rsp_tid;
 
-  assign alloc_hit      = tid_bit(alloc_valid, alloc_tid);
-  assign set_req_hit    = tid_bit(setup_req, setup_req_tid);
-  assign set_recall_hit = tid_bit(setup_recall, setup_recall_tid);
-  assign read_reset_hit = tid_bit(setup_read_reset, setup_req_tid);
-  assign keep_read_hit  = tid_bit(setup_keep_read, setup_req_tid);
-  assign late_read_hit  = tid_bit(rd1_valid, rd1_tid);
+  assign alloc_hit      = tid_bit(alloc_seen, alloc_seen_tid);
+  assign set_req_hit    = setup_req ? setup_req_hot : '0;
+  assign set_recall_hit = setup_recall ? setup_recall_hot : '0;
+  assign read_reset_hit = setup_read_reset ? setup_req_hot : '0;
+  assign keep_read_hit  = setup_keep_read ? setup_req_hot : '0;
+  assign late_read_hit  = rd1_valid ? setup_req_hot : '0;
   assign fwd_ack_hit    = tid_bit(rsp_valid_in && rsp_opcode == OP_FWD_ACK, rsp_htid);
   assign comp_ack_hit   = tid_bit(rsp_valid_in && rsp_opcode == OP_COMP_ACK, rsp_htid);
   assign dat_hit        = tid_bit(dat_valid_in, dat_htid);
@@ -525,6 +578,7 @@ module hk_race
         .take_post      (take_post[t]),
         .take_exec      (take_exec[t]),
         .take_rel       (take_rel[t]),
+        .drop_waiting   (drop_waiting[t]),
         .busy           (busy[t]),
         .want_rsp       (want_rsp[t]),
         .want_dat       (want_dat[t]),
@@ -552,20 +606,44 @@ module hk_race
   // SnpResp counts on arrival, SnpRespData on its second beat.
   assign trk.ack_dec_valid[0] = rsp_valid_in && rsp_opcode == OP_SNP_RESP && ack_wait[rsp_htid];
   assign trk.ack_dec_tid[0] = rsp_htid;
-  assign trk.ack_dec_valid[1] = |snp_data_done;
-  assign trk.ack_dec_tid[1] = dat_htid;
+  // The data ack is counted a cycle late, which keeps the beat bookkeeping of
+  // the slots off the counters. The wait it ends only gets longer.
+  logic ack_data_q;
+  tid_t ack_data_tid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_data_q     <= 1'b0;
+      ack_data_tid_q <= '0;
+    end else begin
+      ack_data_q     <= |snp_data_done;
+      ack_data_tid_q <= dat_htid;
+    end
+  end
+
+  assign trk.ack_dec_valid[1] = ack_data_q;
+  assign trk.ack_dec_tid[1]   = ack_data_tid_q;
 
   // ---- Comp, CompDBID and error Comp ---------------------------------------
   tid_mask_t take_rsp;
+  tid_mask_t post_loaded;
+
+  // Only the memory post needs its pick in the cycle it is made
+  /* verilator lint_off UNUSEDSIGNAL */
+  tid_mask_t rsp_loaded;
+  tid_mask_t dat_loaded;
+  tid_mask_t exec_loaded;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   hk_race_queue u_queue_rsp (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_rsp),
-      .ready  (rsp_ready),
-      .take   (take_rsp),
-      .valid  (rsp_valid),
-      .tid    (rsp_tid)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request  (want_rsp),
+      .ready    (rsp_ready),
+      .take     (take_rsp),
+      .load_mask(rsp_loaded),
+      .valid    (rsp_valid),
+      .tid      (rsp_tid)
   );
 
   always_comb begin
@@ -587,13 +665,14 @@ module hk_race
   tid_t      dat_tid;
 
   hk_race_queue u_queue_dat (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_dat),
-      .ready  (dat_ready),
-      .take   (take_dat),
-      .valid  (dat_valid),
-      .tid    (dat_tid)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request  (want_dat),
+      .ready    (dat_ready),
+      .take     (take_dat),
+      .load_mask(dat_loaded),
+      .valid    (dat_valid),
+      .tid      (dat_tid)
   );
 
   always_comb begin
@@ -616,31 +695,49 @@ module hk_race
   tid_t post_tid;
 
   hk_race_queue u_queue_post (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_post),
-      .ready  (wr_ready),
-      .take   (take_post),
-      .valid  (post_valid),
-      .tid    (post_tid)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request  (want_post),
+      .ready    (wr_ready),
+      .take     (take_post),
+      .load_mask(post_loaded),
+      .valid    (post_valid),
+      .tid      (post_tid)
   );
+
+  // The line is taken with the pick, which keeps the tracker select out of
+  // the write buffer's line compare.
+  line_t post_line_next;
+  line_t post_line;
+
+  always_comb begin
+    post_line_next = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (post_loaded[t]) post_line_next = post_line_next | trk.ent_line[t];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (post_loaded != '0) post_line <= post_line_next;
+  end
 
   assign mem.wr_valid = post_valid;
   assign mem.wr_tid   = post_tid;
-  assign mem.wr_line  = trk.ent_line[post_tid];
+  assign mem.wr_line  = post_line;
 
   // ---- Atomic start --------------------------------------------------------
   logic exec_valid;
   tid_t exec_tid;
 
   hk_race_queue u_queue_exec (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_exec),
-      .ready  (exec_ready),
-      .take   (take_exec),
-      .valid  (exec_valid),
-      .tid    (exec_tid)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request  (want_exec),
+      .ready    (exec_ready),
+      .take     (take_exec),
+      .load_mask(exec_loaded),
+      .valid    (exec_valid),
+      .tid      (exec_tid)
   );
 
   assign atom.exec_valid = exec_valid;
@@ -653,41 +750,41 @@ module hk_race
   assign atom.exec_fail  = exec_fail[exec_tid];
 
   // ---- Release ---------------------------------------------------------------
-  // Port 0 is round-robin over finished trackers. Port 1 adds the highest
-  // numbered one, which keeps the two picks side by side rather than chained.
-  function automatic tid_mask_t highest(tid_mask_t x);
-    tid_mask_t r;
-    r = x;
-    for (int s = 1; s < NUM_TRK; s = s * 2) r = r | (r >> s);
-    return x & ~(r >> 1);
-  endfunction
+  // Two round-robin picks, one over even and one over odd trackers, so the two
+  // ports never meet on a tracker and neither pick waits on the other.
+  localparam int HALF_TRK = NUM_TRK / 2;
 
-  tid_mask_t rel_grant;
-  tid_mask_t rel_top;
-  tid_t      rel_pick  [2];
-  logic      rel_any   [2];
-  logic      rel_valid [2];
-  tid_t      rel_tid   [2];
+  typedef logic [HALF_TRK-1:0] half_mask_t;
 
-  hk_race_pick u_pick_rel (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(want_rel),
-      .take   (rel_any[0]),
-      .grant  (rel_grant),
-      .index  (rel_pick[0]),
-      .any    (rel_any[0])
-  );
+  half_mask_t rel_req  [2];
+  half_mask_t rel_grant[2];
+  tid_t       rel_pick [2];
+  logic       rel_any  [2];
+  logic       rel_valid[2];
+  tid_t       rel_tid  [2];
 
-  assign rel_top    = highest(want_rel);
-  assign rel_any[1] = |(rel_top & ~rel_grant);
-  assign take_rel   = rel_grant | rel_top;
+  for (genvar k = 0; k < 2; k++) begin : g_rel_pick
+    logic [TID_W-2:0] half_index;
 
-  always_comb begin
-    rel_pick[1] = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (rel_top[i]) rel_pick[1] = rel_pick[1] | tid_t'(unsigned'(i));
+    for (genvar i = 0; i < HALF_TRK; i++) begin : g_half
+      assign rel_req[k][i]   = want_rel[2*i+k];
+      assign take_rel[2*i+k] = rel_grant[k][i];
     end
+
+    hk_race_pick #(
+        .WIDTH(HALF_TRK),
+        .IDX_W(TID_W - 1)
+    ) u_pick_rel (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .request(rel_req[k]),
+        .take   (rel_any[k]),
+        .grant  (rel_grant[k]),
+        .index  (half_index),
+        .any    (rel_any[k])
+    );
+
+    assign rel_pick[k] = {half_index, k[0]};
   end
 
   // Releases leave registered. A picked tracker is already idle in its slot,

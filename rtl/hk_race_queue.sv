@@ -10,6 +10,7 @@ module hk_race_queue
     input  tid_mask_t request,
     input  logic      ready,
     output tid_mask_t take,
+    output tid_mask_t load_mask,
     output logic      valid,
     output tid_t      tid
 );
@@ -18,11 +19,15 @@ module hk_race_queue
   tid_t      pick;
   logic      any;
   logic      load;
+  tid_mask_t taken_q;
 
+  // ---- Pick ----------------------------------------------------------------
+  // The slots hear of a pick a cycle later (take), which keeps the pick off
+  // their state. The picked tracker is left out of the next pick meanwhile.
   hk_race_pick u_pick (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(request),
+      .request(request & ~taken_q),
       .take   (load),
       .grant  (grant),
       .index  (pick),
@@ -30,18 +35,23 @@ module hk_race_queue
   );
 
   // ---- Output register -----------------------------------------------------
-  assign load = any && (!valid || ready);
-  assign take = load ? grant : '0;
+  assign load      = any && (!valid || ready);
+  assign load_mask = load ? grant : '0;
+  assign take      = taken_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid <= 1'b0;
-      tid   <= '0;
-    end else if (load) begin
-      valid <= 1'b1;
-      tid   <= pick;
-    end else if (ready) begin
-      valid <= 1'b0;
+      valid   <= 1'b0;
+      tid     <= '0;
+      taken_q <= '0;
+    end else begin
+      taken_q <= load_mask;
+      if (load) begin
+        valid <= 1'b1;
+        tid   <= pick;
+      end else if (ready) begin
+        valid <= 1'b0;
+      end
     end
   end
 

@@ -52,6 +52,7 @@ module hk_race_slot
     input logic take_post,
     input logic take_exec,
     input logic take_rel,
+    input logic drop_waiting,
 
     // ---- Requests and state ------------------------------------------------
     output logic    busy,
@@ -102,26 +103,39 @@ module hk_race_slot
   logic    exec_fail_d;
 
   // ---- Readiness -----------------------------------------------------------
-  logic data_ok;
-  logic acks_done;
-  logic send_ready;
-  logic waiting;
-
   // Memory data still in flight can land after dirty agent data is taken, so
   // anything that reads the line waits until that read has been dropped.
-  assign data_ok    = (mem_in || dirty_in) && !rd_live;
-  assign acks_done  = !ack_wait;
-  assign send_ready = send_pend && acks_done && (!need_data || data_ok);
+  // The requests to the picks are registered from the next state, so each
+  // equals its combinational form one cycle on and the picks start at flops.
+  logic data_ok_d;
+  logic send_ready_d;
+  logic sending_d;
+  logic waiting_d;
 
-  assign want_rsp  = send_ready && send_op != OP_COMP_DATA;
-  assign want_dat  = send_ready && send_op == OP_COMP_DATA;
-  assign want_exec = exec_pend && acks_done && (exec_fail || data_ok);
-  assign want_post = post_pend && !post_busy;
-  assign want_drop = busy && rd_live && dirty_in && !rd_done && !drop_now;
+  assign sending = send_pend || send_busy || exec_pend || exec_busy || post_pend || post_busy;
 
-  assign sending  = send_pend || send_busy || exec_pend || exec_busy || post_pend || post_busy;
-  assign waiting  = ack_wait || fwd_wait || comp_ack_wait || write_data || rd_live || (|seen);
-  assign want_rel = busy && !waiting && !sending;
+  assign data_ok_d = (mem_in_d || dirty_in_d) && !rd_live_d;
+  assign send_ready_d = send_pend_d && !ack_wait_d && (!need_data_d || data_ok_d);
+  assign sending_d    = send_pend_d || send_busy_d || exec_pend_d || exec_busy_d
+                     || post_pend_d || post_busy_d;
+  assign waiting_d    = ack_wait_d || fwd_wait_d || comp_ack_wait_d || write_data_d || rd_live_d
+                     || (|seen_d);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      want_rsp  <= 1'b0;
+      want_dat  <= 1'b0;
+      want_exec <= 1'b0;
+      want_post <= 1'b0;
+      want_rel  <= 1'b0;
+    end else begin
+      want_rsp  <= send_ready_d && send_op_d != OP_COMP_DATA;
+      want_dat  <= send_ready_d && send_op_d == OP_COMP_DATA;
+      want_exec <= exec_pend_d && !ack_wait_d && (exec_fail_d || data_ok_d);
+      want_post <= post_pend_d && !post_busy_d;
+      want_rel  <= busy_d && !waiting_d && !sending_d;
+    end
+  end
 
   assign dat_ok = write_data || ack_wait || (fwd_wait && fwd_data);
 
@@ -276,6 +290,14 @@ module hk_race_slot
   end
 
   // ---- Registers -----------------------------------------------------------
+  // The drop request is registered from the next state. A tracker waiting
+  // for the drop port is not offered again, and the pick is made only while
+  // that port's register is empty.
+  always_ff @(posedge clk) begin
+    if (!rst_n) want_drop <= 1'b0;
+    else want_drop <= busy_d && rd_live_d && dirty_in_d && !drop_waiting;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy          <= 1'b0;

@@ -32,6 +32,22 @@ module hk_tracker
     return tid_mask_t'(1) << t;
   endfunction
 
+  // Log-depth prefix ORs: every bit at or above (below) the lowest (highest)
+  // set bit
+  function automatic tid_mask_t tid_spread_up(tid_mask_t x);
+    tid_mask_t r;
+    r = x;
+    for (int k = 1; k < NUM_TRK; k = k * 2) r = r | (r << k);
+    return r;
+  endfunction
+
+  function automatic tid_mask_t tid_spread_down(tid_mask_t x);
+    tid_mask_t r;
+    r = x;
+    for (int k = 1; k < NUM_TRK; k = k * 2) r = r | (r >> k);
+    return r;
+  endfunction
+
   function automatic way_mask_t way_bit(way_t w);
     return way_mask_t'(1) << w;
   endfunction
@@ -59,6 +75,11 @@ module hk_tracker
   tid_t            aux_q      [NUM_TRK];
   ack_cnt_t        ack_q      [NUM_TRK];
   tid_mask_t       ack_zero_q;
+
+  // The install flag of a recall is written a cycle after its allocation,
+  // which keeps the recall CAM off its enables. Nothing reads it earlier.
+  tid_mask_t       rec_late_m;
+  logic            rec_inst_q;
 
   trk_cnt_t        gen_free;
   logic            pend_v;
@@ -99,6 +120,22 @@ module hk_tracker
     for (int i = 0; i < NUM_GEN_TRK; i++) if (free_m[i]) gen_hi = tid_t'(i);
     for (int i = NUM_TRK - 1; i >= NUM_GEN_TRK; i--) if (free_m[i]) rsv_lo = tid_t'(i);
   end
+
+  // The same choices one-hot, formed beside the indexes rather than decoded
+  // from them
+  tid_mask_t gen_free_m;
+  tid_mask_t rsv_free_m;
+  tid_mask_t gen_lo_m;
+  tid_mask_t gen_hi_m;
+  tid_mask_t rsv_lo_m;
+  tid_mask_t rec_cand;
+
+  assign gen_free_m = free_m & {{NUM_RECALL_TRK{1'b0}}, {NUM_GEN_TRK{1'b1}}};
+  assign rsv_free_m = free_m & {{NUM_RECALL_TRK{1'b1}}, {NUM_GEN_TRK{1'b0}}};
+  assign gen_lo_m   = gen_free_m & ~(tid_spread_up(gen_free_m) << 1);
+  assign gen_hi_m   = gen_free_m & ~(tid_spread_down(gen_free_m) >> 1);
+  assign rsv_lo_m   = rsv_free_m & ~(tid_spread_up(rsv_free_m) << 1);
+  assign rec_cand   = rsv_any ? rsv_lo_m : gen_hi_m;
 
   // ---- Releases -------------------------------------------------------------
   tid_mask_t rel_m;
@@ -164,6 +201,7 @@ module hk_tracker
   logic      rec_avail;
   tid_t      rec_tid;
   logic      rc_ok;
+  logic      cl_valid;
   logic      cl_ok;
   logic      rec_alloc;
   logic      link_to_recall;
@@ -189,7 +227,8 @@ module hk_tracker
   assign rec_avail      = ~pend_v & (rsv_any | rty.gen_ok);
   assign rec_tid        = rsv_any ? rsv_lo : gen_hi;
   assign rc_ok          = trk.rc_valid & ~rc_hit & rec_avail;
-  assign cl_ok          = trk.cl_valid & ~trk.rc_valid & cl_head & rec_avail;
+  assign cl_valid       = trk.cl_valid;
+  assign cl_ok          = cl_valid & ~trk.rc_valid & cl_head & rec_avail;
   assign rec_alloc      = rc_ok | cl_ok;
 
   // A request on the claimed line whose head is also its tail links behind the
@@ -239,8 +278,8 @@ module hk_tracker
   logic      cand_valid;
   tid_t      cand_tid;
 
-  assign new_m    = req_alloc ? tid_bit(gen_lo) : '0;
-  assign rec_m    = rec_alloc ? tid_bit(rec_tid) : '0;
+  assign new_m    = req_alloc ? gen_lo_m : '0;
+  assign rec_m    = rec_alloc ? rec_cand : '0;
   assign take_m   = q_fire ? tid_bit(cand_tid) : '0;
   assign hold_m   = trk.hold_valid ? tid_bit(trk.hold_tid) : '0;
   assign claim_m  = cl_ok ? tid_bit(trk.cl_tid) : '0;
@@ -333,13 +372,17 @@ module hk_tracker
         if (new_m[i] || rec_m[i] || rel_m[i] || aux_m[i]) claim_v[i] <= 1'b0;
         else if (claim_m[i]) claim_v[i] <= 1'b1;
 
-        if (rec_m[i]) inst_q[i] <= cl_ok;
+        if (rec_late_m[i]) inst_q[i] <= rec_inst_q;
         else if (rel_m[i] || inst_m[i]) inst_q[i] <= 1'b0;
       end
     end
   end
 
   // ---- Entry payload --------------------------------------------------------
+  // The free tracker a recall would take is written in every cycle, whether
+  // or not the recall is allocated, so the recall CAM stays off the enables.
+  // A free tracker's fields are never read.
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_TRK; i++) begin
       if (new_m[i]) begin
@@ -350,7 +393,7 @@ module hk_tracker
         atom_q[i]   <= req.hdr.atom_op;
         word_q[i]   <= req.hdr.addr[5:3];
         credit_q[i] <= req.hdr.credit;
-      end else if (rec_m[i]) begin
+      end else if (rec_cand[i]) begin
         line_q[i]   <= cam_line;
         opcode_q[i] <= OP_NONE;
         src_q[i]    <= '0;
@@ -375,6 +418,15 @@ module hk_tracker
 
   // ---- Counters and pending events ------------------------------------------
   always_ff @(posedge clk) begin
+    if (!rst_n) rec_late_m <= '0;
+    else rec_late_m <= rec_m;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_alloc) rec_inst_q <= cl_ok;
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       gen_free <= trk_cnt_t'(NUM_GEN_TRK);
       pend_v   <= 1'b0;
@@ -393,7 +445,9 @@ module hk_tracker
   end
 
   // ---- Ack counters ---------------------------------------------------------
-  // A load and a decrement of one tracker in one cycle apply in that order.
+  // A load and a decrement of one tracker in one cycle apply in that order. A
+  // counter is cleared when its tracker is released rather than when it is
+  // allocated, which keeps the recall CAM off the counters.
   ack_cnt_t ack_base [NUM_TRK];
   ack_cnt_t ack_dec_n[NUM_TRK];
 
@@ -401,7 +455,7 @@ module hk_tracker
     for (int i = 0; i < NUM_TRK; i++) begin
       ack_base[i]  = ack_q[i];
       ack_dec_n[i] = '0;
-      if (new_m[i] || rec_m[i]) ack_base[i] = '0;
+      if (rel_m[i]) ack_base[i] = '0;
       else if (trk.ack_load_valid && int'(trk.ack_load_tid) == i) ack_base[i] = trk.ack_cnt;
       for (int k = 0; k < 2; k++) begin
         if (trk.ack_dec_valid[k] && int'(trk.ack_dec_tid[k]) == i)
@@ -425,11 +479,13 @@ module hk_tracker
   assign trk.ack_zero = ack_zero_q;
 
   // ---- Lookup issue ---------------------------------------------------------
-  logic   pick_load;
-  tid_t   pick_tid;
-  lk_op_t pick_op;
-  lk_op_t q_op_q;
-  tid_t   pick_aux;
+  logic      cand_load;
+  tid_t      next_tid;
+  tid_mask_t next_m;
+  lk_op_t    next_op;
+  lk_op_t    q_op_q;
+  logic      next_inst;
+  tid_t      next_aux;
 
   hk_tracker_issue u_issue (
       .clk       (clk),
@@ -442,35 +498,45 @@ module hk_tracker
       .take      (q_fire),
       .cand_valid(cand_valid),
       .cand_tid  (cand_tid),
-      .pick_load (pick_load),
-      .pick_tid  (pick_tid)
+      .cand_load (cand_load),
+      .next_tid  (next_tid),
+      .next_m    (next_m)
   );
 
-  assign pick_aux = aux_q[pick_tid];
-
+  // The next tracker's fields are selected by its one-hot register.
   always_comb begin
-    pick_op        = '0;
-    pick_op.kind   = inst_q[pick_tid] ? LK_INSTALL : LK_REQ;
-    pick_op.tid    = pick_tid;
-    pick_op.line   = line_q[pick_tid];
-    pick_op.opcode = opcode_q[pick_tid];
-    pick_op.src    = src_q[pick_tid];
-    if (inst_q[pick_tid]) begin
-      pick_op.aux_tid   = pick_aux;
-      pick_op.aux_line  = line_q[pick_aux];
-      pick_op.claim_way = claim_way_q[pick_aux];
+    next_op   = '0;
+    next_inst = 1'b0;
+    next_aux  = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (next_m[i]) begin
+        next_inst      = next_inst | inst_q[i];
+        next_aux       = next_aux | aux_q[i];
+        next_op.line   = next_op.line | line_q[i];
+        next_op.opcode = opcode_e'(next_op.opcode | opcode_q[i]);
+        next_op.src    = next_op.src | src_q[i];
+      end
+    end
+    next_op.kind = next_inst ? LK_INSTALL : LK_REQ;
+    next_op.tid  = next_tid;
+    if (next_inst) begin
+      next_op.aux_tid   = next_aux;
+      next_op.aux_line  = line_q[next_aux];
+      next_op.claim_way = claim_way_q[next_aux];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       q_op_q <= '0;
-    end else if (pick_load) begin
-      q_op_q <= pick_op;
+    end else if (cand_load) begin
+      q_op_q <= next_op;
     end
   end
 
-  assign q_valid        = cand_valid & ready_m[cand_tid];
+  // A candidate stays ready until it is taken (checked), so the offer needs
+  // no select of its phase.
+  assign q_valid        = cand_valid;
   assign q_fire         = q_valid & lookup.q_take;
   assign lookup.q_valid = q_valid;
   assign lookup.q_op    = q_op_q;
@@ -523,6 +589,7 @@ module hk_tracker
   assign trk.ent_valid   = ent_v;
   assign trk.ent_recall  = ent_rc;
   assign trk.ent_line    = line_q;
+
   assign trk.ent_opcode  = opcode_q;
   assign trk.ent_src     = src_q;
   assign trk.ent_txn     = txn_q;

@@ -15,8 +15,9 @@ module hk_tracker_issue
     input  logic      take,
     output logic      cand_valid,
     output tid_t      cand_tid,
-    output logic      pick_load,
-    output tid_t      pick_tid
+    output logic      cand_load,
+    output tid_t      next_tid,
+    output tid_mask_t next_m
 );
 
   function automatic tid_mask_t tid_bit(tid_t t);
@@ -26,13 +27,34 @@ module hk_tracker_issue
   // ---- Age matrix -----------------------------------------------------------
   // older[i][j] is set when tracker j was allocated before tracker i. Only rows
   // and columns of valid trackers are meaningful. A request and a recall
-  // allocated in one cycle are ordered request first.
-  tid_mask_t older [NUM_TRK];
+  // allocated in one cycle are ordered request first. Allocations enter the
+  // matrix a cycle late, which keeps the recall CAM off its 4,096 flops. A
+  // tracker ready in the cycle after its allocation is searched from the
+  // registered pool one cycle later, when its row and column are written.
+  tid_mask_t older       [NUM_TRK];
   tid_mask_t new_m;
   tid_mask_t rec_m;
+  logic      new_valid_q;
+  tid_t      new_tid_q;
+  logic      rec_valid_q;
+  tid_t      rec_tid_q;
 
-  assign new_m = new_valid ? tid_bit(new_tid) : '0;
-  assign rec_m = rec_valid ? tid_bit(rec_tid) : '0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      new_valid_q <= 1'b0;
+      new_tid_q   <= '0;
+      rec_valid_q <= 1'b0;
+      rec_tid_q   <= '0;
+    end else begin
+      new_valid_q <= new_valid;
+      new_tid_q   <= new_tid;
+      rec_valid_q <= rec_valid;
+      rec_tid_q   <= rec_tid;
+    end
+  end
+
+  assign new_m = new_valid_q ? tid_bit(new_tid_q) : '0;
+  assign rec_m = rec_valid_q ? tid_bit(rec_tid_q) : '0;
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_TRK; r++) begin
@@ -49,47 +71,71 @@ module hk_tracker_issue
   // ---- Batch ----------------------------------------------------------------
   // Ready trackers are issued in batches, oldest first within a batch. A tracker
   // that becomes ready joins the next batch, so a replaying tracker cannot keep
-  // a younger one waiting for more than two batches.
+  // a younger one waiting for more than two batches. The pool is registered
+  // before the age search, which keeps the pool's 64-way fan-out into the
+  // matrix behind a flop. A pooled tracker is still ready a cycle later,
+  // because only an offered tracker can be taken.
   tid_mask_t batch;
   tid_mask_t cand_m;
+  logic      next_valid;
+  logic      next_load;
+  tid_mask_t held_m;
   tid_mask_t live;
   tid_mask_t pool;
+  tid_mask_t pool_q;
+  tid_mask_t pick_pool;
   tid_mask_t oldest;
+  tid_t      pick_tid;
   logic      use_batch;
   logic      pick_valid;
-  logic      keep;
 
-  assign cand_m    = cand_valid ? tid_bit(cand_tid) : '0;
-  assign live      = batch & ready & ~cand_m;
+  assign live      = batch & ready & ~held_m;
   assign use_batch = |live;
-  assign pool      = use_batch ? live : (ready & ~cand_m);
+  assign pool      = use_batch ? live : (ready & ~held_m);
+  assign pick_pool = pool_q & ~cand_m & ~next_m;
 
   always_comb begin
     pick_tid = '0;
     for (int i = 0; i < NUM_TRK; i++) begin
-      oldest[i] = pool[i] & ~|(pool & older[i]);
+      oldest[i] = pick_pool[i] & ~|(pick_pool & older[i]);
       if (oldest[i]) pick_tid = pick_tid | tid_t'(i);
     end
   end
 
-  assign pick_valid = |pool;
+  assign pick_valid = |pick_pool;
 
-  // ---- Candidate ------------------------------------------------------------
-  // The offered tracker stays on offer until the pipeline takes it.
-  assign keep       = cand_valid & ~take & ready[cand_tid];
-  assign pick_load  = ~keep;
+  // ---- Next and candidate ---------------------------------------------------
+  // The pick is held in a next register before it is offered, so the age
+  // search ends in a register and the operation is selected from it. The
+  // offered tracker stays on offer until the pipeline takes it, and a
+  // tracker stays ready until it is taken.
+  assign cand_load = ~cand_valid | take;
+  assign next_load = ~next_valid | cand_load;
+  assign held_m    = cand_m | next_m;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cand_valid <= 1'b0;
       cand_tid   <= '0;
+      cand_m     <= '0;
+      next_valid <= 1'b0;
+      next_tid   <= '0;
+      next_m     <= '0;
       batch      <= '0;
+      pool_q     <= '0;
     end else begin
-      if (pick_load) begin
-        cand_valid <= pick_valid;
-        cand_tid   <= pick_tid;
+      if (cand_load) begin
+        cand_valid <= next_valid;
+        cand_tid   <= next_tid;
+        cand_m     <= next_m;
       end
-      batch <= use_batch ? (batch & ready) : ready;
+      if (next_load) begin
+        next_valid <= pick_valid;
+        next_tid   <= pick_tid;
+        next_m     <= oldest;
+      end
+      batch  <= use_batch ? (batch & ready) : ready;
+      pool_q <= pool;
     end
   end
 

@@ -31,6 +31,9 @@ module hk_tracker_chk
     input tid_t      rel_tid    [      2],
     input ack_cnt_t  ack_base   [NUM_TRK],
     input ack_cnt_t  ack_dec_n  [NUM_TRK],
+    input tid_mask_t ack_zero_q,
+    input tid_mask_t new_m,
+    input tid_mask_t rec_m,
     input logic      rc_valid,
     input logic      cl_ok,
     input logic      rc_ok,
@@ -42,6 +45,7 @@ module hk_tracker_chk
     // Lookup issue
     input logic q_valid,
     input logic q_fire,
+    input logic cand_valid,
     input tid_t cand_tid,
     input tid_t q_op_tid,
     input logic n_fire,
@@ -68,6 +72,10 @@ module hk_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     q_valid |-> q_op_tid == cand_tid && ent_v[cand_tid])
   else $error("offered lookup does not match its tracker");
+
+  a_cand_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> ready_m[cand_tid])
+  else $error("lookup candidate %0d is not ready", cand_tid);
 
   a_alloc_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -188,6 +196,10 @@ module hk_tracker_chk
   a_ack_under :
   assert property (@(posedge clk) disable iff (!rst_n) !ack_under)
   else $error("ack counter decremented at zero");
+
+  a_ack_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) ((new_m | rec_m) & ~ack_zero_q) == '0)
+  else $error("tracker allocated with a nonzero ack counter: %h", (new_m | rec_m) & ~ack_zero_q);
 
   // ---- Issue bound ----------------------------------------------------------
   // Counts lookups issued past each ready tracker.

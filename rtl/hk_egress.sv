@@ -45,29 +45,44 @@ module hk_egress
 
   // ---- Data message queue --------------------------------------------------
   // CompData headers wait here while their two beats are read from the data
-  // buffer. Two entries keep ready a registered signal at full rate.
-  localparam int RACE_DEPTH = 2;
-
+  // buffer. Two entries keep ready a registered signal at full rate. The head
+  // is a register of its own, so the buffer read starts at a flop.
   logic      race_empty;
   logic      race_full;
   logic      race_pop;
+  logic      race_push;
   flit_hdr_t race_head;
+  logic      head_valid_q;
+  logic      back_valid_q;
+  flit_hdr_t back_hdr_q;
 
+  assign race_full      = head_valid_q && back_valid_q;
+  assign race_empty     = !head_valid_q;
+  assign race_push      = dat_race.valid && !race_full;
   assign dat_race.ready = !race_full;
 
-  hk_fifo #(
-      .WIDTH(HDR_W),
-      .DEPTH(RACE_DEPTH)
-  ) u_race_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (dat_race.valid && !race_full),
-      .push_data(dat_race.hdr),
-      .pop      (race_pop),
-      .head     (race_head),
-      .empty    (race_empty),
-      .full     (race_full)
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      back_valid_q <= 1'b0;
+    end else begin
+      if (!head_valid_q || race_pop) begin
+        head_valid_q <= back_valid_q || race_push;
+        back_valid_q <= back_valid_q && race_push;
+      end else if (race_push) begin
+        back_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!head_valid_q || race_pop) begin
+      race_head <= back_valid_q ? back_hdr_q : dat_race.hdr;
+      if (back_valid_q && race_push) back_hdr_q <= dat_race.hdr;
+    end else if (race_push) begin
+      back_hdr_q <= dat_race.hdr;
+    end
+  end
 
   // ---- Beat issue ----------------------------------------------------------
   // Every issued beat holds a staging slot from its read until it leaves,

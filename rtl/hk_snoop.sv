@@ -19,17 +19,6 @@ module hk_snoop
   } job_info_t;
 
   // ---- Helpers -------------------------------------------------------------
-  function automatic tid_mask_t tid_prefix_or(tid_mask_t x);
-    tid_mask_t p;
-    p = x;
-    for (int s = 1; s < NUM_TRK; s = s * 2) p = p | (p << s);
-    return p;
-  endfunction
-
-  function automatic tid_mask_t tid_first(tid_mask_t x);
-    return x & ~(tid_prefix_or(x) << 1);
-  endfunction
-
   function automatic agent_vec_t agent_prefix_or(agent_vec_t x);
     agent_vec_t p;
     p = x;
@@ -80,7 +69,6 @@ module hk_snoop
   tid_mask_t  stored_q;
   job_info_t  store_info_q     [NUM_TRK];
   agent_vec_t store_targets_q  [NUM_TRK];
-  tid_mask_t  rr_above_q;
   tid_mask_t  done_q;
 
   // ---- Active job ----------------------------------------------------------
@@ -119,26 +107,64 @@ module hk_snoop
   assign snp_out.data  = '0;
 
   // ---- Store pick ----------------------------------------------------------
+  // Round-robin over the stored jobs, with the grouped search of the tracker
+  // picks. The pick is held in a select register, and the job is moved from
+  // the store by that register, so the search and the 64-way job select do
+  // not meet in one cycle.
   logic       stored_any;
-  tid_mask_t  stored_above;
   tid_mask_t  pick;
-  job_info_t  pick_info;
-  agent_vec_t pick_targets;
   tid_t       pick_tid;
+  logic       pick_any;
+  logic       sel_valid_q;
+  tid_mask_t  sel_q;
+  tid_t       sel_tid_q;
+  logic       sel_load;
+  job_info_t  sel_info;
+  agent_vec_t sel_targets;
+  logic       store_to_next;
+  logic       job_to_store;
 
-  assign stored_any   = (stored_q != '0);
-  assign stored_above = stored_q & rr_above_q;
-  assign pick         = (stored_above != '0) ? tid_first(stored_above) : tid_first(stored_q);
+  hk_race_pick u_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(stored_q & ~sel_q),
+      .take   (sel_load),
+      .grant  (pick),
+      .index  (pick_tid),
+      .any    (pick_any)
+  );
+
+  assign stored_any = stored_q != '0;
+  assign sel_load   = !sel_valid_q || store_to_next;
+
+  // A job entering an empty store goes straight into the select register, so
+  // a stored job is always selected and the prefetch slot never waits for
+  // the search.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sel_valid_q <= 1'b0;
+      sel_q       <= '0;
+      sel_tid_q   <= '0;
+    end else if (sel_load) begin
+      if (pick_any) begin
+        sel_valid_q <= 1'b1;
+        sel_q       <= pick;
+        sel_tid_q   <= pick_tid;
+      end else begin
+        sel_valid_q <= job_to_store;
+        sel_q       <= job_to_store ? tid_mask_t'(1) << job.tid : '0;
+        sel_tid_q   <= job.tid;
+      end
+    end
+  end
 
   always_comb begin
-    pick_info    = '0;
-    pick_targets = '0;
-    pick_tid     = '0;
+    sel_info    = '0;
+    sel_targets = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
-      if (pick[t]) begin
-        pick_info    = pick_info | store_info_q[t];
-        pick_targets = pick_targets | store_targets_q[t];
-        pick_tid     = pick_tid | tid_t'(t);
+      if (sel_q[t]) begin
+        sel_info    = sel_info | store_info_q[t];
+        sel_targets = sel_targets | store_targets_q[t];
       end
     end
   end
@@ -148,14 +174,12 @@ module hk_snoop
   // unloaded path at one cycle from job to snoop.
   logic next_to_active;
   logic next_free;
-  logic store_to_next;
   logic job_to_active;
   logic job_to_next;
-  logic job_to_store;
 
   assign next_to_active = active_free && next_valid_q;
   assign next_free      = !next_valid_q || next_to_active;
-  assign store_to_next  = next_free && stored_any;
+  assign store_to_next  = next_free && sel_valid_q;
   assign job_to_active  = job_live && active_free && !next_valid_q && !stored_any;
   assign job_to_next    = job_live && !job_to_active && next_free && !stored_any;
   assign job_to_store   = job_live && !job_to_active && !job_to_next;
@@ -167,7 +191,7 @@ module hk_snoop
 
   always_comb begin
     stored_next = stored_q;
-    if (store_to_next) stored_next = stored_next & ~pick;
+    if (store_to_next) stored_next = stored_next & ~sel_q;
     if (job_to_store) stored_next[job.tid] = 1'b1;
 
     done_next = '0;
@@ -180,14 +204,12 @@ module hk_snoop
       active_valid_q <= 1'b0;
       next_valid_q   <= 1'b0;
       stored_q       <= '0;
-      rr_above_q     <= '0;
       done_q         <= '0;
     end else begin
       active_valid_q <= !active_free || next_valid_q || job_to_active;
       next_valid_q   <= !next_free || store_to_next || job_to_next;
       stored_q       <= stored_next;
       done_q         <= done_next;
-      if (store_to_next) rr_above_q <= tid_prefix_or(pick) << 1;
     end
   end
 
@@ -204,9 +226,9 @@ module hk_snoop
     end
 
     if (store_to_next) begin
-      next_tid_q     <= pick_tid;
-      next_info_q    <= pick_info;
-      next_targets_q <= pick_targets;
+      next_tid_q     <= sel_tid_q;
+      next_info_q    <= sel_info;
+      next_targets_q <= sel_targets;
     end else if (job_to_next) begin
       next_tid_q     <= job.tid;
       next_info_q    <= job_info;

@@ -211,9 +211,9 @@ module hk_atomic
 
   // The result waits for the write-back, so its departure also means the new
   // line is in hk_dbuf.
-  assign res_out.valid = res_any && !sent && (written || res_job[res_head].fail);
-  assign res_out.hdr   = res_hdr;
-  assign res_out.data  = res_old[res_head];
+  assign res_out.valid  = res_any && !sent && (written || res_job[res_head].fail);
+  assign res_out.hdr    = res_hdr;
+  assign res_out.data   = res_old[res_head];
 
   // ---- Line write-back ----------------------------------------------------------
   // The beat keeps the line's poison, so a poisoned line stays poisoned.
@@ -226,7 +226,7 @@ module hk_atomic
 
   // ---- Completion -----------------------------------------------------------------
   // The transaction may end only once its AtomicResult has left the block.
-  assign ctl.done     = res_out.done;
-  assign ctl.done_tid = res_out.done_tid;
+  assign ctl.done       = res_out.done;
+  assign ctl.done_tid   = res_out.done_tid;
 
 endmodule

@@ -50,7 +50,15 @@ bind hk_mem hk_mem_chk u_chk (
     .queue_count(u_rd.queue_count),
     .queue_push0(u_rd.push0),
     .queue_push1(u_rd.push1),
-    .queue_pop  (u_rd.pop)
+    .queue_pop  (u_rd.pop),
+    .rd0_valid  (cmd.rd0_valid),
+    .rd0_tid    (cmd.rd0_tid),
+    .rd1_valid  (cmd.rd1_valid),
+    .rd1_tid    (cmd.rd1_tid),
+    .drop_valid (cmd.drop_valid),
+    .drop_tid   (cmd.drop_tid),
+    .rd_done    (cmd.rd_done),
+    .rd_done_tid(cmd.rd_done_tid)
 );
 
 bind hk_dbuf hk_dbuf_chk u_chk (.*);

@@ -225,6 +225,16 @@ module hk_dir_pipe_chk
   assert property (commit_valid |-> !corrected[2] && uncorrectable[2]
                    && double_fixed == double_code);
 
+  // ---- Initialization ------------------------------------------------------------
+  a_empty_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done |-> !(p2_valid || p3_valid || p4_valid || p5_valid || p6_valid))
+  else $error("operation in the pipeline during filter initialization");
+
+  a_new_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) p2_new |-> p2_valid)
+  else $error("P2 marks a new request with no operation");
+
   logic unused_inputs;
   assign unused_inputs = ^{double_data, p2_op, p3_op, p4_op, p5_op, p6_op};
 

@@ -45,7 +45,17 @@ module hk_mem_chk
     input logic [TID_W:0] queue_count,
     input logic           queue_push0,
     input logic           queue_push1,
-    input logic           queue_pop
+    input logic           queue_pop,
+
+    // ---- Commands -------------------------------------------------------------------
+    input logic           rd0_valid,
+    input tid_t           rd0_tid,
+    input logic           rd1_valid,
+    input tid_t           rd1_tid,
+    input logic           drop_valid,
+    input tid_t           drop_tid,
+    input logic           rd_done,
+    input tid_t           rd_done_tid
 );
 
   localparam int NUM_RD_ID = 32;
@@ -141,5 +151,26 @@ module hk_mem_chk
   a_queue_pop :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != '0)
   else $error("read queue underflow");
+
+  // ---- Read completions ------------------------------------------------------------
+  // A tracker's read is live from its request until its rd_done or its drop.
+  tid_mask_t live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TRK; t++) begin
+        if ((rd0_valid && rd0_tid == tid_t'(t)) || (rd1_valid && rd1_tid == tid_t'(t)))
+          live[t] <= 1'b1;
+        if ((rd_done && rd_done_tid == tid_t'(t)) || (drop_valid && drop_tid == tid_t'(t)))
+          live[t] <= 1'b0;
+      end
+    end
+  end
+
+  a_done_live :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_done |-> live[rd_done_tid])
+  else $error("rd_done for tracker %0d without a live read", rd_done_tid);
 
 endmodule

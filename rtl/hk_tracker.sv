@@ -382,7 +382,6 @@ module hk_tracker
   // The free tracker a recall would take is written in every cycle, whether
   // or not the recall is allocated, so the recall CAM stays off the enables.
   // A free tracker's fields are never read.
-
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_TRK; i++) begin
       if (new_m[i]) begin

@@ -61,5 +61,27 @@ in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Measured figures and the known-issues list are in
-[doc/results.rst](doc/results.rst).
+The figures below are those of the FM32 build. The full tables, the known-issues
+list and what was not run are in [doc/results.rst](doc/results.rst).
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Header accepted to memory read issued | 7 cycles | 3 | `make test` (top/latency) |
+| Header accepted to first snoop at the port | 7 cycles | 7 | `make test` (top/latency) |
+| Completions waited behind after the first Retry | 32 | 30 | `make test` (top/fairness) |
+| AXI read data busy, streaming cold misses | 90% | 100% | `make test` (top/stream) |
+| Clock at the slow corner, layout estimate | 425 MHz | met, 734 ps spare in a build for speed | `make synth` |
+
+The layout (`make pnr`) has not been run, so the clock is not yet shown after
+placement and routing.
+
+## Repository
+
+| Folder | Content |
+| --- | --- |
+| `rtl/` | The design, with `hk.f`, `sim.f` (RAM models) and `chk.f` (bound checkers) |
+| `dv/` | Unit and top-level testbenches, the C reference model, the test list and the mutants |
+| `model/` | The Murphi protocol models |
+| `doc/` | Specification, protocol models, design review and results |
+| `syn/` | Timing constraints |
+| `tools/` | Tool commands and versions |

@@ -52,7 +52,7 @@ memory through a 256-bit AXI4 master. The specification is
 The test command, which continuous integration runs through `.ci/run`, is:
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 `make model` runs the protocol models (outside continuous integration) and

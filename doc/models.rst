@@ -1,0 +1,429 @@
+===============================
+Hokitika-HN protocol models
+===============================
+
+1 Design
+========
+
+Two Murphi models were written to check the protocol before its RTL. They are
+checked with rumur. ``model/hk_protocol.m`` models the protocol at message
+level, with the home, the agents and the network. ``model/hk_pipe.m`` models the
+directory pipeline cycle by cycle, with the filter row, the trackers and their
+wait lists. Both models check ownership, data, order and deadlock at the
+smallest sizes at which requests collide. Their method follows the reference
+document *Directory coherence protocol assignment (Murphi)*. Invariants are
+checked in every reachable state, with messages still in flight, and not only
+when the network is empty.
+
+A message that a state does not expect stops the check with an error, and so
+does a read of a field that the model has left undefined. Idle fields are
+undefined so that states differing only in stale values are merged.
+
+2 Protocol model
+================
+
+2.1 Contents
+------------
+
+The model holds the home, every agent and the network. Each element is listed
+in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Element
+     - Contents
+   * - Filter
+     - One way for two lines, so a miss recalls a victim or claims a busy way.
+       The entry holds the state (I, S or E), the sharer field, the owner and
+       the claim by a waiting miss
+   * - Trackers
+     - Two general trackers and one recall tracker. Per line, a FIFO wait list
+       whose head is the active transaction, with its ack counter and flags
+       for CompAck, FwdAck and WriteData still due and for a response held
+       until the acks are in
+   * - Retry and grants
+     - One FIFO entry per Retry, trackers reserved per agent and CreditGrant
+       in flight as a count per agent
+   * - Agents
+     - Per line the state (I, S, E or M), the data value and the outstanding
+       request. With WriteBack or Evict outstanding the state is the copy kept
+       only to answer snoops. Per agent the unspent grants and the retried
+       requests in the order their Retry arrived
+   * - Memory
+     - One value per line, undefined while a dirty copy is newer
+   * - Ghost
+     - The last value written per line, in the order the model applies writes
+       (core stores and atomics)
+   * - Network
+     - One slot per message class and agent-line pair (request, snoop, snoop
+       answer, CompAck, WriteData, home response, FwdData). Any full slot can
+       be delivered next, so delivery is unordered even between one sender and
+       one receiver
+
+rumur has no multiset type. The protocol never has two messages of one class
+in flight for one agent and line, and every send asserts this, so the slots
+hold exactly the messages of a multiset network.
+
+Agents issue ReadShared, ReadUnique and Atomic from I, CleanUnique, Evict and
+Atomic from S, Evict, WriteBack and Atomic from E, and WriteBack and Atomic from
+M. A core store is allowed in E or M with no drop outstanding. The atomic
+operation replaces the value by the other of the two values and returns the
+old one, which is increment modulo two. A request is looked up
+as soon as it reaches the head of its line, and its lookup writes the committed
+entry in the same step. Every home action, the three-hop forwards, the
+invalidation fan-out with ack counting, stale Evict and WriteBack, victim
+recall and the claim of a busy way follow the specification.
+
+2.2 Sharer encodings
+--------------------
+
+The constant ``NumPointers`` selects the encoding. At 3 it is the full map. At
+1 it is the pointer and coarse encoding scaled down from LP64: one pointer,
+overflowing to coarse mode at the second sharer. Groups of two agents over three
+agents are not symmetric, so the coarse vector is one group that covers every
+agent. Symmetry reduction stays sound, and every coarse behaviour remains:
+Evict and WriteBack cannot clear the entry, invalidations go to every agent
+including those without a copy, an ack is counted for each agent snooped, and a
+CleanUnique can meet an entry that records its requester only as a possible
+sharer.
+
+2.3 Properties
+--------------
+
+The table below lists the properties that every run checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - Exclusive ownership
+     - At most one usable E or M copy per line, and never alongside a usable
+       S copy. A copy with an Evict or WriteBack outstanding is not usable
+   * - Coverage
+     - Every usable copy, and every dirty copy kept for a drop, is recorded in
+       the filter, has a snoop in flight to it, or is awaited by the WriteBack
+       that holds its line
+   * - Data
+     - Every usable copy holds the ghost value. CompData and FwdData carry it
+       when received, an atomic reads it, and dirty data written to memory
+       equals it. Memory, where defined, equals it
+   * - Trackers
+     - General trackers in use plus reserved ones never exceed the number
+       built, and a credited request always finds its reservation
+   * - Deadlock
+     - rumur's deadlock check (a state whose every rule leaves it unchanged).
+       A quiescent state is not a deadlock because agents can always issue
+   * - Completion
+     - From every state, a state with no request outstanding and no
+       transaction in progress can be reached (a rumur ``liveness``
+       property), so no request is stuck
+   * - Reachability
+     - Fifteen ``cover`` properties name the races a run must reach, among
+       them a forward to an owner with a WriteBack outstanding, FwdAck ahead
+       of FwdData, CreditGrant ahead of its Retry, CleanUnique from an agent
+       that lost its copy, a dirty victim, a victim recall with a request
+       waiting behind it, a claimed way and coarse invalidation of an agent
+       without a copy
+
+2.4 Sizes and what is left out
+------------------------------
+
+Three agents, two values and symmetry reduction over agents, lines and values
+are used throughout. A single line with no request bound already has about
+half a million states. Two lines multiply the per-line states, and two lines
+with two requests outstanding, even without Atomic and CleanUnique, had passed
+5.7 million states after 13 minutes. The model is therefore checked in two
+cuts. The one-line runs contain every request type and every collision of three
+agents on a line, with Retry. The two-line runs contain every request type with
+one request outstanding at the agents in total. Transactions at the home still
+overlap there, since a transaction waits for CompAck, FwdAck or WriteData after
+its agent has finished, and victim recall, claims, installs and Retry across
+lines are reached.
+
+The model leaves out the following:
+
+- Collisions of requests from different agents on two lines at once, and a
+  victim line whose active transaction has a second request waiting behind it
+  when the claim is made.
+- Filter errors and poison, fenced ways and parked misses, I/O and maintenance
+  operations.
+- Transaction identifiers, tracker indices, beats and credits on the link.
+- Atomic operations other than one read-modify-write.
+- Group expansion of a partial coarse vector (agents outside every set group),
+  because the single group covers every agent.
+
+3 Pipeline model
+================
+
+3.1 Contents
+------------
+
+The model steps the pipeline one cycle per ``clock`` rule, with stages P1 to
+P6 as the specification places them. Its tables and inputs are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Element
+     - Contents
+   * - Filter row
+     - One set of two ways for four lines, each way valid with its tag
+   * - Trackers
+     - Three general trackers and one reserved recall tracker, each with its
+       line, request kind, recorded way, and for a claim recall the claimed
+       way and the waiting request
+   * - Wait lists
+     - Per line, in FIFO order, with the head as the active transaction
+   * - Sources
+     - Successors and replays in age order, ahead of the ingress header
+   * - Stage registers
+     - Operation, tracker, line, the row read at P2, the busy and claimed
+       masks sampled at P3, and the P4 decision
+   * - Inputs
+     - A request header (read, which needs a way on a miss, or drop, which
+       empties its way on a hit), the end of any active transaction, and a
+       write to another set of the bank
+
+Each stage acts as follows. P1 runs the CAM search and allocation of a new
+request, which joins the wait list if its line is busy, and holds an operation
+while its set is in P2 to P6. P2 reads the row unless the bank is written in
+that cycle. P3 samples the busy-way mask from the recorded ways and the claimed
+mask from the claim recalls. P4 decides hit or miss and, for a read miss, picks
+an empty unclaimed way, else an idle unclaimed held way as victim, else claims
+an unclaimed held way. The pick among allowed ways is free, which covers the S
+over E preference and the pseudo-random choice. P5 allocates the recall tracker
+and searches the CAM on the victim line in the same cycle. A victim line with
+any tracker replays the operation, and so does a claimed line with none. The
+search sees a tracker allocated by P1 in that cycle. P6 writes the row and
+commits. An install pass moves the victim into its recall tracker if the way
+still holds it, and writes the waiting request's line into the way.
+
+3.2 Properties
+--------------
+
+The table below lists the properties of the pipeline model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Property
+     - Statement
+   * - Line in two ways
+     - No two valid ways hold the same tag
+   * - Way holding two lines
+     - A tracker that recorded a way finds its own line in it
+   * - Victim safety
+     - At the P6 write of a victim, the way holds the victim line and no
+       tracker has recorded it
+   * - Claim safety
+     - A claimed way is never filled by another miss, and one claim is
+       pending per way at most
+   * - Wait list order
+     - Only the head of a line is in flight, every other entry waits, and
+       every busy tracker is queued on its own line
+   * - Deadlock and completion
+     - rumur's deadlock check, and a ``liveness`` property that the pipeline
+       can always drain
+   * - Reachability
+     - ``cover`` properties for a victim replay, a claim replay, a replay for
+       want of a recall tracker, a recall on a general tracker, an install
+       that finds the victim and one that finds the way empty, a miss passing
+       over an empty claimed way, a P2 read waiting for a write, and P1
+       waiting on the interlock
+
+3.3 What is left out
+--------------------
+
+The model leaves out the directory state and sharers, which the protocol model
+covers, SECDED and fenced ways, I/O, maintenance and scrub sources, and the
+Retry and grant queue (a header finding no general tracker is dropped). Other
+sets of the bank appear only as writes that stall the P2 read. Two pending
+claims need four general trackers, which did not fit the time, so the limit of
+one claim per way is checked only as an invariant. A miss that finds every way
+claimed cannot arise with four lines in two ways and is asserted never to
+happen. At most one transaction ends per step, and several ends in one cycle
+appear as consecutive steps.
+
+4 Running
+=========
+
+``make model`` builds and runs every variant below and fails if any check,
+cover or time limit fails. It generates each variant from the model source by
+changing constants, translates it with rumur (``--threads 1``), and compiles the
+C with ``cc -O2 -mcx16``. Build products go to ``$(MODEL_BUILD)``, which is
+``build/model`` by default. Each run is limited to ``MODEL_TIMEOUT`` seconds
+(300). ``make model-full`` runs the protocol variants without symmetry
+reduction for the state counts of section 5. It takes longer than the check
+budget and is limited by ``MODEL_FULL_TIMEOUT`` (3600 seconds per run).
+
+The variants are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 48
+
+   * - Variant
+     - Encoding
+     - Lines
+     - Request bound
+   * - protocol_fm_one
+     - Full map
+     - 1
+     - None (three agents)
+   * - protocol_lp_one
+     - Coarse
+     - 1
+     - None (three agents)
+   * - protocol_fm_two
+     - Full map
+     - 2
+     - One outstanding in total
+   * - protocol_lp_two
+     - Coarse
+     - 2
+     - One outstanding in total
+   * - pipe
+     - None
+     - 4 in one set
+     - Three general trackers
+
+5 Results
+=========
+
+All runs with symmetry reduction pass. They were made with rumur v2025.02.02
+on one core. The table below gives the states and the run time of each, with
+symmetry reduction over agents, lines and values (ways and trackers for the
+pipeline) and without it. The unreduced protocol runs (``make model-full``,
+limit one hour each) had not finished when this table was written, so their
+counts are not recorded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 14 20 14
+
+   * - Variant
+     - States, reduced
+     - Time
+     - States, unreduced
+     - Time
+   * - protocol_fm_one
+     - 542,079
+     - 67 s
+     - Not recorded
+     - Run not finished
+   * - protocol_lp_one
+     - 559,989
+     - 65 s
+     - Not recorded
+     - Run not finished
+   * - protocol_fm_two
+     - 276,117
+     - 77 s
+     - Not recorded
+     - Run not finished
+   * - protocol_lp_two
+     - 471,389
+     - 137 s
+     - Not recorded
+     - Run not finished
+   * - pipe
+     - 1,487,195
+     - 148 s
+     - Not run
+     - Over 10 million states after 300 s
+
+6 Findings and decisions
+========================
+
+The protocol as decided passes both models. Each mechanism was then removed in
+turn, and every removal gave a counterexample. The table below gives each trace
+in short and the rule it confirms. Every rule is part of the protocol, and
+every row has a directed test in the top-level testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 55 40
+
+   * - No.
+     - Counterexample without the rule
+     - Rule
+   * - 1
+     - Coarse encoding. A1 and A0 share the line in coarse mode and both send
+       CleanUnique. A1's invalidates A0 and A1 becomes owner, then A2's
+       ReadShared makes the entry coarse again. A0's CleanUnique finds its
+       group bit set and gets Comp with no copy to upgrade
+     - A requester is recorded exactly only by a full-map bit or a pointer.
+       CleanUnique on a coarse entry is served as ReadUnique with data
+   * - 2
+     - Coarse encoding. A0's ReadUnique invalidates A1 and A2 on a coarse
+       entry but expects one ack for the group, so CompData E is sent after
+       A1's ack while A2 still uses its S copy
+     - An ack is counted for every agent snooped, including agents with no
+       copy, which answer SnpResp I
+   * - 3
+     - Coarse encoding. An Evict clears a coarse entry while another sharer
+       still holds the line, so that copy is no longer covered
+     - Evict and WriteBack leave a coarse entry unchanged. The entry returns
+       to pointer mode only when it becomes E or I
+   * - 4
+     - A CreditGrant overtakes its Retry and is dropped. The reserved tracker
+       is never used and the retried request waits forever (deadlock)
+     - Agents count unspent grants and spend each on their oldest retried
+       request
+   * - 5
+     - A copy with an Evict outstanding is still used after the home commits
+       the Evict, and a later ReadUnique does not snoop it
+     - A copy with Evict or WriteBack outstanding only answers snoops
+   * - 6
+     - A WriteBack from the owner releases its line at lookup. The dirty
+       copy is then covered by nothing until WriteData arrives, and the next
+       read takes stale memory
+     - The line stays busy until WriteData arrives and, for M, is written
+   * - 7
+     - The home does not wait for CompAck. The next transaction forwards to
+       the new owner before its CompData arrives, and the owner cannot serve
+       SnpFwdShared
+     - A read or CleanUnique holds its line until CompAck, and a forward
+       until FwdAck as well
+   * - 8
+     - Without the P5 CAM search, line Y's transaction ends, its successor
+       becomes head without a recorded way, and a miss in the set picks Y's
+       way as victim. The recall joins the list behind the successor, so two
+       transactions run on Y
+     - A victim whose line has any tracker replays
+   * - 9
+     - Neither CAM search of one cycle sees the other. A new request for Y
+       becomes head in P1 in the cycle P5 allocates the recall for Y
+     - The P5 search sees a P1 allocation of the same cycle
+   * - 10
+     - Without the set interlock, two misses read the same empty row in
+       consecutive cycles and both fill the same way
+     - P1 holds an operation while its set is in P2 to P6
+   * - 11
+     - When claimed ways may be chosen, a drop empties the claimed way and a
+       miss on another line fills it before the install
+     - A claimed way is excluded from every other miss, even when empty
+   * - 12
+     - The victim line's transaction ends between the miss's P3 and P5, so
+       the claim recall would be queued on an idle line with no transaction
+       to wait behind
+     - A claim whose line has no tracker at P5 replays, and the next pass
+       finds the way idle
+
+The models also settled the following points. An install can find the
+claimed way empty, because the claim can be queued behind a head that has not
+looked up yet and whose pass empties the way. The install then writes the
+waiting request's entry and releases the recall tracker without a snoop. A
+coarse S entry can remain with no holder left until it is recalled or meets a
+ReadUnique, CleanUnique or Atomic, whose invalidations reach every agent. An
+owner with an Evict outstanding serves SnpFwdShared from its kept copy and
+keeps an S copy that is never used again, and the home drops the WriteData
+state S of a WriteBack in that case. No request from the recorded owner other
+than WriteBack, Evict or Atomic arises with agents that keep the rules, so the
+error response for it is never exercised by the models.

@@ -1,0 +1,1201 @@
+-- ============================================================================
+-- hk_protocol.m  Message-level model of the home node protocol
+-- ============================================================================
+
+-- ---- Sizes -------------------------------------------------------------------
+-- NumPointers at NumAgents gives the full map. At 1 it gives the pointer and
+-- coarse encoding, whose coarse vector covers every agent at this size.
+-- MaxRequests bounds the requests outstanding at all agents together. Two
+-- lines fit the time budget only at 1, one line runs unbounded at 3.
+const
+  NumAgents   : 3;
+  NumLines    : 2;
+  NumValues   : 2;
+  NumWays     : 1;
+  NumGen      : 2;
+  NumRecall   : 1;
+  NumPointers : 3;
+  MaxRequests : 1;
+  MaxQueue    : NumGen + NumRecall;
+  MaxFifo     : NumAgents * NumLines;
+
+type
+  Agent   : scalarset(NumAgents);
+  Line    : scalarset(NumLines);
+  Value   : scalarset(NumValues);
+  Way     : 0 .. NumWays - 1;
+  AckCnt  : 0 .. NumAgents;
+  PerLine : 0 .. NumLines;
+
+  CState  : enum { CI, CS, CE, CM };
+  DState  : enum { DI, DS, DE };
+  Op      : enum { NoOp, ReadShared, ReadUnique, CleanUnique, WriteBack, Evict, Atomic };
+
+  RspKind : enum { NoRsp, Comp, CompDBID, CompData, Retry, AtomicResult };
+  SnpKind : enum { NoSnp, SnpInv, SnpFwdShared, SnpFwdUnique };
+  AnsKind : enum { NoAns, SnpResp, SnpRespData, FwdAck, FwdAckData };
+  Pending : enum { NoPend, PendCompData, PendComp, PendAtomic };
+
+  -- ---- Network ---------------------------------------------------------------
+  -- One slot per message class and agent-line pair. The protocol never has two
+  -- messages of one class in flight for a pair, and every send asserts that.
+  -- Any full slot can be delivered next, so the network is unordered.
+  ReqMsg : record
+    op     : Op;
+    credit : boolean;
+  end;
+
+  RspMsg : record
+    kind : RspKind;
+    st   : CState;
+    val  : Value;
+  end;
+
+  SnpMsg : record
+    kind : SnpKind;
+    fwd  : Agent;
+  end;
+
+  AnsMsg : record
+    kind : AnsKind;
+    val  : Value;
+  end;
+
+  DatMsg : record
+    valid : boolean;
+    st    : CState;
+    val   : Value;
+  end;
+
+  Chan : record
+    req     : ReqMsg;
+    ans     : AnsMsg;
+    compAck : boolean;
+    wdata   : DatMsg;
+    rsp     : RspMsg;
+    snp     : SnpMsg;
+    fwd     : DatMsg;
+  end;
+
+  -- ---- Agents ----------------------------------------------------------------
+  -- req is the outstanding request. With WriteBack or Evict outstanding, st is
+  -- the copy kept only to answer snoops.
+  AgentLine : record
+    st  : CState;
+    val : Value;
+    req : Op;
+  end;
+
+  AgentState : record
+    ln       : array [Line] of AgentLine;
+    grants   : PerLine;
+    retried  : array [0 .. NumLines - 1] of Line;
+    nretried : PerLine;
+  end;
+
+  -- ---- Home ------------------------------------------------------------------
+  Entry : record
+    state   : DState;
+    tag     : Line;
+    sh      : array [Agent] of boolean;
+    coarse  : boolean;
+    owner   : Agent;
+    claimed : boolean;
+    claimer : Line;
+  end;
+
+  QEntry : record
+    recall : boolean;
+    op     : Op;
+    req    : Agent;
+    way    : Way;
+  end;
+
+  Txn : record
+    started  : boolean;
+    claim    : boolean;
+    acks     : AckCnt;
+    wantAck  : boolean;
+    wantFwd  : boolean;
+    wantData : boolean;
+    pend     : Pending;
+    wbOwner  : boolean;
+  end;
+
+  HomeLine : record
+    q   : array [0 .. MaxQueue - 1] of QEntry;
+    qn  : 0 .. MaxQueue;
+    txn : Txn;
+  end;
+
+  HomeState : record
+    way      : array [Way] of Entry;
+    ln       : array [Line] of HomeLine;
+    genUsed  : 0 .. NumGen;
+    recUsed  : 0 .. NumRecall;
+    reserved : array [Agent] of PerLine;
+    fifo     : array [0 .. MaxFifo - 1] of Agent;
+    fn       : 0 .. MaxFifo;
+  end;
+
+var
+  net      : array [Agent] of array [Line] of Chan;
+  grantNet : array [Agent] of PerLine;
+  agent    : array [Agent] of AgentState;
+  home     : HomeState;
+  mem      : array [Line] of Value;
+  ghost    : array [Line] of Value;
+
+-- ---- Sends -------------------------------------------------------------------
+procedure SendReq(a: Agent; l: Line; op: Op; credit: boolean);
+begin
+  assert net[a][l].req.op = NoOp "request slot busy";
+  net[a][l].req.op := op;
+  net[a][l].req.credit := credit;
+end;
+
+procedure SendRsp(a: Agent; l: Line; k: RspKind);
+begin
+  assert net[a][l].rsp.kind = NoRsp "response slot busy";
+  net[a][l].rsp.kind := k;
+end;
+
+procedure SendRspData(a: Agent; l: Line; k: RspKind; st: CState; v: Value);
+begin
+  SendRsp(a, l, k);
+  net[a][l].rsp.st := st;
+  net[a][l].rsp.val := v;
+end;
+
+procedure SendSnp(a: Agent; l: Line; k: SnpKind);
+begin
+  assert net[a][l].snp.kind = NoSnp "snoop slot busy";
+  net[a][l].snp.kind := k;
+end;
+
+procedure SendFwdSnp(a: Agent; l: Line; k: SnpKind; r: Agent);
+begin
+  SendSnp(a, l, k);
+  net[a][l].snp.fwd := r;
+end;
+
+procedure SendAns(a: Agent; l: Line; k: AnsKind);
+begin
+  assert net[a][l].ans.kind = NoAns "snoop answer slot busy";
+  net[a][l].ans.kind := k;
+end;
+
+procedure SendAnsData(a: Agent; l: Line; k: AnsKind; v: Value);
+begin
+  SendAns(a, l, k);
+  net[a][l].ans.val := v;
+end;
+
+procedure SendCompAck(a: Agent; l: Line);
+begin
+  assert !net[a][l].compAck "CompAck slot busy";
+  net[a][l].compAck := true;
+end;
+
+-- Only dirty WriteData carries its data, because the home drops the rest.
+procedure SendWriteData(a: Agent; l: Line; st: CState);
+begin
+  assert !net[a][l].wdata.valid "WriteData slot busy";
+  net[a][l].wdata.valid := true;
+  net[a][l].wdata.st := st;
+end;
+
+procedure SendFwdData(a: Agent; l: Line; st: CState; v: Value);
+begin
+  assert !net[a][l].fwd.valid "FwdData slot busy";
+  net[a][l].fwd.valid := true;
+  net[a][l].fwd.st := st;
+  net[a][l].fwd.val := v;
+end;
+
+-- ---- Memory --------------------------------------------------------------------
+-- Memory is left undefined while a dirty copy is newer, so any read of it then
+-- is an error.
+function Other(v: Value): Value;
+var
+  r : Value;
+begin
+  for x: Value do
+    if x != v then
+      r := x;
+    end;
+  end;
+  return r;
+end;
+
+function MemRead(l: Line): Value;
+begin
+  assert !isundefined(mem[l]) "memory read while a dirty copy is newer";
+  return mem[l];
+end;
+
+-- ---- Directory entry helpers -------------------------------------------------
+procedure ClearEntry(w: Way);
+begin
+  home.way[w].state := DI;
+  undefine home.way[w].tag;
+  undefine home.way[w].owner;
+  home.way[w].coarse := false;
+  for a: Agent do
+    home.way[w].sh[a] := false;
+  end;
+end;
+
+function IsHit(l: Line): boolean;
+begin
+  return exists w: Way do
+    home.way[w].state != DI & home.way[w].tag = l
+  end;
+end;
+
+function WayOf(l: Line): Way;
+var
+  found : Way;
+begin
+  for w: Way do
+    if home.way[w].state != DI & home.way[w].tag = l then
+      found := w;
+    end;
+  end;
+  return found;
+end;
+
+function SharerCount(w: Way): AckCnt;
+var
+  n : AckCnt;
+begin
+  n := 0;
+  for a: Agent do
+    if home.way[w].sh[a] then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- A coarse entry holds a possible sharer, never an exact one.
+function ExactSharer(w: Way; a: Agent): boolean;
+begin
+  return home.way[w].state = DS & !home.way[w].coarse & home.way[w].sh[a];
+end;
+
+function MaySharer(w: Way; a: Agent): boolean;
+begin
+  return home.way[w].state = DS & (home.way[w].coarse | home.way[w].sh[a]);
+end;
+
+function Holds(w: Way; a: Agent): boolean;
+begin
+  if home.way[w].state = DE then
+    return home.way[w].owner = a;
+  end;
+  return MaySharer(w, a);
+end;
+
+procedure AddSharer(w: Way; a: Agent);
+begin
+  if home.way[w].coarse | home.way[w].sh[a] then
+    return;
+  end;
+  if SharerCount(w) = NumPointers then
+    home.way[w].coarse := true;
+    for b: Agent do
+      home.way[w].sh[b] := false;
+    end;
+  else
+    home.way[w].sh[a] := true;
+  end;
+end;
+
+-- An Evict or WriteBack cannot clear a coarse entry.
+procedure RemoveSharer(w: Way; a: Agent);
+begin
+  if home.way[w].coarse then
+    return;
+  end;
+  home.way[w].sh[a] := false;
+  if SharerCount(w) = 0 then
+    ClearEntry(w);
+  end;
+end;
+
+procedure MakeOwner(w: Way; l: Line; a: Agent);
+begin
+  home.way[w].state := DE;
+  home.way[w].tag := l;
+  home.way[w].owner := a;
+  home.way[w].coarse := false;
+  for b: Agent do
+    home.way[w].sh[b] := false;
+  end;
+end;
+
+-- SnpInv to every holder, each one counted
+procedure InvalidateAll(w: Way; l: Line);
+begin
+  for a: Agent do
+    if Holds(w, a) then
+      SendSnp(a, l, SnpInv);
+      home.ln[l].txn.acks := home.ln[l].txn.acks + 1;
+    end;
+  end;
+end;
+
+procedure InvalidateOthers(w: Way; l: Line; r: Agent);
+begin
+  for a: Agent do
+    if Holds(w, a) & a != r then
+      SendSnp(a, l, SnpInv);
+      home.ln[l].txn.acks := home.ln[l].txn.acks + 1;
+    end;
+  end;
+end;
+
+-- ---- Trackers and grants ------------------------------------------------------
+function ReservedTotal(): 0 .. NumGen;
+var
+  n : 0 .. NumGen;
+begin
+  n := 0;
+  for a: Agent do
+    n := n + home.reserved[a];
+  end;
+  return n;
+end;
+
+procedure IdleTxn(l: Line);
+begin
+  undefine home.ln[l].txn;
+  home.ln[l].txn.started := false;
+  home.ln[l].txn.claim := false;
+end;
+
+procedure StartTxn(l: Line);
+begin
+  home.ln[l].txn.started  := true;
+  home.ln[l].txn.claim    := false;
+  home.ln[l].txn.acks     := 0;
+  home.ln[l].txn.wantAck  := false;
+  home.ln[l].txn.wantFwd  := false;
+  home.ln[l].txn.wantData := false;
+  home.ln[l].txn.pend     := NoPend;
+  home.ln[l].txn.wbOwner  := false;
+end;
+
+procedure Enqueue(l: Line; a: Agent; op: Op);
+begin
+  assert home.ln[l].qn < MaxQueue "wait list overflow";
+  home.ln[l].q[home.ln[l].qn].recall := false;
+  home.ln[l].q[home.ln[l].qn].op := op;
+  home.ln[l].q[home.ln[l].qn].req := a;
+  home.ln[l].qn := home.ln[l].qn + 1;
+end;
+
+-- A freed general tracker goes to the oldest Retry, in FIFO order.
+procedure FreeGeneral();
+var
+  a : Agent;
+begin
+  home.genUsed := home.genUsed - 1;
+  if home.fn > 0 then
+    a := home.fifo[0];
+    for i := 0 to MaxFifo - 1 do
+      if i + 1 < home.fn then
+        home.fifo[i] := home.fifo[i + 1];
+      end;
+    end;
+    home.fn := home.fn - 1;
+    undefine home.fifo[home.fn];
+    home.reserved[a] := home.reserved[a] + 1;
+    grantNet[a] := grantNet[a] + 1;
+  end;
+end;
+
+procedure Release(l: Line);
+begin
+  if home.ln[l].q[0].recall then
+    home.recUsed := home.recUsed - 1;
+  else
+    FreeGeneral();
+  end;
+  for i := 0 to MaxQueue - 1 do
+    if i + 1 < home.ln[l].qn then
+      home.ln[l].q[i] := home.ln[l].q[i + 1];
+    end;
+  end;
+  home.ln[l].qn := home.ln[l].qn - 1;
+  undefine home.ln[l].q[home.ln[l].qn];
+  IdleTxn(l);
+end;
+
+-- ---- Transaction progress ------------------------------------------------------
+procedure ApplyAtomic(l: Line);
+var
+  old : Value;
+begin
+  old := MemRead(l);
+  assert old = ghost[l] "atomic read a stale value";
+  mem[l] := Other(old);
+  ghost[l] := mem[l];
+  SendRsp(home.ln[l].q[0].req, l, AtomicResult);
+end;
+
+procedure Progress(l: Line);
+var
+  r : Agent;
+begin
+  if !home.ln[l].txn.started | home.ln[l].txn.claim | home.ln[l].txn.acks > 0 then
+    return;
+  end;
+  if home.ln[l].txn.pend != NoPend then
+    r := home.ln[l].q[0].req;
+    switch home.ln[l].txn.pend
+    case PendCompData:
+      SendRspData(r, l, CompData, CE, MemRead(l));
+    case PendComp:
+      SendRsp(r, l, Comp);
+    case PendAtomic:
+      ApplyAtomic(l);
+    end;
+    home.ln[l].txn.pend := NoPend;
+  end;
+  if !home.ln[l].txn.wantAck & !home.ln[l].txn.wantFwd & !home.ln[l].txn.wantData then
+    Release(l);
+  end;
+end;
+
+-- ---- Ways, victims and claims --------------------------------------------------
+-- The victim's entry moves to a recall tracker that becomes the head of the
+-- victim line, which was idle.
+procedure StartRecall(w: Way);
+var
+  v : Line;
+begin
+  v := home.way[w].tag;
+  assert home.recUsed < NumRecall "no recall tracker for a victim";
+  assert home.ln[v].qn = 0 "victim line is busy";
+  home.recUsed := home.recUsed + 1;
+  home.ln[v].q[0].recall := true;
+  home.ln[v].qn := 1;
+  StartTxn(v);
+  InvalidateAll(w, v);
+  assert home.ln[v].txn.acks > 0 "recall of an entry without holders";
+  ClearEntry(w);
+end;
+
+-- The recall is queued directly behind the active transaction of the victim line.
+procedure ClaimWay(w: Way; l: Line);
+var
+  v : Line;
+begin
+  v := home.way[w].tag;
+  assert home.recUsed < NumRecall "no recall tracker for a claim";
+  assert home.ln[v].qn > 0 & home.ln[v].qn < MaxQueue "claim queue";
+  home.recUsed := home.recUsed + 1;
+  for i := MaxQueue - 1 to 2 by -1 do
+    if i <= home.ln[v].qn then
+      home.ln[v].q[i] := home.ln[v].q[i - 1];
+    end;
+  end;
+  undefine home.ln[v].q[1];
+  home.ln[v].q[1].recall := true;
+  home.ln[v].q[1].way := w;
+  home.ln[v].qn := home.ln[v].qn + 1;
+  home.way[w].claimed := true;
+  home.way[w].claimer := l;
+end;
+
+procedure GetWay(l: Line; var got: boolean; var w: Way);
+var
+  found : boolean;
+begin
+  found := false;
+  for x: Way do
+    if !found & home.way[x].state = DI & !home.way[x].claimed then
+      found := true;
+      w := x;
+    end;
+  end;
+  if found then
+    got := true;
+    return;
+  end;
+
+  for x: Way do
+    if !found & !home.way[x].claimed & home.ln[home.way[x].tag].qn = 0 then
+      found := true;
+      w := x;
+    end;
+  end;
+  if found then
+    StartRecall(w);
+    got := true;
+    return;
+  end;
+
+  for x: Way do
+    if !found & !home.way[x].claimed then
+      found := true;
+      w := x;
+    end;
+  end;
+  assert found "every way claimed";
+  ClaimWay(w, l);
+  got := false;
+end;
+
+procedure FillMiss(l: Line; w: Way);
+var
+  r : Agent;
+begin
+  r := home.ln[l].q[0].req;
+  MakeOwner(w, l, r);
+  SendRspData(r, l, CompData, CE, MemRead(l));
+  home.ln[l].txn.wantAck := true;
+end;
+
+procedure ReadMiss(l: Line);
+var
+  got : boolean;
+  w   : Way;
+begin
+  GetWay(l, got, w);
+  if got then
+    FillMiss(l, w);
+  else
+    home.ln[l].txn.claim := true;
+  end;
+end;
+
+-- ---- Lookups -------------------------------------------------------------------
+procedure LookupUnique(l: Line; r: Agent; clean: boolean);
+var
+  w : Way;
+  o : Agent;
+begin
+  if !IsHit(l) then
+    ReadMiss(l);
+    return;
+  end;
+  w := WayOf(l);
+  if home.way[w].state = DS then
+    if clean & ExactSharer(w, r) then
+      home.ln[l].txn.pend := PendComp;
+    else
+      home.ln[l].txn.pend := PendCompData;
+    end;
+    InvalidateOthers(w, l, r);
+    MakeOwner(w, l, r);
+    home.ln[l].txn.wantAck := true;
+  else
+    o := home.way[w].owner;
+    assert o != r "unique request from the owner";
+    SendFwdSnp(o, l, SnpFwdUnique, r);
+    MakeOwner(w, l, r);
+    home.ln[l].txn.wantFwd := true;
+    home.ln[l].txn.wantAck := true;
+  end;
+end;
+
+procedure LookupRequest(l: Line);
+var
+  r   : Agent;
+  w   : Way;
+  o   : Agent;
+  hit : boolean;
+begin
+  r := home.ln[l].q[0].req;
+  hit := IsHit(l);
+  if hit then
+    w := WayOf(l);
+  end;
+  StartTxn(l);
+
+  switch home.ln[l].q[0].op
+  case ReadShared:
+    if !hit then
+      ReadMiss(l);
+    elsif home.way[w].state = DS then
+      AddSharer(w, r);
+      SendRspData(r, l, CompData, CS, MemRead(l));
+      home.ln[l].txn.wantAck := true;
+    else
+      o := home.way[w].owner;
+      assert o != r "ReadShared from the owner";
+      SendFwdSnp(o, l, SnpFwdShared, r);
+      home.way[w].state := DS;
+      undefine home.way[w].owner;
+      AddSharer(w, o);
+      AddSharer(w, r);
+      home.ln[l].txn.wantFwd := true;
+      home.ln[l].txn.wantAck := true;
+    end;
+
+  case ReadUnique:
+    LookupUnique(l, r, false);
+
+  case CleanUnique:
+    LookupUnique(l, r, true);
+
+  case WriteBack:
+    SendRsp(r, l, CompDBID);
+    home.ln[l].txn.wantData := true;
+    if hit then
+      if home.way[w].state = DE & home.way[w].owner = r then
+        home.ln[l].txn.wbOwner := true;
+        ClearEntry(w);
+      elsif MaySharer(w, r) then
+        RemoveSharer(w, r);
+      end;
+    end;
+
+  case Evict:
+    SendRsp(r, l, Comp);
+    if hit then
+      if home.way[w].state = DE & home.way[w].owner = r then
+        ClearEntry(w);
+      elsif MaySharer(w, r) then
+        RemoveSharer(w, r);
+      end;
+    end;
+
+  case Atomic:
+    home.ln[l].txn.pend := PendAtomic;
+    if hit then
+      InvalidateAll(w, l);
+      ClearEntry(w);
+    end;
+  end;
+
+  Progress(l);
+end;
+
+-- The recall reaches the head of the victim line: the victim leaves the way
+-- if it is still there, and the waiting miss takes the way in the same write.
+procedure Install(v: Line);
+var
+  w : Way;
+  l : Line;
+begin
+  w := home.ln[v].q[0].way;
+  assert home.way[w].claimed "install without a claim";
+  l := home.way[w].claimer;
+  StartTxn(v);
+  if home.way[w].state != DI then
+    assert home.way[w].tag = v "claimed way changed line";
+    InvalidateAll(w, v);
+  end;
+  ClearEntry(w);
+  home.way[w].claimed := false;
+  undefine home.way[w].claimer;
+
+  assert home.ln[l].txn.claim "claimer not waiting";
+  home.ln[l].txn.claim := false;
+  FillMiss(l, w);
+  Progress(l);
+  Progress(v);
+end;
+
+-- Successors look up as soon as they reach the head of their line.
+procedure Advance(l: Line);
+begin
+  while home.ln[l].qn > 0 & !home.ln[l].txn.started do
+    if home.ln[l].q[0].recall then
+      Install(l);
+    else
+      LookupRequest(l);
+    end;
+  end;
+end;
+
+-- ---- Start state ---------------------------------------------------------------
+ruleset v: Value do
+startstate "reset"
+begin
+  undefine net;
+  for a: Agent do
+    for l: Line do
+      net[a][l].req.op := NoOp;
+      net[a][l].ans.kind := NoAns;
+      net[a][l].compAck := false;
+      net[a][l].wdata.valid := false;
+      net[a][l].rsp.kind := NoRsp;
+      net[a][l].snp.kind := NoSnp;
+      net[a][l].fwd.valid := false;
+    end;
+    grantNet[a] := 0;
+  end;
+
+  undefine agent;
+  for a: Agent do
+    for l: Line do
+      agent[a].ln[l].st := CI;
+      agent[a].ln[l].req := NoOp;
+    end;
+    agent[a].grants := 0;
+    agent[a].nretried := 0;
+  end;
+
+  undefine home;
+  for w: Way do
+    ClearEntry(w);
+    home.way[w].claimed := false;
+  end;
+  for l: Line do
+    home.ln[l].qn := 0;
+    IdleTxn(l);
+    mem[l] := v;
+    ghost[l] := v;
+  end;
+  home.genUsed := 0;
+  home.recUsed := 0;
+  for a: Agent do
+    home.reserved[a] := 0;
+  end;
+  home.fn := 0;
+end;
+end;
+
+-- ---- Agent rules ---------------------------------------------------------------
+function MayIssue(st: CState; op: Op): boolean;
+begin
+  switch op
+  case ReadShared, ReadUnique:
+    return st = CI;
+  case CleanUnique:
+    return st = CS;
+  case Evict:
+    return st = CS | st = CE;
+  case WriteBack:
+    return st = CE | st = CM;
+  case Atomic:
+    return true;
+  else
+    return false;
+  end;
+end;
+
+function Outstanding(): 0 .. NumAgents * NumLines;
+var
+  n : 0 .. NumAgents * NumLines;
+begin
+  n := 0;
+  for a: Agent do
+    for l: Line do
+      if agent[a].ln[l].req != NoOp then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function Usable(a: Agent; l: Line): boolean;
+begin
+  return agent[a].ln[l].st != CI
+       & agent[a].ln[l].req != WriteBack
+       & agent[a].ln[l].req != Evict;
+end;
+
+-- Each unspent grant goes to the oldest retried request, resent with credit.
+procedure SpendGrants(a: Agent);
+var
+  l : Line;
+begin
+  while agent[a].grants > 0 & agent[a].nretried > 0 do
+    l := agent[a].retried[0];
+    for i := 0 to NumLines - 1 do
+      if i + 1 < agent[a].nretried then
+        agent[a].retried[i] := agent[a].retried[i + 1];
+      end;
+    end;
+    agent[a].nretried := agent[a].nretried - 1;
+    undefine agent[a].retried[agent[a].nretried];
+    agent[a].grants := agent[a].grants - 1;
+    SendReq(a, l, agent[a].ln[l].req, true);
+  end;
+end;
+
+procedure TakeData(a: Agent; l: Line; st: CState; v: Value);
+begin
+  assert agent[a].ln[l].req = ReadShared
+       | agent[a].ln[l].req = ReadUnique
+       | agent[a].ln[l].req = CleanUnique "data without a read";
+  assert v = ghost[l] "read returned a stale value";
+  agent[a].ln[l].st := st;
+  agent[a].ln[l].val := v;
+  agent[a].ln[l].req := NoOp;
+  SendCompAck(a, l);
+end;
+
+ruleset a: Agent; l: Line do
+
+  ruleset op: Op do
+    rule "agent issues request"
+      agent[a].ln[l].req = NoOp & op != NoOp & MayIssue(agent[a].ln[l].st, op)
+      & Outstanding() < MaxRequests
+    ==>
+    begin
+      agent[a].ln[l].req := op;
+      SendReq(a, l, op, false);
+    end;
+  end;
+
+  ruleset v: Value do
+    rule "core store"
+      (agent[a].ln[l].st = CE | agent[a].ln[l].st = CM)
+      & agent[a].ln[l].req != WriteBack & agent[a].ln[l].req != Evict
+    ==>
+    begin
+      agent[a].ln[l].st := CM;
+      agent[a].ln[l].val := v;
+      if v != ghost[l] then
+        undefine mem[l];
+      end;
+      ghost[l] := v;
+    end;
+  end;
+
+  rule "agent receives response"
+    net[a][l].rsp.kind != NoRsp
+  ==>
+  var
+    m : RspMsg;
+  begin
+    m := net[a][l].rsp;
+    undefine net[a][l].rsp;
+    net[a][l].rsp.kind := NoRsp;
+    alias s: agent[a].ln[l] do
+      switch m.kind
+      case Retry:
+        assert s.req != NoOp "Retry without a request";
+        assert agent[a].nretried < NumLines "retry list overflow";
+        agent[a].retried[agent[a].nretried] := l;
+        agent[a].nretried := agent[a].nretried + 1;
+        SpendGrants(a);
+
+      case CompData:
+        TakeData(a, l, m.st, m.val);
+
+      case Comp:
+        if s.req = Evict then
+          s.st := CI;
+          undefine s.val;
+          s.req := NoOp;
+        elsif s.req = CleanUnique then
+          assert s.st = CS "Comp for CleanUnique without a copy";
+          s.st := CE;
+          s.req := NoOp;
+          SendCompAck(a, l);
+        else
+          error "unexpected Comp";
+        end;
+
+      case CompDBID:
+        assert s.req = WriteBack "unexpected CompDBID";
+        SendWriteData(a, l, s.st);
+        if s.st = CM then
+          net[a][l].wdata.val := s.val;
+        end;
+        s.st := CI;
+        undefine s.val;
+        s.req := NoOp;
+
+      case AtomicResult:
+        assert s.req = Atomic "unexpected AtomicResult";
+        s.req := NoOp;
+      end;
+    end;
+  end;
+
+  rule "agent receives snoop"
+    net[a][l].snp.kind != NoSnp
+  ==>
+  var
+    m : SnpMsg;
+  begin
+    m := net[a][l].snp;
+    undefine net[a][l].snp;
+    net[a][l].snp.kind := NoSnp;
+    alias s: agent[a].ln[l] do
+      switch m.kind
+      case SnpInv:
+        if s.st = CM then
+          SendAnsData(a, l, SnpRespData, s.val);
+        else
+          SendAns(a, l, SnpResp);
+        end;
+        s.st := CI;
+        undefine s.val;
+
+      case SnpFwdShared:
+        assert s.st = CE | s.st = CM "SnpFwdShared to a non-owner";
+        SendFwdData(m.fwd, l, CS, s.val);
+        if s.st = CM then
+          SendAnsData(a, l, FwdAckData, s.val);
+        else
+          SendAns(a, l, FwdAck);
+        end;
+        s.st := CS;
+        if s.req = WriteBack | s.req = Evict then
+          undefine s.val;
+        end;
+
+      case SnpFwdUnique:
+        assert s.st = CE | s.st = CM "SnpFwdUnique to a non-owner";
+        SendFwdData(m.fwd, l, s.st, s.val);
+        SendAns(a, l, FwdAck);
+        s.st := CI;
+        undefine s.val;
+      end;
+    end;
+  end;
+
+  rule "agent receives FwdData"
+    net[a][l].fwd.valid
+  ==>
+  var
+    m : DatMsg;
+  begin
+    m := net[a][l].fwd;
+    undefine net[a][l].fwd;
+    net[a][l].fwd.valid := false;
+    TakeData(a, l, m.st, m.val);
+  end;
+
+end;
+
+ruleset a: Agent do
+  rule "agent receives CreditGrant"
+    grantNet[a] > 0
+  ==>
+  begin
+    grantNet[a] := grantNet[a] - 1;
+    agent[a].grants := agent[a].grants + 1;
+    SpendGrants(a);
+  end;
+end;
+
+-- ---- Home rules ----------------------------------------------------------------
+ruleset a: Agent; l: Line do
+
+  rule "home receives request"
+    net[a][l].req.op != NoOp
+  ==>
+  var
+    m : ReqMsg;
+  begin
+    m := net[a][l].req;
+    undefine net[a][l].req;
+    net[a][l].req.op := NoOp;
+    if m.credit then
+      assert home.reserved[a] > 0 "credited request without a reserved tracker";
+      home.reserved[a] := home.reserved[a] - 1;
+      home.genUsed := home.genUsed + 1;
+      Enqueue(l, a, m.op);
+      Advance(l);
+    elsif home.genUsed + ReservedTotal() >= NumGen | home.fn > 0 then
+      SendRsp(a, l, Retry);
+      home.fifo[home.fn] := a;
+      home.fn := home.fn + 1;
+    else
+      home.genUsed := home.genUsed + 1;
+      Enqueue(l, a, m.op);
+      Advance(l);
+    end;
+  end;
+
+  rule "home receives snoop answer"
+    net[a][l].ans.kind != NoAns
+  ==>
+  var
+    m : AnsMsg;
+  begin
+    m := net[a][l].ans;
+    undefine net[a][l].ans;
+    net[a][l].ans.kind := NoAns;
+    alias t: home.ln[l].txn do
+      assert t.started "snoop answer without a transaction";
+      switch m.kind
+      case SnpResp:
+        assert t.acks > 0 "unexpected SnpResp";
+        t.acks := t.acks - 1;
+      case SnpRespData:
+        assert t.acks > 0 "unexpected SnpRespData";
+        assert m.val = ghost[l] "stale dirty data";
+        mem[l] := m.val;
+        t.acks := t.acks - 1;
+      case FwdAck:
+        assert t.wantFwd "unexpected FwdAck";
+        t.wantFwd := false;
+      case FwdAckData:
+        assert t.wantFwd "unexpected FwdAckData";
+        assert m.val = ghost[l] "stale dirty data";
+        mem[l] := m.val;
+        t.wantFwd := false;
+      end;
+    end;
+    Progress(l);
+    Advance(l);
+  end;
+
+  rule "home receives CompAck"
+    net[a][l].compAck
+  ==>
+  begin
+    net[a][l].compAck := false;
+    assert home.ln[l].txn.started & home.ln[l].txn.wantAck "unexpected CompAck";
+    assert home.ln[l].q[0].req = a "CompAck from another agent";
+    home.ln[l].txn.wantAck := false;
+    Progress(l);
+    Advance(l);
+  end;
+
+  rule "home receives WriteData"
+    net[a][l].wdata.valid
+  ==>
+  var
+    m : DatMsg;
+  begin
+    m := net[a][l].wdata;
+    undefine net[a][l].wdata;
+    net[a][l].wdata.valid := false;
+    assert home.ln[l].txn.started & home.ln[l].txn.wantData "unexpected WriteData";
+    assert home.ln[l].q[0].req = a "WriteData from another agent";
+    if m.st = CM then
+      assert home.ln[l].txn.wbOwner "dirty WriteData dropped";
+      assert m.val = ghost[l] "stale dirty data";
+      mem[l] := m.val;
+    end;
+    home.ln[l].txn.wantData := false;
+    Progress(l);
+    Advance(l);
+  end;
+
+end;
+
+-- ---- Invariants ----------------------------------------------------------------
+invariant "one exclusive copy and never alongside a shared one"
+  forall l: Line do
+    forall a: Agent do
+      (Usable(a, l) & (agent[a].ln[l].st = CE | agent[a].ln[l].st = CM))
+      ->
+      forall b: Agent do
+        b = a | !Usable(b, l)
+      end
+    end
+  end;
+
+-- A copy that can be used, or dirty data kept for a drop, is recorded in the
+-- filter, snooped by a snoop still in flight, or waited for by a WriteBack.
+invariant "every copy is covered"
+  forall l: Line do
+    forall a: Agent do
+      (Usable(a, l) | agent[a].ln[l].st = CM)
+      ->
+      ((IsHit(l) & Holds(WayOf(l), a))
+       | net[a][l].snp.kind != NoSnp
+       | (home.ln[l].txn.started & home.ln[l].txn.wantData & home.ln[l].q[0].req = a))
+    end
+  end;
+
+invariant "every usable copy holds the last written value"
+  forall l: Line do
+    forall a: Agent do
+      Usable(a, l) -> agent[a].ln[l].val = ghost[l]
+    end
+  end;
+
+invariant "memory is current unless a dirty copy is newer"
+  forall l: Line do
+    !isundefined(mem[l]) -> mem[l] = ghost[l]
+  end;
+
+invariant "tracker accounting"
+  home.genUsed + ReservedTotal() <= NumGen;
+
+-- ---- Covers --------------------------------------------------------------------
+-- Each cover names a race the runs must reach. A cover that a run's sizes
+-- cannot reach is made true for that run by its first term.
+cover "forward to an owner with a WriteBack outstanding"
+  MaxRequests = 1
+  | exists a: Agent do exists l: Line do
+    net[a][l].snp.kind != NoSnp & net[a][l].snp.kind != SnpInv
+    & agent[a].ln[l].req = WriteBack
+  end end;
+
+cover "FwdAck ahead of the requester's FwdData"
+  exists a: Agent do exists l: Line do
+    net[a][l].fwd.valid & home.ln[l].txn.started & !home.ln[l].txn.wantFwd
+  end end;
+
+cover "dirty data forwarded for a shared read"
+  exists a: Agent do exists l: Line do net[a][l].ans.kind = FwdAckData end end;
+
+cover "CleanUnique from an agent that lost its copy"
+  exists a: Agent do exists l: Line do
+      agent[a].ln[l].req = CleanUnique & agent[a].ln[l].st = CI
+    end end;
+
+cover "Evict that will find itself stale"
+  exists a: Agent do exists l: Line do
+    agent[a].ln[l].req = Evict & agent[a].ln[l].st = CI
+  end end;
+
+cover "WriteData from a stale WriteBack"
+  exists l: Line do
+    home.ln[l].txn.started & home.ln[l].txn.wantData & !home.ln[l].txn.wbOwner
+  end;
+
+cover "Retry in flight"
+  exists a: Agent do exists l: Line do net[a][l].rsp.kind = Retry end end;
+
+cover "CreditGrant ahead of its Retry"
+  exists a: Agent do agent[a].grants > 0 end;
+
+cover "credited request in flight"
+  exists a: Agent do exists l: Line do
+    net[a][l].req.op != NoOp & net[a][l].req.credit
+  end end;
+
+cover "atomic waits for a dirty owner"
+  exists a: Agent do exists l: Line do
+      net[a][l].ans.kind = SnpRespData & home.ln[l].txn.started
+      & home.ln[l].txn.pend = PendAtomic
+    end end;
+
+cover "victim recall with a request waiting behind it"
+  NumLines = 1
+  | exists l: Line do
+      home.ln[l].qn > 1 & home.ln[l].q[0].recall & home.ln[l].txn.started
+    end;
+
+cover "dirty victim"
+  NumLines = 1
+  | exists a: Agent do exists l: Line do
+      net[a][l].ans.kind = SnpRespData & home.ln[l].q[0].recall
+    end end;
+
+cover "claimed way"
+  NumLines = 1 | exists w: Way do home.way[w].claimed end;
+
+cover "coarse entry"
+  NumPointers = NumAgents | exists w: Way do home.way[w].coarse end;
+
+cover "coarse invalidation of an agent without a copy"
+  NumPointers = NumAgents
+  | exists a: Agent do exists l: Line do
+      net[a][l].snp.kind = SnpInv & agent[a].ln[l].st = CI
+    end end;
+
+-- ---- Liveness ------------------------------------------------------------------
+liveness "every request can complete"
+  forall l: Line do
+    home.ln[l].qn = 0
+    & forall a: Agent do agent[a].ln[l].req = NoOp end
+  end;

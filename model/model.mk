@@ -1,0 +1,85 @@
+# ============================================================================
+# model.mk  Murphi protocol and pipeline model checks
+# ============================================================================
+
+MODEL_SRC     := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+MODEL_GOAL    := $(.DEFAULT_GOAL)
+
+MODEL_BUILD   ?= build/model
+RUMUR         ?= rumur
+MODEL_CC      ?= cc
+MODEL_CFLAGS  ?= -O2 -mcx16
+MODEL_TIMEOUT ?= 300
+MODEL_FULL_TIMEOUT ?= 3600
+
+# ---- Variants ----------------------------------------------------------------
+# The protocol model is checked with one line and no request bound, and with
+# two lines and one request outstanding, each in both sharer encodings.
+MODEL_ONE_LINE := -e 's/^\(  NumLines *:\).*/\1 1;/' -e 's/^\(  MaxRequests *:\).*/\1 3;/'
+MODEL_COARSE   := -e 's/^\(  NumPointers *:\).*/\1 1;/'
+
+MODEL_PROTOCOL := protocol_fm_one protocol_lp_one protocol_fm_two protocol_lp_two
+MODEL_VARIANTS := $(MODEL_PROTOCOL) pipe
+
+protocol_fm_one_SRC := hk_protocol.m
+protocol_lp_one_SRC := hk_protocol.m
+protocol_fm_two_SRC := hk_protocol.m
+protocol_lp_two_SRC := hk_protocol.m
+pipe_SRC            := hk_pipe.m
+
+protocol_fm_one_SED := $(MODEL_ONE_LINE)
+protocol_lp_one_SED := $(MODEL_ONE_LINE) $(MODEL_COARSE)
+protocol_fm_two_SED :=
+protocol_lp_two_SED := $(MODEL_COARSE)
+pipe_SED            :=
+
+MODEL_RUMUR_FLAGS := --threads 1 --deadlock-detection stuttering --colour off
+
+# ---- Build -------------------------------------------------------------------
+# Each variant is built twice: with symmetry reduction for the check, and
+# without it (suffix _full) for the unreduced state counts. The unreduced
+# protocol runs take longer than the check budget, and the unreduced pipeline
+# is not run at all.
+define model_variant
+$(MODEL_BUILD)/$(1).m: $(MODEL_SRC)/$($(1)_SRC) $(MODEL_SRC)/model.mk
+	@mkdir -p $(MODEL_BUILD)
+	sed -e '' $($(1)_SED) $(MODEL_SRC)/$($(1)_SRC) > $$@
+
+$(MODEL_BUILD)/$(1).c: $(MODEL_BUILD)/$(1).m
+	$(RUMUR) $(MODEL_RUMUR_FLAGS) --output $$@ $$< 2> $(MODEL_BUILD)/$(1).gen.log
+
+$(MODEL_BUILD)/$(1)_full.c: $(MODEL_BUILD)/$(1).m
+	$(RUMUR) $(MODEL_RUMUR_FLAGS) --symmetry-reduction off --output $$@ $$< 2> $(MODEL_BUILD)/$(1)_full.gen.log
+
+$(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1)_full: %: %.c
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $$@ $$< -lpthread
+endef
+
+$(foreach v,$(MODEL_VARIANTS),$(eval $(call model_variant,$(v))))
+
+# ---- Runs --------------------------------------------------------------------
+# A run fails on an invariant, assertion, deadlock, liveness or cover error,
+# and on the time limit.
+define model_run
+	@status=0; \
+	for v in $(1); do \
+	  if timeout $(2) $(MODEL_BUILD)/$$v > $(MODEL_BUILD)/$$v.log 2>&1; then \
+	    result=pass; \
+	  else \
+	    result=FAIL; status=1; \
+	  fi; \
+	  printf '%-24s %-4s %s\n' $$v $$result \
+	    "$$(grep -E '^[[:space:]]*[0-9]+ states,' $(MODEL_BUILD)/$$v.log | tr -s ' \t' ' ')"; \
+	done; \
+	exit $$status
+endef
+
+.PHONY: model model-full
+
+model: $(addprefix $(MODEL_BUILD)/,$(MODEL_VARIANTS))
+	$(call model_run,$(MODEL_VARIANTS),$(MODEL_TIMEOUT))
+
+model-full: $(addprefix $(MODEL_BUILD)/,$(addsuffix _full,$(MODEL_PROTOCOL)))
+	$(call model_run,$(addsuffix _full,$(MODEL_PROTOCOL)),$(MODEL_FULL_TIMEOUT))
+
+.DEFAULT_GOAL := $(MODEL_GOAL)

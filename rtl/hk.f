@@ -13,6 +13,7 @@ rtl/if/hk_snpjob_if.sv
 rtl/if/hk_msg_if.sv
 rtl/if/hk_mem_if.sv
 rtl/if/hk_atom_if.sv
+rtl/if/hk_err_if.sv
 rtl/hk_sram.sv
 rtl/hk_fifo.sv
 rtl/hk_secded_enc.sv

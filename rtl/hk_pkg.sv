@@ -230,6 +230,51 @@ package hk_pkg;
     DW_ATOMIC = 2'd3
   } dw_kind_e;
 
+  // ---- I/O port -------------------------------------------------------------------
+  // General trackers that I/O operations may hold at once
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int IO_TRK_MAX = 16;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ---- Error reports -----------------------------------------------------------------
+  typedef enum logic [2:0] {
+    ERR_CORR     = 3'd0,
+    ERR_UNCORR   = 3'd1,
+    ERR_MEM_RD   = 3'd2,
+    ERR_MEM_WR   = 3'd3,
+    ERR_POISON   = 3'd4,
+    ERR_PROTO    = 3'd5,
+    ERR_FENCE    = 3'd6
+  } err_class_e;
+
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int NUM_ERR_CLASSES = 7;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Protocol error kinds, in the detail field of ERR_PROTO
+  typedef enum logic [2:0] {
+    PE_OPCODE  = 3'd0,
+    PE_SLICE   = 3'd1,
+    PE_OWNER   = 3'd2,
+    PE_STRAY   = 3'd3,
+    PE_SENDER  = 3'd4
+  } proto_err_e;
+
+  localparam int ERR_SRC_W = 8;
+
+  // src holds an agent or an AXI ID; src_valid says it is meaningful.
+  typedef struct packed {
+    err_class_e           cls;
+    proto_err_e           detail;
+    line_t                line;
+    set_t                 set;
+    way_t                 way;
+    logic                 loc_valid;
+    logic [ECC_W-1:0]     syndrome;
+    logic                 src_valid;
+    logic [ERR_SRC_W-1:0] src;
+  } err_rec_t;
+
   // ---- Address helpers -------------------------------------------------------------
   // Helpers take whole words and return one field of them.
   /* verilator lint_off UNUSEDSIGNAL */

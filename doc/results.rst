@@ -153,19 +153,16 @@ a weakness found by review, with its reason.
         that breaks the protocol sends one.
    7    The formal proofs, the coverage measurement and the layout (``make pnr``) are not
         done in this release.
-   8    The memory master's ``mem_arid``, ``mem_awid``, ``mem_wlast`` and ``mem_wuser`` have no
-        reset and are unknown until their first transfer. Their valid signals are reset, but a
-        netlist started from unknown values would not yet show every control output known.
-   9    The snoop job store (64 jobs, 5,696 bits) is kept in flip-flops outside the RAM
+   8    The snoop job store (64 jobs, 5,696 bits) is kept in flip-flops outside the RAM
         wrapper, above the 4,096-bit size at which the wrapper uses macros.
-   10   Before repair, the worst endpoints of ``make synth`` are at -412 ps: the round-robin
+   9    Before repair, the worst endpoints of ``make synth`` are at -412 ps: the round-robin
         picks of the hk_race send queues, and the P5 recall CAM into the tracker phase
         registers. The second needs the victim line a stage earlier, an interface change.
-   11   The reference model matches a memory write with the oldest queued poisoned write of its
+   10   The reference model matches a memory write with the oldest queued poisoned write of its
         line. When the write buffer merges two poisoned writes, it can report a write that
         never reached memory. ``top/mem_errors`` passes on its listed seeds, but other seeds
         can fail this way.
-   12   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
+   11   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
    ===  ====================================================================================

@@ -287,17 +287,18 @@ module hk_mem_rd
       ar_valid  <= 1'b0;
       ar_new_q  <= 1'b0;
       ar_drop_q <= 1'b0;
+      ar_slot   <= '0;
     end else begin
       if (ar_load) ar_valid <= 1'b1;
       else if (arready) ar_valid <= 1'b0;
       ar_new_q  <= ar_load;
       ar_drop_q <= load_drop;
+      if (ar_load) ar_slot <= slot_free;
     end
   end
 
   always_ff @(posedge clk) begin
     if (ar_load) begin
-      ar_slot <= slot_free;
       ar_line <= load_line;
       ar_tid  <= load_tid;
     end

@@ -292,10 +292,12 @@ module hk_mem_wbuf
   end
 
   always_ff @(posedge clk) begin
-    if (issue_go) begin
-      aw_entry <= issue_idx;
-      aw_line  <= issue_line;
-    end
+    if (!rst_n) aw_entry <= '0;
+    else if (issue_go) aw_entry <= issue_idx;
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_go) aw_line <= issue_line;
   end
 
   assign awvalid = aw_valid;
@@ -420,6 +422,10 @@ module hk_mem_wbuf
       w_fifo_head  <= 1'b0;
       w_fifo_tail  <= 1'b0;
       w_fifo_count <= '0;
+      for (int e = 0; e < W_FIFO_DEPTH; e++) begin
+        w_fifo_last[e]   <= 1'b0;
+        w_fifo_poison[e] <= 1'b0;
+      end
     end else begin
       if (issue_go) w_list_tail <= w_list_tail + w_list_ptr_t'(1);
       if (w_read) begin
@@ -428,7 +434,11 @@ module hk_mem_wbuf
       end
       w_list_count <= w_list_count + w_list_cnt_t'(issue_go) - w_list_cnt_t'(w_read && w_beat);
       w_pending    <= w_read;
-      if (w_pending) w_fifo_tail <= !w_fifo_tail;
+      if (w_pending) begin
+        w_fifo_tail                <= !w_fifo_tail;
+        w_fifo_last[w_fifo_tail]   <= w_pending_beat;
+        w_fifo_poison[w_fifo_tail] <= w_pending_poison;
+      end
       if (w_fifo_pop) w_fifo_head <= !w_fifo_head;
       w_fifo_count <= w_fifo_count + small_cnt_t'(w_pending) - small_cnt_t'(w_fifo_pop);
     end
@@ -440,11 +450,7 @@ module hk_mem_wbuf
       w_pending_beat   <= w_beat;
       w_pending_poison <= entry_poison[w_list_entry[w_list_head]];
     end
-    if (w_pending) begin
-      w_fifo_data[w_fifo_tail]   <= bank_rdata[w_pending_beat];
-      w_fifo_last[w_fifo_tail]   <= w_pending_beat;
-      w_fifo_poison[w_fifo_tail] <= w_pending_poison;
-    end
+    if (w_pending) w_fifo_data[w_fifo_tail] <= bank_rdata[w_pending_beat];
   end
 
   assign wvalid = w_fifo_count != '0;

@@ -91,6 +91,14 @@ module hk_mem_chk
   assert property (@(posedge clk) disable iff (!rst_n) w_held |=> wvalid && $stable(w_payload))
   else $error("W changed before wready");
 
+  // ---- Known controls ------------------------------------------------------------
+  // Checked in four-state simulation: every control output is known out of
+  // reset, including the IDs and W flags of a channel that has not yet moved.
+  a_controls_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({awvalid, awid, wvalid, wlast, wuser, bready, arvalid, arid, rready}))
+  else $error("memory master control output unknown");
+
   // ---- ID lifetimes --------------------------------------------------------------------
   logic [NUM_RD_ID-1:0] rd_live;
   logic [NUM_RD_ID-1:0] rd_second;

@@ -127,7 +127,7 @@ module hk_race
 
   assign unused_lookup = ^{decide.op.claim_way, decide.alloc_entry.tag, evt.rsp_hdr, evt.dat_hdr};
   assign unused_memory = ^{mem.rd_poison, mem.rd_err, mem.wr_err, mem.err_line};
-  assign unused_tracker = ^{trk.ent_valid, trk.ent_recall, rsp_out.done, rsp_out.done_tid};
+  assign unused_tracker = ^{trk.ent_valid, rsp_out.done, rsp_out.done_tid};
   assign snp_done = snpjob.done;
 
   // ---- P5 decision ---------------------------------------------------------

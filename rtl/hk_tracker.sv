@@ -54,14 +54,12 @@ module hk_tracker
 
   // ---- Entry state ----------------------------------------------------------
   tid_mask_t       ent_v;
-  tid_mask_t       ent_rc;
   line_t           line_q     [NUM_TRK];
   opcode_e         opcode_q   [NUM_TRK];
   agent_t          src_q      [NUM_TRK];
   txn_t            txn_q      [NUM_TRK];
   atom_op_e        atom_q     [NUM_TRK];
   logic      [2:0] word_q     [NUM_TRK];
-  tid_mask_t       credit_q;
   tid_t            next_q     [NUM_TRK];
   tid_mask_t       tail_q;
   phase_e          phase_q    [NUM_TRK];
@@ -303,7 +301,6 @@ module hk_tracker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ent_v   <= '0;
-      ent_rc  <= '0;
       tail_q  <= '0;
       hold_v  <= '0;
       claim_v <= '0;
@@ -315,12 +312,8 @@ module hk_tracker
     end else begin
       for (int i = 0; i < NUM_TRK; i++) begin
         // Valid and kind
-        if (new_m[i]) begin
-          ent_v[i]  <= 1'b1;
-          ent_rc[i] <= 1'b0;
-        end else if (rec_m[i]) begin
-          ent_v[i]  <= 1'b1;
-          ent_rc[i] <= 1'b1;
+        if (new_m[i] || rec_m[i]) begin
+          ent_v[i] <= 1'b1;
         end else if (rel_m[i]) begin
           ent_v[i] <= 1'b0;
         end
@@ -391,7 +384,6 @@ module hk_tracker
         txn_q[i]    <= req.hdr.txn;
         atom_q[i]   <= req.hdr.atom_op;
         word_q[i]   <= req.hdr.addr[5:3];
-        credit_q[i] <= req.hdr.credit;
       end else if (rec_cand[i]) begin
         line_q[i]   <= cam_line;
         opcode_q[i] <= OP_NONE;
@@ -399,7 +391,6 @@ module hk_tracker
         txn_q[i]    <= '0;
         atom_q[i]   <= ATOM_ADD;
         word_q[i]   <= '0;
-        credit_q[i] <= 1'b0;
         aux_q[i]    <= trk.cl_tid;
       end
 
@@ -586,7 +577,6 @@ module hk_tracker
 
   // ---- Entry view -----------------------------------------------------------
   assign trk.ent_valid   = ent_v;
-  assign trk.ent_recall  = ent_rc;
   assign trk.ent_line    = line_q;
 
   assign trk.ent_opcode  = opcode_q;
@@ -607,8 +597,7 @@ module hk_tracker
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_hdr;
   assign unused_hdr = ^{req.hdr.dst, req.hdr.htid, req.hdr.fwd_id,
-                        req.hdr.fwd_txn, req.hdr.state, req.hdr.beat, req.hdr.poison, req.hdr.err,
-                        credit_q};
+                        req.hdr.fwd_txn, req.hdr.state, req.hdr.beat, req.hdr.poison, req.hdr.err};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -459,7 +459,6 @@ module tb_tracker;
         fail($sformatf(
              "tracker %0d valid: expected %0b, seen %0b", t, m_valid[t], trk_bus.ent_valid[t]));
       end else if (m_valid[t]) begin
-        if (trk_bus.ent_recall[t] !== m_recall[t]) fail($sformatf("tracker %0d recall flag", t));
         if (trk_bus.ent_line[t] !== lines[m_lidx[t]]) fail($sformatf("tracker %0d line", t));
         if (!m_recall[t]) begin
           int rid;

@@ -3,8 +3,7 @@
 // ============================================================================
 
 // Entry view (tracker to race): the request fields of every tracker entry.
-// kind_recall marks a recall tracker. Operations (race to tracker), each at
-// most one per cycle unless noted:
+// Operations (race to tracker), each at most one per cycle unless noted:
 //   hold     record that tid holds way hold_way of set hold_set (P5)
 //   recall   allocate a recall tracker for rc_line in the same cycle; the
 //            tracker searches its CAM for rc_line and answers rc_ok with
@@ -24,7 +23,6 @@ interface hk_trk_if;
 
   // Entry view
   tid_mask_t       ent_valid;
-  tid_mask_t       ent_recall;
   line_t           ent_line       [NUM_TRK];
   opcode_e         ent_opcode     [NUM_TRK];
   agent_t          ent_src        [NUM_TRK];
@@ -75,7 +73,6 @@ interface hk_trk_if;
 
   modport trk(
       output ent_valid,
-      output ent_recall,
       output ent_line,
       output ent_opcode,
       output ent_src,
@@ -114,7 +111,6 @@ interface hk_trk_if;
   );
   modport race(
       input ent_valid,
-      input ent_recall,
       input ent_line,
       input ent_opcode,
       input ent_src,

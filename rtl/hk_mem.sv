@@ -8,6 +8,7 @@ module hk_mem
     input logic             clk,
     input logic             rst_n,
           hk_mem_if.mem     cmd,
+          hk_trk_if.mem     trk,
           hk_dbuf_wr_if.src dbuf_wr,
           hk_dbuf_rd_if.src dbuf_rd,
 
@@ -99,6 +100,7 @@ module hk_mem
       .rd1_line    (cmd.rd1_line),
       .drop_valid  (cmd.drop_valid),
       .drop_tid    (cmd.drop_tid),
+      .trk_line    (trk.ent_line),
       .rd_done     (cmd.rd_done),
       .rd_done_tid (cmd.rd_done_tid),
       .rd_poison   (cmd.rd_poison),

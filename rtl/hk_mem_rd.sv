@@ -17,6 +17,7 @@ module hk_mem_rd
     input  line_t rd1_line,
     input  logic  drop_valid,
     input  tid_t  drop_tid,
+    input  line_t trk_line   [NUM_TRK],
     output logic  rd_done,
     output tid_t  rd_done_tid,
     output logic  rd_poison,
@@ -66,10 +67,11 @@ module hk_mem_rd
 
   // ---- Tracker read state ----------------------------------------------------------
   // live: a read that is neither done nor dropped. queued: the tracker has an
-  // entry in the wait queue, possibly a stale one left by a drop.
+  // entry in the wait queue, possibly a stale one left by a drop. A read is
+  // always for its tracker's line, which does not change while the read is
+  // live, so queued lines are taken from the tracker.
   tid_mask_t live;
   tid_mask_t queued;
-  line_t     tracker_line[NUM_TRK];
 
   logic      accept0;
   logic      accept1;
@@ -237,38 +239,32 @@ module hk_mem_rd
       if (room1 && tail_at[i]) queue_tid[i] <= late_tid;
       if (room0 && (push1 ? tail_next_at[i] : tail_at[i])) queue_tid[i] <= rd0_tid;
     end
-    if (accept0) tracker_line[rd0_tid] <= rd0_line;
-    if (accept1) tracker_line[late_tid] <= late_line;
   end
 
   // ---- Head registers --------------------------------------------------------------------
   // The next head is the second entry after a pop, or a pushed read when the
-  // queue runs empty. Its line is the table's value after this cycle's writes.
+  // queue runs empty. A stale head's line is never used.
   tid_t  second_tid;
   line_t second_line;
   logic  empty_after;
   tid_t  head_tid_next;
-  line_t head_base_line;
   line_t head_line_next;
 
   assign second_tid  = queue_tid[queue_head+queue_ptr_t'(1)];
-  assign second_line = tracker_line[second_tid];
+  assign second_line = trk_line[second_tid];
   assign empty_after = queue_count == queue_cnt_t'(pop);
 
   always_comb begin
     if (empty_after) begin
       head_tid_next  = push1 ? late_tid : rd0_tid;
-      head_base_line = push1 ? late_line : rd0_line;
+      head_line_next = push1 ? late_line : rd0_line;
     end else if (pop) begin
       head_tid_next  = second_tid;
-      head_base_line = second_line;
+      head_line_next = second_line;
     end else begin
       head_tid_next  = head_tid;
-      head_base_line = head_line_q;
+      head_line_next = head_line_q;
     end
-    head_line_next = head_base_line;
-    if (accept0 && rd0_tid == head_tid_next) head_line_next = rd0_line;
-    if (accept1 && late_tid == head_tid_next) head_line_next = late_line;
   end
 
   always_ff @(posedge clk) begin

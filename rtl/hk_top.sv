@@ -214,6 +214,7 @@ module hk_top
       .clk    (clk),
       .rst_n  (rst_n),
       .cmd    (mem_bus.mem),
+      .trk    (trk_bus.mem),
       .dbuf_wr(dbuf_wr_mem_bus.src),
       .dbuf_rd(dbuf_rd_mem_bus.src),
       .awvalid(mem_awvalid),

@@ -50,8 +50,11 @@ module hk_mem_chk
     // ---- Commands -------------------------------------------------------------------
     input logic           rd0_valid,
     input tid_t           rd0_tid,
+    input line_t          rd0_line,
     input logic           rd1_valid,
     input tid_t           rd1_tid,
+    input line_t          rd1_line,
+    input line_t          trk_line   [NUM_TRK],
     input logic           drop_valid,
     input tid_t           drop_tid,
     input logic           rd_done,
@@ -176,6 +179,15 @@ module hk_mem_chk
       end
     end
   end
+
+  // The read queue takes a read's line from its tracker
+  a_rd0_line :
+  assert property (@(posedge clk) disable iff (!rst_n) rd0_valid |-> rd0_line == trk_line[rd0_tid])
+  else $error("read for tracker %0d is not for its line", rd0_tid);
+
+  a_rd1_line :
+  assert property (@(posedge clk) disable iff (!rst_n) rd1_valid |-> rd1_line == trk_line[rd1_tid])
+  else $error("late read for tracker %0d is not for its line", rd1_tid);
 
   a_done_live :
   assert property (@(posedge clk) disable iff (!rst_n) rd_done |-> live[rd_done_tid])

@@ -3,6 +3,7 @@
 // ============================================================================
 
 // Entry view (tracker to race): the request fields of every tracker entry.
+// hk_mem reads the lines of trackers with a queued read.
 // Operations (race to tracker), each at most one per cycle unless noted:
 //   hold     record that tid holds way hold_way of set hold_set (P5)
 //   recall   allocate a recall tracker for rc_line in the same cycle; the
@@ -147,4 +148,5 @@ interface hk_trk_if;
       output ack_dec_tid,
       input ack_zero
   );
+  modport mem(input ent_line);
 endinterface

@@ -56,13 +56,14 @@ initialization ends.
    Outbound link       No flit is sent; credit returns are counted once reset
                        is deasserted
    Memory master       No AR or AW is issued; BREADY and RREADY may be high
-   I/O slave           AWREADY, WREADY and ARREADY are low
+   I/O slave           AWREADY, WREADY and ARREADY are low, BVALID and RVALID
+                       are low
    APB                 Accesses complete (see section 16)
    ==================  =====================================================
 
-The filter holds no usable state after a reset. The agents and the memory
-behind the block must therefore be reset with it, and a transfer in flight at
-reset is lost. The first inbound credits are returned in the first cycle after
+The filter holds no usable state after a reset. The agents, the memory and
+the I/O master around the block must therefore be reset with it, and a
+transfer in flight at reset is lost. The first inbound credits are returned in the first cycle after
 initialization, and a request may arrive in the cycle after that.
 
 Ports
@@ -150,10 +151,43 @@ the prefix ``mem_``. The table below lists them and the values the block drives.
 
 The I/O slave is an AXI4 slave with 256-bit data and an ID width set by the
 top-level parameter ``IO_ID_W`` (8 by default). Its ports carry the prefix
-``io_`` and follow the AXI4 names: AW (id, addr, len, size, burst, lock, cache,
-prot), W (data, strb, last), B (id, resp), AR (as AW) and R (id, data, resp,
-last). Section 15 gives its rules. In this release the I/O unit is not built:
-every ready output is low and no response is given.
+``io_``. The table below lists them with the use the block makes of each.
+Section 15 gives its rules.
+
+.. table:: I/O slave ports
+
+   ========================  ======  =========  ==============================================
+   Name                      Dir     Width      Value or use
+   ========================  ======  =========  ==============================================
+   io_awvalid, awready       in/out  1          Write address handshake
+   io_awid                   in      IO_ID_W    Write ID
+   io_awaddr                 in      48         Start address, any alignment
+   io_awlen                  in      8          Beats minus one
+   io_awsize                 in      3          0 to 5 (1 to 32 bytes per beat)
+   io_awburst                in      2          FIXED, INCR or WRAP
+   io_awlock                 in      1          1 marks an exclusive access (section 15.1)
+   io_awcache, io_awprot     in      4, 3       Ignored
+   io_wvalid, wready         in/out  1          Write data handshake
+   io_wdata                  in      256        Data on the byte lanes of each transfer
+   io_wstrb                  in      32         Byte strobes
+   io_wlast                  in      1          Set by the master on the last beat, not used
+   io_bvalid, bready         out/in  1          Write response handshake
+   io_bid                    out     IO_ID_W    ID of the write
+   io_bresp                  out     2          OKAY or SLVERR
+   io_arvalid, arready       in/out  1          Read address handshake
+   io_arid                   in      IO_ID_W    Read ID
+   io_araddr                 in      48         Start address, any alignment
+   io_arlen                  in      8          Beats minus one
+   io_arsize                 in      3          0 to 5
+   io_arburst                in      2          FIXED, INCR or WRAP
+   io_arlock                 in      1          1 marks an exclusive access
+   io_arcache, io_arprot     in      4, 3       Ignored
+   io_rvalid, rready         out/in  1          Read data handshake
+   io_rid                    out     IO_ID_W    ID of the read
+   io_rdata                  out     256        Half-line that holds the transfer
+   io_rresp                  out     2          OKAY or SLVERR
+   io_rlast                  out     1          Set on the last beat of the burst
+   ========================  ======  =========  ==============================================
 
 The APB port is a 32-bit APB slave with the ports ``apb_psel``, ``apb_penable``,
 ``apb_pwrite``, ``apb_paddr`` (12 bits), ``apb_pwdata``, ``apb_prdata``,
@@ -499,9 +533,10 @@ transaction on another line, plus the claims ahead of it in that set.
 I/O traffic
 -----------
 
-I/O operations (section 15) are ordered with agent requests by the same wait
-lists. I/O writes with the same AXI ID become visible in order. Reads and
-writes with different IDs are unordered.
+I/O operations (section 15) join the same per-line wait lists as agent
+requests, so the two kinds are committed on one line in the order the
+trackers took them. Section 15.5 gives the orders that hold between I/O
+operations.
 
 Flow control and fairness
 =========================
@@ -522,17 +557,29 @@ queue is not empty is reserved for the agent at the queue's head, which is
 removed from the queue and sent CreditGrant. A request with ``credit`` set
 always takes a reserved tracker.
 
+I/O operations also take general trackers, but they are never retried. An
+I/O operation that finds no free general tracker beyond the reserved ones, or
+finds the grant queue not empty when it is not its turn, waits in the I/O
+unit and asks again. While the grant queue is not empty and an I/O operation
+is waiting, freed general trackers go alternately to the head of the grant
+queue and to the I/O unit, so that neither side starves the other. Between two
+I/O allocations there is therefore at most one grant, and between two grants
+at most one I/O allocation.
+
 A request therefore waits, after its first Retry, only for the grants queued
-ahead of it, and at most one request per other agent on its line can be among
-them. With 32 agents no request waits behind more than 31 other completions on
-its line. With 64 agents the bound is 63.
+ahead of it and for at most one I/O allocation per grant, and at most one
+request per other agent on its line can be among those grants. With 32 agents
+and no I/O operation on its line, no request waits behind more than 31 other
+completions on its line. With 64 agents the bound is 63. I/O operations on the
+same line can add up to 16 completions to either bound, because at most 16 are
+outstanding.
 
 Memory port
 ===========
 
-A read is issued with the lookup of every ReadShared, ReadUnique and Atomic,
-whether the request is new or leaves a wait list, and by a CleanUnique that is
-served as ReadUnique. When the home forwards, or when its data will not be
+A read is issued with the lookup of every ReadShared, ReadUnique, Atomic, I/O
+read and partial I/O write, whether the operation is new or leaves a wait
+list, and by a CleanUnique that is served as ReadUnique. When the home forwards, or when its data will not be
 used, the read is dropped and its data discarded on arrival, so the tracker may
 be released before the read returns. Memory data never overwrites dirty data
 that an agent has sent for the same transaction.
@@ -625,18 +672,168 @@ this release.
 I/O port
 ========
 
-The I/O slave accepts bursts that stay within one line, because the lines of
-one page are spread over all slices. A burst that crosses a line is answered
-with SLVERR. A read takes a copy from an owner with SnpCopy, or reads memory,
-and changes no entry. A full-line write invalidates every holder, discards any
-dirty data and writes the new line. A partial write invalidates every holder,
-merges its bytes into the owner's dirty data or the memory data, and writes the
-whole line. A write starts its lookup only after the previous write with the
-same ID has released its line. Exclusive accesses get OKAY, which tells the
-master that the exclusive access failed. I/O operations hold at most 16 general
-trackers at once, and AR and AW are held off at that limit, so a master that
-stalls its R channel cannot take every tracker. The I/O unit is not built in
-this release.
+The I/O slave gives an AXI4 master coherent access to the lines of this slice.
+Every I/O operation covers one line. A read takes a copy of the current data
+and changes no directory entry. A write invalidates every cached copy and
+writes the whole line to memory. I/O operations use the general trackers and
+the per-line wait lists of agent requests, so they are ordered with agent
+requests on each line. Up to 16 operations, reads and writes together, are
+outstanding at once.
+
+Accepted bursts
+---------------
+
+A burst is served when it meets every condition below. Any other burst is
+answered with SLVERR and has no other effect: it takes no tracker, snoops no
+agent, changes no entry and reads or writes no memory. A read answered this
+way returns all of its beats (AxLEN + 1) with SLVERR. A write answered this
+way takes all of its W beats and then returns one B with SLVERR.
+
+* AxSIZE is 5 or less.
+* AxBURST is FIXED, INCR or WRAP.
+* A FIXED burst has at most 16 beats.
+* A WRAP burst has 2, 4, 8 or 16 beats, its address is aligned to AxSIZE, and
+  its wrap container (beats times bytes per beat) is 64 bytes or less.
+* An INCR burst ends in the line it starts in: with *A* the start address
+  aligned down to AxSIZE, the byte at *A* + (AxLEN + 1) x 2^AxSIZE - 1 lies in
+  the line of the start address.
+* The slice bits of the address (``addr[9:6]``) equal ``slice_id``.
+
+Transfers follow the AXI4 address rules: each transfer covers the byte lanes
+from its address up to the end of its AxSIZE-aligned container, and a FIXED
+burst repeats the same transfer. An exclusive access (AxLOCK set) is served as
+a normal access and answered OKAY, never EXOKAY, which tells the master that
+the exclusive access failed. AxCACHE and AxPROT are ignored.
+
+Reads
+-----
+
+A read looks its line up once. When the entry is E, the owner is sent SnpCopy,
+answers with the line and keeps its state, and the read returns that data.
+Otherwise (S, or a miss) the read returns the line as memory holds it,
+including any write still in the write buffer. The memory read is issued with
+the lookup, as for ReadShared. The read changes no entry and writes no
+memory.
+
+Each R beat carries in ``io_rdata`` the whole 32-byte half of the line that
+holds the transfer (half 0 for line bytes 0 to 31), whatever AxSIZE is, and
+``io_rlast`` on the last beat. The value returned is the line at the read's
+commit point (section 15.5), and every beat of one burst comes from that one
+value. If the line is poisoned (a memory read error response, a poisoned
+RUSER beat, or poisoned data from the owner), every beat of the burst has
+SLVERR. The data of a beat with SLVERR is not defined.
+
+The read releases its line as soon as the data is in the tracker's
+data-buffer line, whether or not the R channel is ready. Its tracker, which
+holds that data, is freed after the last R beat.
+
+Writes
+------
+
+The W beats of a write are collected by the I/O unit. Each beat writes the
+bytes whose WSTRB bit is set and that lie within its transfer's byte lanes;
+other strobes are ignored. Later beats of a FIXED burst overwrite earlier
+ones. A write whose written bytes cover all 64 bytes of the line is a
+full-line write. Any other write, including one with no strobe set, is a
+partial write.
+
+A write looks its line up once its last W beat is in and the previous write
+with the same ID has released its line (section 15.5). Every holder of the
+line (the owner, or every sharer) is sent SnpInv and the entry is committed
+as I. The write then waits for an ack from every snooped agent.
+
+* A full-line write discards any dirty data the owner returns and writes the
+  new line to memory, not poisoned.
+* A partial write reads memory with the lookup. It merges its bytes over the
+  owner's dirty data when the owner returns SnpRespData, and over the memory
+  data otherwise, and writes the whole merged line to memory. The merged line
+  keeps the poison of the data it was merged into.
+
+A write that misses commits nothing. A write is *visible* once its line is in
+the write buffer: from then on every read of the line, by an agent or by the
+I/O port, returns the new data. The write releases its line only once it is
+visible, and B is sent only after that. B is SLVERR when a partial write
+merged into poisoned data, and OKAY otherwise.
+
+Errors and fenced sets
+----------------------
+
+An I/O read or write that misses in a set that holds a fenced way (section
+13) gets SLVERR on every R beat or on B. It snoops nobody, changes no entry
+and writes no memory, because the lost tag of the fenced way may hide a dirty
+owner of the line. An operation that hits in such a set is served normally.
+The table below gives every case in which the I/O port answers SLVERR.
+
+.. table:: I/O error responses
+
+   ==========================================  ==================================================
+   Case                                        Response and effect
+   ==========================================  ==================================================
+   Burst outside the accepted set (15.1)       SLVERR on every R beat, or B SLVERR after all W
+                                               beats. No other effect
+   Read or write that misses in a fenced set   SLVERR on every R beat, or B SLVERR. No other
+                                               effect
+   Read of a poisoned line                     SLVERR on every R beat
+   Partial write merged into poisoned data     Line written to memory with its poison, B SLVERR
+   ==========================================  ==================================================
+
+Ordering
+--------
+
+Each I/O operation has one commit point on its line, which falls after its
+acceptance (for a write, after its last W beat) and before its response (the
+first R beat, or BVALID). Agent requests and I/O operations on one line are
+committed one at a time, in the order the trackers took them, and a read
+returns the data of the last write committed on the line before it. The orders
+below hold between I/O operations.
+
+* R beats of reads with one ID leave in the order the reads were accepted on
+  AR, each burst complete before the next with that ID starts. Bursts with
+  different IDs may leave in any order, and the block does not interleave the
+  beats of two bursts.
+* Writes with one ID become visible in the order they were accepted on AW,
+  because a write starts its lookup only after the previous write with that ID
+  has released its line. B responses for one ID leave in AW order. Writes with
+  different IDs proceed in parallel and are unordered.
+* Reads and writes are unordered with each other, even with one ID. A read
+  accepted after the B of a write to its line returns that write's data or a
+  later value.
+* A write never holds a line while it waits for another write, and a read
+  never holds a line while it waits for its turn on R, so I/O operations
+  cannot block a victim recall or a claim in a full set.
+
+Flow control and limits
+-----------------------
+
+The I/O unit holds 16 operation slots. An operation takes a slot when AR or AW
+accepts it and frees it with its last R beat or its B handshake. AWREADY and
+ARREADY are low while every slot is in use, and both are low during reset and
+filter initialization. WREADY can be high only while a write accepted on AW
+still expects W beats, so W beats never arrive ahead of their AW, and W beats follow
+AW order as AXI4 requires. An operation holds at most one general tracker, so
+I/O operations hold at most 16 of the 56 general trackers (``IO_TRK_MAX``)
+and a master that stalls R or B cannot take the trackers agents need. I/O
+operations are never retried.
+
+An I/O operation enters the trackers through the request port that agent
+requests use. It takes the port in a cycle in which no agent request is
+presented, and in at least one cycle of every 16 while it is ready and a
+tracker is available to it (section 10). Its lookup then competes for the
+filter pipeline as a request does.
+
+The port is sized for these rates: one AR and one AW per cycle, one W beat per
+cycle, one R beat per cycle while RREADY is high, and up to 16 operations in
+flight, several in each direction. The I/O port has no performance target of
+its own.
+
+Reset
+-----
+
+During reset and filter initialization every I/O ready output, BVALID and
+RVALID are low. An operation in flight when reset is asserted is lost
+without a response, so the I/O master must be reset with the block, like the
+agents and the memory. The first AR or AW can be accepted in the first cycle
+after initialization ends.
 
 Maintenance port
 ================

@@ -116,7 +116,11 @@ package hk_pkg;
     OP_SNP_COPY       = 5'h17,
     OP_COMP_DATA      = 5'h18,
     OP_ATOMIC_RESULT  = 5'h19,
-    OP_FWD_DATA       = 5'h1c
+    OP_FWD_DATA       = 5'h1c,
+    // I/O operations in the trackers and the pipeline, never on the link
+    OP_IO_READ        = 5'h1d,
+    OP_IO_FULL        = 5'h1e,
+    OP_IO_PART        = 5'h1f
   } opcode_e;
 
   // ---- Cache and directory states ----------------------------------------------
@@ -231,10 +235,37 @@ package hk_pkg;
   } dw_kind_e;
 
   // ---- I/O port -------------------------------------------------------------------
-  // General trackers that I/O operations may hold at once
-  /* verilator lint_off UNUSEDPARAM */
+  // General trackers that I/O operations may hold at once, one per operation slot
   localparam int IO_TRK_MAX = 16;
-  /* verilator lint_on UNUSEDPARAM */
+  localparam int IO_SLOTS = IO_TRK_MAX;
+  localparam int IO_SLOT_W = 4;
+  localparam int LINE_BYTES = 64;
+  localparam int BEAT_BYTES = DATA_W / 8;
+
+  typedef logic [IO_SLOT_W-1:0] io_slot_t;
+  typedef logic [IO_SLOTS-1:0] io_mask_t;
+  typedef logic [LINE_OFS_W-1:0] line_ofs_t;
+  typedef logic [BEAT_BYTES-1:0] strb_t;
+  typedef logic [LINE_BYTES-1:0] line_strb_t;
+
+  typedef enum logic [1:0] {
+    AXI_FIXED = 2'd0,
+    AXI_INCR  = 2'd1,
+    AXI_WRAP  = 2'd2
+  } axi_burst_e;
+
+  localparam logic [1:0] AXI_OKAY = 2'b00;
+  localparam logic [1:0] AXI_SLVERR = 2'b10;
+
+  // Burst of one I/O operation: the start offset in its line and the AXI
+  // attributes that step it. bad marks a burst answered with SLVERR alone.
+  typedef struct packed {
+    line_ofs_t  ofs;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic       bad;
+  } io_burst_t;
 
   // ---- Error reports -----------------------------------------------------------------
   typedef enum logic [2:0] {
@@ -300,6 +331,60 @@ package hk_pkg;
 
   function automatic addr_t line_addr(line_t l);
     return {l, {LINE_OFS_W{1'b0}}};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---- I/O burst helpers -------------------------------------------------------------
+  // A burst is served when it stays in one line of this slice (see the I/O port
+  // rules); anything else is answered with SLVERR alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic io_burst_ok(addr_t a, logic [7:0] len, logic [2:0] size,
+                                       logic [1:0] burst, slice_t slice);
+    logic [ 6:0] bytes;
+    logic [14:0] total;
+    logic [ 6:0] first;
+    logic        ok;
+    bytes = 7'd1 << size[2:0];
+    total = 15'({7'd0, len} + 15'd1) << size[2:0];
+    first = {1'b0, a[5:0]} & ~(bytes - 7'd1);
+    ok    = size <= 3'd5 && line_slice(addr_line(a)) == slice;
+    case (burst)
+      AXI_FIXED: ok = ok && len <= 8'd15;
+      AXI_INCR: ok = ok && (15'(first) + total) <= 15'(LINE_BYTES);
+      AXI_WRAP:
+      ok = ok && len inside {8'd1, 8'd3, 8'd7, 8'd15} && (a[5:0] & 6'(bytes - 7'd1)) == '0
+          && total <= 15'(LINE_BYTES);
+      default: ok = 1'b0;
+    endcase
+    return ok;
+  endfunction
+
+  // Line offset of the transfer after the one at ofs
+  function automatic line_ofs_t io_next_ofs(io_burst_t b, line_ofs_t ofs);
+    logic [6:0] bytes;
+    logic [6:0] wrap_mask;
+    logic [6:0] step;
+    bytes     = 7'd1 << b.size;
+    wrap_mask = 7'((({7'd0, b.len} + 15'd1) << b.size) - 15'd1);
+    step      = ({1'b0, ofs} & ~(bytes - 7'd1)) + bytes;
+    case (b.burst)
+      AXI_FIXED: return ofs;
+      AXI_WRAP:  return line_ofs_t'(({1'b0, ofs} & ~wrap_mask) | (step & wrap_mask));
+      default:   return line_ofs_t'(step);
+    endcase
+  endfunction
+
+  // Byte lanes of the half-line beat that the transfer at ofs covers
+  function automatic strb_t io_lanes(line_ofs_t ofs, logic [2:0] size);
+    logic  [4:0] low;
+    logic  [4:0] high;
+    strb_t       from_low;
+    strb_t       to_high;
+    low      = ofs[4:0];
+    high     = ofs[4:0] | 5'((6'd1 << size) - 6'd1);
+    from_low = '1 << low;
+    to_high  = '1 >> (5'd31 - high);
+    return from_low & to_high;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -1,0 +1,52 @@
+// ============================================================================
+// hk_io_trk_if.sv  I/O unit to tracker allocation
+// ============================================================================
+
+// req_*: an I/O operation asks for a general tracker; it holds the request
+// until admit, which comes with the tracker's index in tid. opcode is
+// OP_IO_READ, OP_IO_FULL or OP_IO_PART, and slot names the I/O slot. free
+// returns the tracker of an I/O read once its R data has left; it is never
+// given before that tracker's release.
+interface hk_io_trk_if;
+  import hk_pkg::*;
+
+  logic     req_valid;
+  line_t    req_line;
+  opcode_e  req_opcode;
+  io_slot_t req_slot;
+  logic     admit;
+  tid_t     tid;
+  logic     free_valid;
+  tid_t     free_tid;
+
+  modport io(
+      output req_valid,
+      output req_line,
+      output req_opcode,
+      output req_slot,
+      input admit,
+      input tid,
+      output free_valid,
+      output free_tid
+  );
+  modport trk(
+      input req_valid,
+      input req_line,
+      input req_opcode,
+      input req_slot,
+      output admit,
+      output tid,
+      input free_valid,
+      input free_tid
+  );
+  modport mon(
+      input req_valid,
+      input req_line,
+      input req_opcode,
+      input req_slot,
+      input admit,
+      input tid,
+      input free_valid,
+      input free_tid
+  );
+endinterface

@@ -39,6 +39,9 @@ module hk_retry
   logic                   retry;
   logic                   err_rsp;
   logic                   grant;
+  logic                   io_turn;
+  logic                   io_ok;
+  logic                   io_admit;
 
   assign gen_free   = ctl.gen_free;
   assign fifo_empty = fifo_count == '0;
@@ -53,14 +56,30 @@ module hk_retry
   assign err_rsp    = ctl.req_valid & ctl.req_bad;
 
   assign ctl.admit  = admit;
-  assign ctl.gen_ok = fifo_empty & (gen_free > resv_cnt + trk_cnt_t'(admit));
+  assign ctl.gen_ok = fifo_empty & (gen_free > resv_cnt + trk_cnt_t'(admit || io_admit));
+
+  // ---- I/O allocation -------------------------------------------------------
+  // While grants are owed and an I/O operation waits, freed trackers go to the
+  // grant FIFO and the I/O unit in turn. The request port mux keeps an I/O
+  // admission out of any cycle with a request, so the two never meet.
+  always_ff @(posedge clk) begin
+    if (!rst_n) io_turn <= 1'b0;
+    else if (io_admit) io_turn <= 1'b0;
+    else if (grant && ctl.io_want) io_turn <= 1'b1;
+  end
+
+  assign io_ok = unreserved & (fifo_empty | io_turn);
+  assign io_admit = ctl.io_valid & io_ok;
+  assign ctl.io_ok = io_ok;
+  assign ctl.io_admit = io_admit;
 
   // ---- Credit grants --------------------------------------------------------
   // Only a free tracker beyond the reservations is granted, and while the FIFO
   // holds anyone no other user can take one, so each freed general tracker
   // turns into one grant. The answer to a request always finds room in the
   // response queue, because req_ready asks for two free slots.
-  assign grant      = ~fifo_empty & unreserved & (rspq_count < (RPTR_W + 1)'(RSPQ_DEPTH));
+  assign grant      = ~fifo_empty & unreserved & ~(io_turn & ctl.io_want)
+                    & (rspq_count < (RPTR_W + 1)'(RSPQ_DEPTH));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -12,6 +12,7 @@ module hk_tracker
            hk_busy_if.trk   busy,
            hk_trk_if.trk    trk,
            hk_atom_if.trk   atom,
+           hk_io_trk_if.trk io,
            hk_msg_if.src    rsp_out,
     output logic            alloc_valid,
     output tid_t            alloc_tid
@@ -72,6 +73,7 @@ module hk_tracker
   set_t            claim_set_q[NUM_TRK];
   way_t            claim_way_q[NUM_TRK];
   tid_mask_t       inst_q;
+  tid_mask_t       io_q;
   tid_t            aux_q      [NUM_TRK];
   ack_cnt_t        ack_q      [NUM_TRK];
   tid_mask_t       ack_zero_q;
@@ -109,7 +111,11 @@ module hk_tracker
   tid_t      rsv_lo;
   logic      rsv_any;
 
-  assign free_m  = ~ent_v;
+  // An I/O read keeps its tracker after its release, until its data has left
+  // on R and the I/O unit frees it.
+  tid_mask_t io_keep;
+
+  assign free_m  = ~ent_v & ~io_keep;
   assign rsv_any = |free_m[NUM_TRK-1:NUM_GEN_TRK];
 
   always_comb begin
@@ -145,12 +151,13 @@ module hk_tracker
   always_comb begin
     rel_m   = '0;
     succ_m  = '0;
-    rel_gen = '0;
+    rel_gen = trk_cnt_t'(io.free_valid);
     for (int k = 0; k < 2; k++) begin
       if (trk.rel_valid[k]) begin
         rel_m = rel_m | tid_bit(trk.rel_tid[k]);
         if (!tail_q[trk.rel_tid[k]]) succ_m = succ_m | tid_bit(next_q[trk.rel_tid[k]]);
-        if (int'(trk.rel_tid[k]) < NUM_GEN_TRK) rel_gen = rel_gen + 1'b1;
+        if (int'(trk.rel_tid[k]) < NUM_GEN_TRK && !io_keep[trk.rel_tid[k]])
+          rel_gen = rel_gen + 1'b1;
       end
     end
   end
@@ -166,11 +173,43 @@ module hk_tracker
   logic      n_fire;
   tid_mask_t req_match;
   tid_mask_t req_tail;
+  opcode_e   new_opcode;
+  agent_t    new_src;
+  txn_t      new_txn;
 
-  assign req_line       = addr_line(req.hdr.addr);
-  assign req.ready      = rty.req_ready & ~pend_v;
+  // ---- I/O operations on the request port -----------------------------------
+  // An I/O operation takes the port in a cycle without a request, or, after
+  // waiting IO_WAIT_MAX cycles with a tracker available to it, from a request
+  // that is then held off for the cycle.
+  localparam int IO_WAIT_W = 4;
+  localparam logic [IO_WAIT_W-1:0] IO_WAIT_MAX = '1;
+
+  logic                 io_take;
+  logic                 io_steal;
+  logic                 io_alloc;
+  logic [IO_WAIT_W-1:0] io_wait;
+
+  assign io_steal = io.req_valid & rty.io_ok & (io_wait == IO_WAIT_MAX);
+  assign io_take  = io.req_valid & rty.io_ok & ~pend_v & (io_steal | ~(req.valid & rty.req_ready));
+  assign io_alloc = rty.io_admit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !io.req_valid || io_take) io_wait <= '0;
+    else if (rty.io_ok && io_wait != IO_WAIT_MAX) io_wait <= io_wait + 1'b1;
+  end
+
+  assign io.admit       = io_alloc;
+  assign io.tid         = gen_lo;
+  assign rty.io_want    = io.req_valid;
+  assign rty.io_valid   = io_take;
+
+  assign req_line       = io_take ? io.req_line : addr_line(req.hdr.addr);
+  assign new_opcode     = io_take ? io.req_opcode : req.hdr.opcode;
+  assign new_src        = io_take ? agent_t'(io.req_slot) : req.hdr.src;
+  assign new_txn        = io_take ? '0 : req.hdr.txn;
+  assign req.ready      = rty.req_ready & ~pend_v & ~io_steal;
   assign req_fire       = req.valid & req.ready;
-  assign req_alloc      = rty.admit;
+  assign req_alloc      = rty.admit | io_alloc;
   assign n_fire         = req_alloc & lookup.n_take;
 
   assign rty.req_valid  = req_fire;
@@ -257,7 +296,7 @@ module hk_tracker
     end
   end
 
-  assign atom.opnd_valid = req_alloc & (req.hdr.opcode == OP_ATOMIC);
+  assign atom.opnd_valid = rty.admit & (req.hdr.opcode == OP_ATOMIC);
   assign atom.opnd_tid   = gen_lo;
   assign atom.opnd       = req.opnd;
 
@@ -308,6 +347,8 @@ module hk_tracker
       hold_v  <= '0;
       claim_v <= '0;
       inst_q  <= '0;
+      io_q    <= '0;
+      io_keep <= '0;
       for (int i = 0; i < NUM_TRK; i++) begin
         next_q[i]  <= '0;
         phase_q[i] <= PH_WAIT;
@@ -374,6 +415,13 @@ module hk_tracker
 
         if (rec_late_m[i]) inst_q[i] <= rec_inst_q;
         else if (rel_m[i] || inst_m[i]) inst_q[i] <= 1'b0;
+
+        // I/O operations
+        if (new_m[i]) io_q[i] <= io_alloc;
+        else if (rec_m[i]) io_q[i] <= 1'b0;
+
+        if (new_m[i] && io_alloc && io.req_opcode == OP_IO_READ) io_keep[i] <= 1'b1;
+        else if (io.free_valid && io.free_tid == tid_t'(i)) io_keep[i] <= 1'b0;
       end
     end
   end
@@ -386,9 +434,9 @@ module hk_tracker
     for (int i = 0; i < NUM_TRK; i++) begin
       if (new_m[i]) begin
         line_q[i]   <= req_line;
-        opcode_q[i] <= req.hdr.opcode;
-        src_q[i]    <= req.hdr.src;
-        txn_q[i]    <= req.hdr.txn;
+        opcode_q[i] <= new_opcode;
+        src_q[i]    <= new_src;
+        txn_q[i]    <= new_txn;
         atom_q[i]   <= req.hdr.atom_op;
         word_q[i]   <= req.hdr.addr[5:3];
         credit_q[i] <= req.hdr.credit;
@@ -484,6 +532,7 @@ module hk_tracker
   lk_op_t    next_op;
   lk_op_t    q_op_q;
   logic      next_inst;
+  logic      next_io;
   tid_t      next_aux;
 
   hk_tracker_issue u_issue (
@@ -506,17 +555,19 @@ module hk_tracker
   always_comb begin
     next_op   = '0;
     next_inst = 1'b0;
+    next_io   = 1'b0;
     next_aux  = '0;
     for (int i = 0; i < NUM_TRK; i++) begin
       if (next_m[i]) begin
         next_inst      = next_inst | inst_q[i];
+        next_io        = next_io | io_q[i];
         next_aux       = next_aux | aux_q[i];
         next_op.line   = next_op.line | line_q[i];
         next_op.opcode = opcode_e'(next_op.opcode | opcode_q[i]);
         next_op.src    = next_op.src | src_q[i];
       end
     end
-    next_op.kind = next_inst ? LK_INSTALL : LK_REQ;
+    next_op.kind = next_inst ? LK_INSTALL : next_io ? LK_IO : LK_REQ;
     next_op.tid  = next_tid;
     if (next_inst) begin
       next_op.aux_tid   = next_aux;
@@ -542,11 +593,11 @@ module hk_tracker
 
   always_comb begin
     lookup.n_op        = '0;
-    lookup.n_op.kind   = LK_REQ;
+    lookup.n_op.kind   = io_take ? LK_IO : LK_REQ;
     lookup.n_op.tid    = gen_lo;
     lookup.n_op.line   = req_line;
-    lookup.n_op.opcode = req.hdr.opcode;
-    lookup.n_op.src    = req.hdr.src;
+    lookup.n_op.opcode = new_opcode;
+    lookup.n_op.src    = new_src;
   end
 
   assign lookup.n_valid = req_alloc;

@@ -15,6 +15,8 @@ module hk_tracker_chk
 
     // Entries and wait lists
     input tid_mask_t           ent_v,
+    input tid_mask_t           io_keep,
+    input tid_mask_t           io_q,
     input line_t               line_q  [NUM_TRK],
     input tid_t                next_q  [NUM_TRK],
     input tid_mask_t           tail_q,
@@ -139,7 +141,7 @@ module hk_tracker_chk
     for (int i = 0; i < NUM_TRK; i++) pred_cnt[i] = '0;
 
     for (int i = 0; i < NUM_TRK; i++) begin
-      if (i < NUM_GEN_TRK && !ent_v[i]) free_gen_cnt = free_gen_cnt + 1'b1;
+      if (i < NUM_GEN_TRK && !ent_v[i] && !io_keep[i]) free_gen_cnt = free_gen_cnt + 1'b1;
       if (head_m[i]) head_cnt = head_cnt + 1'b1;
       if (ent_v[i] && tail_q[i]) tail_cnt = tail_cnt + 1'b1;
       if (ent_v[i] && !tail_q[i]) begin
@@ -182,6 +184,20 @@ module hk_tracker_chk
   a_gen_free :
   assert property (@(posedge clk) disable iff (!rst_n) gen_free == free_gen_cnt)
   else $error("free general count %0d, trackers free %0d", gen_free, free_gen_cnt);
+
+  // ---- I/O tracker limit ----------------------------------------------------
+  logic [TID_W:0] io_held;
+
+  always_comb begin
+    io_held = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if ((ent_v[i] && io_q[i]) || io_keep[i]) io_held = io_held + 1'b1;
+    end
+  end
+
+  a_io_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) io_held <= (TID_W + 1)'(IO_TRK_MAX))
+  else $error("%0d trackers held by I/O operations", io_held);
 
   // ---- Ack counters ---------------------------------------------------------
   logic ack_under;

@@ -7,7 +7,10 @@
 // retried, or answered with an error Comp when bad). gen_free: free general
 // trackers, registered. gen_ok: a recall may take a free general tracker in
 // this cycle (no grant owed and one free beyond the reserved ones, after the
-// admission in the same cycle).
+// admission in the same cycle). io_want: an I/O operation waits for a
+// tracker. io_ok: it may take one now (a free unreserved tracker, and its turn
+// when grants are owed). io_valid: it takes the request port this cycle, and
+// io_admit allocates it; I/O operations are never retried.
 interface hk_retry_if;
   import hk_pkg::*;
 
@@ -21,6 +24,10 @@ interface hk_retry_if;
   logic             admit;
   logic             gen_ok;
   logic   [TID_W:0] gen_free;
+  logic             io_want;
+  logic             io_valid;
+  logic             io_ok;
+  logic             io_admit;
 
   modport trk(
       output req_valid,
@@ -30,9 +37,13 @@ interface hk_retry_if;
       output req_txn,
       output req_addr,
       output gen_free,
+      output io_want,
+      output io_valid,
       input req_ready,
       input admit,
-      input gen_ok
+      input gen_ok,
+      input io_ok,
+      input io_admit
   );
   modport rty(
       input req_valid,
@@ -42,9 +53,13 @@ interface hk_retry_if;
       input req_txn,
       input req_addr,
       input gen_free,
+      input io_want,
+      input io_valid,
       output req_ready,
       output admit,
-      output gen_ok
+      output gen_ok,
+      output io_ok,
+      output io_admit
   );
   modport mon(
       input req_valid,
@@ -54,8 +69,12 @@ interface hk_retry_if;
       input req_txn,
       input req_addr,
       input gen_free,
+      input io_want,
+      input io_valid,
       input req_ready,
       input admit,
-      input gen_ok
+      input gen_ok,
+      input io_ok,
+      input io_admit
   );
 endinterface

@@ -246,8 +246,9 @@ module hk_dir_pipe
   assign busy.q_valid = p2_live;
   assign busy.q_set = p2_set;
 
-  assign mem.rd0_valid = p2_live && (p2_op.kind == LK_REQ)
-      && (p2_op.opcode inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_ATOMIC});
+  assign mem.rd0_valid = p2_live && (((p2_op.kind == LK_REQ)
+      && (p2_op.opcode inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_ATOMIC}))
+      || ((p2_op.kind == LK_IO) && (p2_op.opcode inside {OP_IO_READ, OP_IO_PART})));
   assign mem.rd0_tid = p2_op.tid;
   assign mem.rd0_line = p2_op.line;
 

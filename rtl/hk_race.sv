@@ -16,7 +16,8 @@ module hk_race
           hk_msg_if.src     rsp_out,
           hk_msg_if.src     dat_out,
           hk_mem_if.race    mem,
-          hk_atom_if.race   atom
+          hk_atom_if.race   atom,
+          hk_ioev_if.race   io
 );
 
   function automatic tid_mask_t tid_bit(logic valid, tid_t tid);
@@ -175,6 +176,9 @@ module hk_race
   logic       plan_exec;
   logic       plan_exec_fail;
   logic       plan_snp_post;
+  logic       plan_io;
+  logic       plan_io_merge;
+  logic       plan_io_fail;
 
   tid_mask_t  mem_in;
   tid_mask_t  rd_live;
@@ -253,7 +257,10 @@ module hk_race
       .plan_poison    (plan_poison),
       .plan_exec      (plan_exec),
       .plan_exec_fail (plan_exec_fail),
-      .plan_snp_post  (plan_snp_post)
+      .plan_snp_post  (plan_snp_post),
+      .plan_io        (plan_io),
+      .plan_io_merge  (plan_io_merge),
+      .plan_io_fail   (plan_io_fail)
   );
 
   // ---- Directory write and tracker operations ------------------------------
@@ -330,7 +337,7 @@ module hk_race
       drop_pend     <= 1'b0;
       drop_pend_tid <= '0;
     end else begin
-      load_valid   <= snp_valid && snp_ready && snp_kind == SNP_INV;
+      load_valid   <= snp_valid && snp_ready && (snp_kind == SNP_INV || snp_kind == SNP_COPY);
       load_tid     <= snp_tid;
       load_targets <= snp_targets;
       loaded_valid <= load_valid;
@@ -403,6 +410,9 @@ module hk_race
   logic    setup_exec;
   logic    setup_exec_fail;
   logic    setup_snp_post;
+  logic    setup_io;
+  logic    setup_io_merge;
+  logic    setup_io_fail;
 
   // The set-up trackers are also kept one-hot, so no decoder sits in front of
   // the 64 slots. A late read always names the set-up request's tracker.
@@ -441,6 +451,9 @@ module hk_race
       setup_exec       <= 1'b0;
       setup_exec_fail  <= 1'b0;
       setup_snp_post   <= 1'b0;
+      setup_io         <= 1'b0;
+      setup_io_merge   <= 1'b0;
+      setup_io_fail    <= 1'b0;
     end else begin
       setup_req        <= set_req;
       setup_recall     <= set_recall;
@@ -462,6 +475,9 @@ module hk_race
       setup_exec       <= plan_exec;
       setup_exec_fail  <= plan_exec_fail;
       setup_snp_post   <= plan_snp_post;
+      setup_io         <= plan_io;
+      setup_io_merge   <= plan_io_merge;
+      setup_io_fail    <= plan_io_fail;
     end
   end
 
@@ -495,6 +511,7 @@ module hk_race
   tid_mask_t posted_hit;
   tid_mask_t sent_hit;
   tid_mask_t atom_done_hit;
+  tid_mask_t io_merged_hit;
   tid_mask_t loading_hit;
   logic      rsp_moved;
   logic      rsp_valid;
@@ -514,6 +531,7 @@ module hk_race
   assign posted_hit     = tid_bit(wr_posted, wr_posted_tid);
   assign sent_hit       = tid_bit(rsp_moved, rsp_tid) | tid_bit(dat_done, dat_done_tid);
   assign atom_done_hit  = tid_bit(atom_done, atom_done_tid);
+  assign io_merged_hit  = tid_bit(io.merged_valid, io.merged_tid);
   assign loading_hit    = tid_bit(load_valid, load_tid) | tid_bit(loaded_valid, loaded_tid);
   assign rsp_moved      = rsp_valid && rsp_ready;
 
@@ -522,18 +540,21 @@ module hk_race
   tid_mask_t want_dat;
   tid_mask_t want_post;
   tid_mask_t want_exec;
+  tid_mask_t want_io;
   tid_mask_t want_rel;
   tid_mask_t dat_ok;
   tid_mask_t snp_data_done;
   tid_mask_t take_send;
   tid_mask_t take_post;
   tid_mask_t take_exec;
+  tid_mask_t take_io;
   tid_mask_t take_rel;
   opcode_e   send_op       [NUM_TRK];
   logic      send_err      [NUM_TRK];
   cstate_e   send_state    [NUM_TRK];
   logic      send_poison   [NUM_TRK];
   logic      exec_fail     [NUM_TRK];
+  logic      io_fail       [NUM_TRK];
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_slot
     hk_race_slot u_slot (
@@ -561,6 +582,9 @@ module hk_race
         .plan_exec      (setup_exec),
         .plan_exec_fail (setup_exec_fail),
         .plan_snp_post  (setup_snp_post),
+        .plan_io        (setup_io),
+        .plan_io_merge  (setup_io_merge),
+        .plan_io_fail   (setup_io_fail),
         .fwd_ack        (fwd_ack_hit[t]),
         .comp_ack       (comp_ack_hit[t]),
         .dat_beat       (dat_hit[t]),
@@ -572,11 +596,13 @@ module hk_race
         .wr_posted      (posted_hit[t]),
         .sent           (sent_hit[t]),
         .atom_done      (atom_done_hit[t]),
+        .io_merged      (io_merged_hit[t]),
         .ack_zero       (trk.ack_zero[t]),
         .ack_loading    (loading_hit[t]),
         .take_send      (take_send[t]),
         .take_post      (take_post[t]),
         .take_exec      (take_exec[t]),
+        .take_io        (take_io[t]),
         .take_rel       (take_rel[t]),
         .drop_waiting   (drop_waiting[t]),
         .busy           (busy[t]),
@@ -584,6 +610,7 @@ module hk_race
         .want_dat       (want_dat[t]),
         .want_post      (want_post[t]),
         .want_exec      (want_exec[t]),
+        .want_io        (want_io[t]),
         .want_drop      (want_drop[t]),
         .want_rel       (want_rel[t]),
         .dat_ok         (dat_ok[t]),
@@ -596,7 +623,8 @@ module hk_race
         .send_err       (send_err[t]),
         .send_state     (send_state[t]),
         .send_poison    (send_poison[t]),
-        .exec_fail      (exec_fail[t])
+        .exec_fail      (exec_fail[t]),
+        .io_fail        (io_fail[t])
     );
   end
 
@@ -749,6 +777,30 @@ module hk_race
   assign atom.exec_addr  = {trk.ent_line[exec_tid], trk.ent_word[exec_tid], 3'b000};
   assign atom.exec_fail  = exec_fail[exec_tid];
 
+  // ---- I/O events ------------------------------------------------------------
+  // The I/O unit takes an event in every cycle.
+  logic io_ev_valid;
+  tid_t io_ev_tid;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  tid_mask_t io_loaded;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hk_race_queue u_queue_io (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request  (want_io),
+      .ready    (1'b1),
+      .take     (take_io),
+      .load_mask(io_loaded),
+      .valid    (io_ev_valid),
+      .tid      (io_ev_tid)
+  );
+
+  assign io.ev_valid = io_ev_valid;
+  assign io.ev_tid   = io_ev_tid;
+  assign io.ev_fail  = io_fail[io_ev_tid];
+
   // ---- Release ---------------------------------------------------------------
   // Two round-robin picks, one over even and one over odd trackers, so the two
   // ports never meet on a tracker and neither pick waits on the other.
@@ -807,5 +859,9 @@ module hk_race
   assign trk.rel_valid[1] = rel_valid[1];
   assign trk.rel_tid[0]   = rel_tid[0];
   assign trk.rel_tid[1]   = rel_tid[1];
+  assign io.rel_valid[0]  = rel_valid[0];
+  assign io.rel_valid[1]  = rel_valid[1];
+  assign io.rel_tid[0]    = rel_tid[0];
+  assign io.rel_tid[1]    = rel_tid[1];
 
 endmodule

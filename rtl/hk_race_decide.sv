@@ -90,7 +90,10 @@ module hk_race_decide
     output logic    plan_poison,
     output logic    plan_exec,
     output logic    plan_exec_fail,
-    output logic    plan_snp_post
+    output logic    plan_snp_post,
+    output logic    plan_io,
+    output logic    plan_io_merge,
+    output logic    plan_io_fail
 );
 
   // ---- Helpers -------------------------------------------------------------
@@ -147,6 +150,32 @@ module hk_race_decide
   assign atomic       = op_opcode == OP_ATOMIC;
   assign is_read      = read_shared || read_unique || clean_unique;
 
+  // I/O operations. An E owner gives a read its copy with SnpCopy, and a write
+  // invalidates every holder. A miss in a fenced set is refused.
+  logic is_io;
+  logic io_read;
+  logic io_part;
+  logic io_write;
+  logic io_fail;
+  logic io_copy;
+  logic io_inval;
+  logic io_mem;
+  logic io_data;
+
+  assign is_io    = valid && kind == LK_IO;
+  assign io_read  = is_io && op_opcode == OP_IO_READ;
+  assign io_part  = is_io && op_opcode == OP_IO_PART;
+  assign io_write = is_io && (op_opcode == OP_IO_FULL || op_opcode == OP_IO_PART);
+  assign io_fail  = is_io && !hit && fenced;
+  assign io_copy  = io_read && hit && hit_entry.state == DIR_E;
+  assign io_inval = io_write && hit;
+  assign io_mem   = io_read || io_part;
+  assign io_data  = io_mem && !io_fail;
+
+  snp_kind_e fwd_kind;
+
+  assign fwd_kind = read_shared ? SNP_FWD_S : SNP_FWD_U;
+
   // ---- Entry ---------------------------------------------------------------
   logic     hit_s;
   logic     hit_e;
@@ -192,16 +221,20 @@ module hk_race_decide
   agent_vec_t hit_targets;
   agent_vec_t vic_targets;
   logic       hit_job;
+  logic       io_job;
   logic       vic_job;
 
   always_comb begin
     if (a_forward) hit_targets = sh_expand(sh_one(hit_entry.owner));
     else if (a_atomic) hit_targets = holders(hit_entry.state, hit_entry.sharers, hit_entry.owner);
+    else if (io_copy) hit_targets = sh_expand(sh_one(hit_entry.owner));
+    else if (io_inval) hit_targets = holders(hit_entry.state, hit_entry.sharers, hit_entry.owner);
     else hit_targets = sh_expand(others);
   end
 
   assign vic_targets = holders(alloc_state, alloc_sharers, alloc_owner);
   assign hit_job     = a_forward || (a_atomic && hit) || ((a_upgrade || a_inval) && others_any);
+  assign io_job      = io_copy || io_inval;
   assign vic_job     = a_fill && alloc_kind == ALLOC_VICTIM;
 
   // ---- Way allocation ------------------------------------------------------
@@ -214,10 +247,10 @@ module hk_race_decide
   assign rc_valid    = is_req && vic_job && snp_ready;
   assign cl_valid    = is_req && a_fill && alloc_kind == ALLOC_CLAIM;
   assign park_valid  = is_req && a_fill && alloc_kind == ALLOC_NONE;
-  assign need_snp    = hit_job || vic_job;
+  assign need_snp    = hit_job || io_job || vic_job;
   assign retry_valid = (need_snp && !snp_ready) || (rc_valid && !rc_ok) || (cl_valid && !cl_ok);
   assign claimed     = cl_valid && cl_ok;
-  assign decided     = (is_req || is_inst) && !retry_valid && !park_valid && !claimed;
+  assign decided     = (is_req || is_inst || is_io) && !retry_valid && !park_valid && !claimed;
   assign replay      = retry_valid || park_valid;
   assign inst_valid  = is_inst && decided;
   assign vic_tid     = is_inst ? tid : rc_tid;
@@ -240,7 +273,7 @@ module hk_race_decide
       entry = make_entry(new_tag, DIR_E, '0, fill_src);
     end else if (a_drop && is_sharer && others_any) begin
       entry = make_entry(new_tag, DIR_S, others, '0);
-    end else if (!((a_drop && recorded) || (a_atomic && hit))) begin
+    end else if (!((a_drop && recorded) || (a_atomic && hit) || io_inval)) begin
       commit = 1'b0;
     end
   end
@@ -252,9 +285,9 @@ module hk_race_decide
   assign hold_set    = line_set(line);
 
   // ---- Snoop job -----------------------------------------------------------
-  assign snp_valid   = hit_job || (vic_job && (is_inst || (rc_valid && rc_ok)));
+  assign snp_valid   = hit_job || io_job || (vic_job && (is_inst || (rc_valid && rc_ok)));
   assign snp_tid     = vic_job ? vic_tid : req_tid;
-  assign snp_kind    = !a_forward ? SNP_INV : read_shared ? SNP_FWD_S : SNP_FWD_U;
+  assign snp_kind    = io_copy ? SNP_COPY : a_forward ? fwd_kind : SNP_INV;
   assign snp_targets = vic_job ? vic_targets : hit_targets;
   assign snp_line    = vic_job ? alloc_line : line;
   assign snp_fwd_id  = a_forward ? op_src : '0;
@@ -265,6 +298,7 @@ module hk_race_decide
   // claim keeps it for the install pass. A read whose rd_done has already been
   // seen needs no drop.
   logic p2_read;
+  logic other_read;
   logic fill_read;
   logic atomic_read;
   logic uses_read;
@@ -274,13 +308,14 @@ module hk_race_decide
   logic req_drop;
   logic inst_drop;
 
-  assign p2_read         = is_req && (read_shared || read_unique || atomic);
+  assign p2_read         = (is_req && (read_shared || read_unique || atomic)) || io_mem;
   assign fill_read       = a_fill && is_req && !clean_unique;
   assign atomic_read     = a_atomic && (hit || !fenced);
-  assign uses_read       = a_shared || (a_inval && read_unique) || fill_read || atomic_read;
+  assign other_read      = atomic_read || io_data;
+  assign uses_read       = a_shared || (a_inval && read_unique) || fill_read || other_read;
   assign read_done       = rd_done && rd_done_tid == req_tid;
   assign keep_read       = p2_read && ((decided && uses_read) || claimed);
-  assign read_reset      = is_req && replay;
+  assign read_reset      = (is_req || is_io) && replay;
   assign req_late        = clean_unique && (a_inval || a_fill);
   assign inst_late       = a_fill && inst_clean_unique;
   assign late_read       = decided && (is_inst ? inst_late : req_late);
@@ -293,8 +328,8 @@ module hk_race_decide
   assign set_recall      = decided && (is_inst || vic_job);
   assign recall_tid      = vic_tid;
   assign recall_job      = vic_job;
-  assign plan_need_data  = a_shared || a_inval || a_fill || atomic_read;
-  assign plan_acks       = hit_job && !a_forward;
+  assign plan_need_data  = a_shared || a_inval || a_fill || atomic_read || io_data;
+  assign plan_acks       = (hit_job && !a_forward) || io_job;
   assign plan_fwd        = a_forward;
   assign plan_fwd_data   = a_forward && read_shared;
   assign plan_comp_ack   = miss || (is_read && !a_error);
@@ -306,7 +341,10 @@ module hk_race_decide
   assign plan_poison     = a_poison;
   assign plan_exec       = a_atomic;
   assign plan_exec_fail  = a_atomic && !hit && fenced;
-  assign plan_snp_post   = !a_atomic;
+  assign plan_snp_post   = !a_atomic && !is_io;
+  assign plan_io         = is_io;
+  assign plan_io_merge   = io_write && !io_fail;
+  assign plan_io_fail    = io_fail;
 
   always_comb begin
     if (a_drop && write_back) plan_send_op = OP_COMP_DBID;

@@ -31,6 +31,9 @@ module hk_race_slot
     input  logic    plan_exec,
     input  logic    plan_exec_fail,
     input  logic    plan_snp_post,
+    input  logic    plan_io,
+    input  logic    plan_io_merge,
+    input  logic    plan_io_fail,
 
     // ---- Events ------------------------------------------------------------
     input  logic    fwd_ack,
@@ -44,6 +47,7 @@ module hk_race_slot
     input  logic    wr_posted,
     input  logic    sent,
     input  logic    atom_done,
+    input  logic    io_merged,
     input  logic    ack_zero,
     input  logic    ack_loading,
 
@@ -51,6 +55,7 @@ module hk_race_slot
     input logic take_send,
     input logic take_post,
     input logic take_exec,
+    input logic take_io,
     input logic take_rel,
     input logic drop_waiting,
 
@@ -60,6 +65,7 @@ module hk_race_slot
     output logic    want_dat,
     output logic    want_post,
     output logic    want_exec,
+    output logic    want_io,
     output logic    want_drop,
     output logic    want_rel,
     output logic    dat_ok,
@@ -72,7 +78,8 @@ module hk_race_slot
     output logic    send_err,
     output cstate_e send_state,
     output logic    send_poison,
-    output logic    exec_fail
+    output logic    exec_fail,
+    output logic    io_fail
 );
 
   // ---- State ---------------------------------------------------------------
@@ -92,6 +99,9 @@ module hk_race_slot
   logic exec_busy, exec_busy_d;
   logic post_pend, post_pend_d;
   logic post_busy, post_busy_d;
+  logic io_pend, io_pend_d;
+  logic io_busy, io_busy_d;
+  logic io_merge, io_merge_d;
   logic    busy_d;
   logic    ack_wait_d;
   logic    mem_in_d;
@@ -101,6 +111,7 @@ module hk_race_slot
   cstate_e send_state_d;
   logic    send_poison_d;
   logic    exec_fail_d;
+  logic    io_fail_d;
 
   // ---- Readiness -----------------------------------------------------------
   // Memory data still in flight can land after dirty agent data is taken, so
@@ -112,12 +123,13 @@ module hk_race_slot
   logic sending_d;
   logic waiting_d;
 
-  assign sending = send_pend || send_busy || exec_pend || exec_busy || post_pend || post_busy;
+  assign sending = send_pend || send_busy || exec_pend || exec_busy || post_pend || post_busy
+                || io_pend || io_busy;
 
   assign data_ok_d = (mem_in_d || dirty_in_d) && !rd_live_d;
   assign send_ready_d = send_pend_d && !ack_wait_d && (!need_data_d || data_ok_d);
   assign sending_d    = send_pend_d || send_busy_d || exec_pend_d || exec_busy_d
-                     || post_pend_d || post_busy_d;
+                     || post_pend_d || post_busy_d || io_pend_d || io_busy_d;
   assign waiting_d    = ack_wait_d || fwd_wait_d || comp_ack_wait_d || write_data_d || rd_live_d
                      || (|seen_d);
 
@@ -127,12 +139,14 @@ module hk_race_slot
       want_dat  <= 1'b0;
       want_exec <= 1'b0;
       want_post <= 1'b0;
+      want_io   <= 1'b0;
       want_rel  <= 1'b0;
     end else begin
       want_rsp  <= send_ready_d && send_op_d != OP_COMP_DATA;
       want_dat  <= send_ready_d && send_op_d == OP_COMP_DATA;
       want_exec <= exec_pend_d && !ack_wait_d && (exec_fail_d || data_ok_d);
       want_post <= post_pend_d && !post_busy_d;
+      want_io   <= io_pend_d && !ack_wait_d && (!need_data_d || data_ok_d);
       want_rel  <= busy_d && !waiting_d && !sending_d;
     end
   end
@@ -180,6 +194,10 @@ module hk_race_slot
     send_state_d    = send_state;
     send_poison_d   = send_poison;
     exec_fail_d     = exec_fail;
+    io_pend_d       = io_pend;
+    io_busy_d       = io_busy;
+    io_merge_d      = io_merge;
+    io_fail_d       = io_fail;
 
     // New occupant. A recall tracker is allocated in the cycle of its P5
     // set-up, which takes precedence below.
@@ -219,6 +237,10 @@ module hk_race_slot
       send_state_d    = plan_state;
       send_poison_d   = plan_poison;
       exec_fail_d     = set_req && plan_exec_fail;
+      io_pend_d       = set_req && plan_io;
+      io_busy_d       = 1'b0;
+      io_merge_d      = set_req && plan_io_merge;
+      io_fail_d       = set_req && plan_io_fail;
       if (set_recall) begin
         mem_in_d  = 1'b0;
         rd_live_d = 1'b0;
@@ -258,6 +280,14 @@ module hk_race_slot
       post_busy_d = 1'b1;
     end
     if (wr_posted) post_busy_d = 1'b0;
+    if (take_io) begin
+      io_pend_d = 1'b0;
+      io_busy_d = io_merge;
+    end
+    if (io_merged && io_busy) begin
+      io_busy_d   = 1'b0;
+      post_pend_d = 1'b1;
+    end
     if (atom_done && exec_busy) begin
       exec_busy_d = 1'b0;
       if (!exec_fail) post_pend_d = 1'b1;
@@ -325,6 +355,10 @@ module hk_race_slot
       send_state    <= ST_I;
       send_poison   <= 1'b0;
       exec_fail     <= 1'b0;
+      io_pend       <= 1'b0;
+      io_busy       <= 1'b0;
+      io_merge      <= 1'b0;
+      io_fail       <= 1'b0;
     end else begin
       busy          <= busy_d;
       need_data     <= need_data_d;
@@ -351,6 +385,10 @@ module hk_race_slot
       send_state    <= send_state_d;
       send_poison   <= send_poison_d;
       exec_fail     <= exec_fail_d;
+      io_pend       <= io_pend_d;
+      io_busy       <= io_busy_d;
+      io_merge      <= io_merge_d;
+      io_fail       <= io_fail_d;
     end
   end
 

@@ -119,7 +119,7 @@ module hk_race_chk
 
   a_kind_built :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid |-> dec_kind inside {LK_REQ, LK_INSTALL})
+      dec_valid |-> dec_kind inside {LK_REQ, LK_INSTALL, LK_IO})
   else $error("hk_race: operation kind %0d is not handled", dec_kind);
 
   a_install_miss :
@@ -136,7 +136,7 @@ module hk_race_chk
   a_forward_target :
   assert property (@(posedge clk) disable iff (!rst_n) snp_valid && snp_kind != SNP_INV |-> $onehot(
       snp_targets
-  ) && !snp_targets[snp_fwd_id])
+  ) && (snp_kind == SNP_COPY || !snp_targets[snp_fwd_id]))
   else $error("hk_race: forward to several agents or to the requester");
 
   a_job_new :

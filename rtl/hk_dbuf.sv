@@ -12,15 +12,17 @@ module hk_dbuf
     hk_dbuf_wr_if.dst wr_in,
     hk_dbuf_wr_if.dst wr_mem,
     hk_dbuf_wr_if.dst wr_atom,
+    hk_dbuf_wr_if.dst wr_io,
     hk_dbuf_rd_if.dst rd_out,
     hk_dbuf_rd_if.dst rd_mem,
-    hk_dbuf_rd_if.dst rd_atom
+    hk_dbuf_rd_if.dst rd_atom,
+    hk_dbuf_rd_if.dst rd_io
 );
 
   // ---- Geometry -------------------------------------------------------------
   // Bank = {beat, tid[0]}, row = tid[5:1].
-  localparam int NUM_WR = 3;
-  localparam int NUM_RD = 3;
+  localparam int NUM_WR = 4;
+  localparam int NUM_RD = 4;
   localparam int NUM_PORTS = NUM_WR + NUM_RD;
   localparam int NUM_BANKS = 4;
   localparam int BANK_SEL_W = 2;
@@ -32,8 +34,8 @@ module hk_dbuf
   typedef logic [ROW_SEL_W-1:0] row_t;
 
   // ---- Port requests --------------------------------------------------------
-  // Ports 0 to 2 write (agent, memory, atomic), 3 to 5 read (egress, memory,
-  // atomic).
+  // Ports 0 to 3 write (agent, memory, atomic, I/O), 4 to 7 read (egress,
+  // memory, atomic, I/O).
   port_mask_t req_valid;
   port_mask_t req_ready;
   tid_t       req_tid   [NUM_PORTS];
@@ -68,20 +70,33 @@ module hk_dbuf
   assign wr_kind[2]    = wr_atom.kind;
   assign wr_atom.ready = req_ready[2];
 
-  assign req_valid[3] = rd_out.valid;
-  assign req_tid[3]   = rd_out.tid;
-  assign req_beat[3]  = rd_out.beat;
-  assign rd_out.ready = req_ready[3];
+  assign req_valid[3] = wr_io.valid;
+  assign req_tid[3]   = wr_io.tid;
+  assign req_beat[3]  = wr_io.beat;
+  assign wr_data[3]   = wr_io.data;
+  assign wr_poison[3] = wr_io.poison;
+  assign wr_kind[3]   = wr_io.kind;
+  assign wr_io.ready  = req_ready[3];
 
-  assign req_valid[4] = rd_mem.valid;
-  assign req_tid[4]   = rd_mem.tid;
-  assign req_beat[4]  = rd_mem.beat;
-  assign rd_mem.ready = req_ready[4];
+  assign req_valid[4] = rd_out.valid;
+  assign req_tid[4]   = rd_out.tid;
+  assign req_beat[4]  = rd_out.beat;
+  assign rd_out.ready = req_ready[4];
 
-  assign req_valid[5]  = rd_atom.valid;
-  assign req_tid[5]    = rd_atom.tid;
-  assign req_beat[5]   = rd_atom.beat;
-  assign rd_atom.ready = req_ready[5];
+  assign req_valid[5] = rd_mem.valid;
+  assign req_tid[5]   = rd_mem.tid;
+  assign req_beat[5]  = rd_mem.beat;
+  assign rd_mem.ready = req_ready[5];
+
+  assign req_valid[6]  = rd_atom.valid;
+  assign req_tid[6]    = rd_atom.tid;
+  assign req_beat[6]   = rd_atom.beat;
+  assign rd_atom.ready = req_ready[6];
+
+  assign req_valid[7] = rd_io.valid;
+  assign req_tid[7]   = rd_io.tid;
+  assign req_beat[7]  = rd_io.beat;
+  assign rd_io.ready  = req_ready[7];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bank_of
     assign req_bank[p] = {req_beat[p], req_tid[p][0]};
@@ -105,7 +120,8 @@ module hk_dbuf
   // egress reads go first unless another port was refused on that bank in the
   // previous cycle. Those two grants therefore never wait on another port's
   // valid. A read goes ahead of the drain unless the skid is full, and never
-  // waits for the drain twice in a row.
+  // waits for the drain twice in a row. The I/O ports come last, and a refused
+  // I/O access holds back every port that was not refused itself.
   localparam int SKID = 2;
 
   typedef logic [NUM_RD-1:0] rd_mask_t;
@@ -155,10 +171,15 @@ module hk_dbuf
     assign room = !skid_full[b];
 
     // Writer order
-    assign wr_grant[b][0] = wr_req[0] && room && !wr_urgent[b][1] && !wr_urgent[b][2];
+    assign wr_grant[b][0] = wr_req[0] && room && !wr_urgent[b][1] && !wr_urgent[b][2]
+        && !wr_urgent[b][3];
     assign wr_grant[b][1] = wr_req[1] && room && !wr_grant[b][0]
-        && !(wr_urgent[b][2] && !wr_urgent[b][1] && wr_req[2]);
-    assign wr_grant[b][2] = wr_req[2] && room && !wr_grant[b][0] && !wr_grant[b][1];
+        && !(wr_urgent[b][2] && !wr_urgent[b][1] && wr_req[2])
+        && !(wr_urgent[b][3] && !wr_urgent[b][1]);
+    assign wr_grant[b][2] = wr_req[2] && room && !wr_grant[b][0] && !wr_grant[b][1]
+        && !(wr_urgent[b][3] && !wr_urgent[b][2]);
+    assign wr_grant[b][3] = wr_req[3] && room && !wr_grant[b][0] && !wr_grant[b][1]
+        && !wr_grant[b][2];
 
     always_comb begin
       wr_pick_row[b]  = '0;
@@ -179,10 +200,15 @@ module hk_dbuf
 
     // Reader order
     assign rd_ok = !skid_full[b] || rd_waited[b];
-    assign rd_grant[b][0] = rd_req[0] && rd_ok && !rd_urgent[b][1] && !rd_urgent[b][2];
+    assign rd_grant[b][0] = rd_req[0] && rd_ok && !rd_urgent[b][1] && !rd_urgent[b][2]
+        && !rd_urgent[b][3];
     assign rd_grant[b][1] = rd_req[1] && rd_ok && !rd_grant[b][0]
-        && !(rd_urgent[b][2] && !rd_urgent[b][1] && rd_req[2]);
-    assign rd_grant[b][2] = rd_req[2] && rd_ok && !rd_grant[b][0] && !rd_grant[b][1];
+        && !(rd_urgent[b][2] && !rd_urgent[b][1] && rd_req[2])
+        && !(rd_urgent[b][3] && !rd_urgent[b][1]);
+    assign rd_grant[b][2] = rd_req[2] && rd_ok && !rd_grant[b][0] && !rd_grant[b][1]
+        && !(rd_urgent[b][3] && !rd_urgent[b][2]);
+    assign rd_grant[b][3] = rd_req[3] && rd_ok && !rd_grant[b][0] && !rd_grant[b][1]
+        && !rd_grant[b][2];
 
     // RAM port: a read, or the oldest skid entry
     assign rd_go[b] = rd_grant[b] != '0;
@@ -359,5 +385,8 @@ module hk_dbuf
   assign rd_atom.rvalid  = rd_rvalid[2];
   assign rd_atom.rdata   = rd_rdata[2];
   assign rd_atom.rpoison = rd_rpoison[2];
+  assign rd_io.rvalid    = rd_rvalid[3];
+  assign rd_io.rdata     = rd_rdata[3];
+  assign rd_io.rpoison   = rd_rpoison[3];
 
 endmodule

@@ -7,22 +7,22 @@ module hk_dbuf_chk
 (
     input logic       clk,
     input logic       rst_n,
-    input logic [5:0] req_valid,
-    input logic [5:0] req_ready,
-    input logic [2:0] wr_grant  [4],
-    input logic [2:0] rd_grant  [4],
+    input logic [7:0] req_valid,
+    input logic [7:0] req_ready,
+    input logic [3:0] wr_grant  [4],
+    input logic [3:0] rd_grant  [4],
     input logic       rd_go     [4],
     input logic       drain     [4],
     input logic       skid_load [4],
     input logic [1:0] skid_valid[4],
     input logic       skid_full [4],
     input logic       rd_waited [4],
-    input logic       rd_acc    [3],
-    input logic       rd_rvalid [3]
+    input logic       rd_acc    [4],
+    input logic       rd_rvalid [4]
 );
 
   localparam int NUM_BANKS = 4;
-  localparam int NUM_RD = 3;
+  localparam int NUM_RD = 4;
 
   a_ready_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (req_ready & ~req_valid) == '0)

@@ -14,6 +14,8 @@ rtl/if/hk_msg_if.sv
 rtl/if/hk_mem_if.sv
 rtl/if/hk_atom_if.sv
 rtl/if/hk_err_if.sv
+rtl/if/hk_io_trk_if.sv
+rtl/if/hk_ioev_if.sv
 rtl/hk_sram.sv
 rtl/hk_fifo.sv
 rtl/hk_secded_enc.sv
@@ -39,4 +41,7 @@ rtl/hk_dbuf.sv
 rtl/hk_atomic_alu.sv
 rtl/hk_atomic.sv
 rtl/hk_egress.sv
+rtl/hk_io_wr.sv
+rtl/hk_io_rd.sv
+rtl/hk_io.sv
 rtl/hk_top.sv

@@ -91,3 +91,10 @@ bind hk_tracker hk_tracker_chk u_chk (
 bind hk_retry hk_retry_chk u_chk (.*);
 
 bind hk_race hk_race_chk u_chk (.*);
+
+bind hk_io hk_io_chk #(
+    .IO_ID_W(IO_ID_W)
+) u_chk (
+    .*,
+    .w_last_exp(u_wr.w_last)
+);

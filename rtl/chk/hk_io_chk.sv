@@ -1,0 +1,218 @@
+// ============================================================================
+// hk_io_chk.sv  I/O slave handshake, order and limit checks
+// ============================================================================
+
+module hk_io_chk
+  import hk_pkg::*;
+#(
+    parameter int IO_ID_W = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // ---- AXI4 slave -----------------------------------------------------------
+    input logic                awvalid,
+    input logic                awready,
+    input logic  [IO_ID_W-1:0] awid,
+    input addr_t               awaddr,
+    input logic  [        7:0] awlen,
+    input logic  [        2:0] awsize,
+    input logic  [        1:0] awburst,
+    input logic                wvalid,
+    input logic                wready,
+    input beat_t               wdata,
+    input strb_t               wstrb,
+    input logic                wlast,
+    input logic                bvalid,
+    input logic                bready,
+    input logic  [IO_ID_W-1:0] bid,
+    input logic  [        1:0] bresp,
+    input logic                arvalid,
+    input logic                arready,
+    input logic  [IO_ID_W-1:0] arid,
+    input addr_t               araddr,
+    input logic  [        7:0] arlen,
+    input logic  [        2:0] arsize,
+    input logic  [        1:0] arburst,
+    input logic                rvalid,
+    input logic                rready,
+    input logic  [IO_ID_W-1:0] rid,
+    input beat_t               rdata,
+    input logic  [        1:0] rresp,
+    input logic                rlast,
+
+    // ---- Slots ------------------------------------------------------------------
+    input io_mask_t                slot_v,
+    input io_mask_t                slot_wr,
+    input logic      [IO_ID_W-1:0] slot_id     [IO_SLOTS],
+    input io_burst_t               slot_burst  [IO_SLOTS],
+    input io_mask_t                placed,
+    input io_mask_t                released,
+    input io_mask_t                r_done,
+    input io_mask_t                ar_m,
+    input io_mask_t                aw_m,
+    input logic                    r_start,
+    input io_slot_t                r_start_slot,
+    input logic                    b_load,
+    input io_slot_t                b_pick,
+    input logic                    req_load,
+    input io_slot_t                req_pick,
+    input logic                    r_end,
+    input io_slot_t                r_end_slot,
+    input logic                    w_last_exp
+);
+
+  // ---- Master handshakes ---------------------------------------------------------
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen, awsize, awburst}
+  ))
+  else $error("hk_io: AW withdrawn or changed while not ready");
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      {arid, araddr, arlen, arsize, arburst}
+  ))
+  else $error("hk_io: AR withdrawn or changed while not ready");
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ))
+  else $error("hk_io: W withdrawn or changed while not ready");
+
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && wready |-> wlast == w_last_exp)
+  else $error("hk_io: WLAST %0d on a beat where %0d is due", wlast, w_last_exp);
+
+  // ---- Slave handshakes ----------------------------------------------------------
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+      {bid, bresp}
+  ))
+  else $error("hk_io: B withdrawn or changed while not ready");
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      {rid, rdata, rresp, rlast}
+  ))
+  else $error("hk_io: R withdrawn or changed while not ready");
+
+  a_resp_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bvalid |-> bresp inside {AXI_OKAY, AXI_SLVERR}) and (rvalid |-> rresp inside {AXI_OKAY, AXI_SLVERR}))
+  else $error("hk_io: response code other than OKAY or SLVERR");
+
+  // ---- Reset and initialization ---------------------------------------------------
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid)
+  else $error("hk_io: ready or valid output high in reset");
+
+  a_init_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !awready && !arready && !wready)
+  else $error("hk_io: ready output high before initialization ends");
+
+  // ---- Burst length ----------------------------------------------------------------
+  logic [7:0] r_beats;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) r_beats <= '0;
+    else if (rvalid && rready) r_beats <= rlast ? '0 : r_beats + 1'b1;
+  end
+
+  a_r_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_end |-> rlast && r_beats == slot_burst[r_end_slot].len)
+  else $error("hk_io: R burst of slot %0d ended after %0d beats", r_end_slot, r_beats + 1);
+
+  // ---- Order within an ID ----------------------------------------------------------
+  // Each slot is stamped at acceptance. With at most 16 slots in use, a
+  // six-bit stamp orders any two of them.
+  localparam int STAMP_W = 6;
+
+  typedef logic [STAMP_W-1:0] stamp_t;
+
+  stamp_t next_stamp;
+  stamp_t stamp[IO_SLOTS];
+
+  function automatic logic older(stamp_t a, stamp_t b);
+    stamp_t d;
+    d = b - a;
+    return d != '0 && d < stamp_t'(2 ** (STAMP_W - 1));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_stamp <= '0;
+    end else begin
+      next_stamp <= next_stamp + stamp_t'(arvalid && arready) + stamp_t'(awvalid && awready);
+      for (int i = 0; i < IO_SLOTS; i++) begin
+        if (arvalid && arready && ar_m[i]) stamp[i] <= next_stamp;
+        if (awvalid && awready && aw_m[i]) stamp[i] <= next_stamp + stamp_t'(arvalid && arready);
+      end
+    end
+  end
+
+  logic r_early;
+  logic b_early;
+  logic lookup_early;
+
+  always_comb begin
+    r_early      = 1'b0;
+    b_early      = 1'b0;
+    lookup_early = 1'b0;
+    for (int j = 0; j < IO_SLOTS; j++) begin
+      if (r_start && slot_v[j] && !slot_wr[j] && !r_done[j]
+          && slot_id[j] == slot_id[r_start_slot] && older(
+              stamp[j], stamp[r_start_slot]
+          ))
+        r_early = 1'b1;
+      if (b_load && slot_v[j] && slot_wr[j] && slot_id[j] == slot_id[b_pick] && older(
+              stamp[j], stamp[b_pick]
+          ))
+        b_early = 1'b1;
+      if (req_load && slot_wr[req_pick] && slot_v[j] && slot_wr[j] && !released[j]
+          && slot_id[j] == slot_id[req_pick] && older(
+              stamp[j], stamp[req_pick]
+          ))
+        lookup_early = 1'b1;
+    end
+  end
+
+  a_r_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !r_early)
+  else $error("hk_io: R burst of slot %0d ahead of an older read with its ID", r_start_slot);
+
+  a_b_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !b_early)
+  else $error("hk_io: B of slot %0d ahead of an older write with its ID", b_pick);
+
+  a_lookup_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !lookup_early)
+  else $error("hk_io: write of slot %0d looks up before an older write released", req_pick);
+
+  // ---- Tracker limit ------------------------------------------------------------------
+  logic [IO_SLOT_W:0] held;
+
+  always_comb begin
+    held = '0;
+    for (int i = 0; i < IO_SLOTS; i++) begin
+      if (slot_v[i] && placed[i] && !(slot_wr[i] && released[i])) held = held + 1'b1;
+    end
+  end
+
+  a_trk_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) held <= (IO_SLOT_W + 1)'(IO_TRK_MAX))
+  else $error("hk_io: %0d trackers held by I/O", held);
+
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((arvalid && arready) |-> (ar_m & ~slot_v) != '0)
+      and ((awvalid && awready) |-> (aw_m & ~slot_v) != '0))
+  else $error("hk_io: address accepted with no free slot");
+
+  c_all_slots :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_v == '1);
+
+endmodule

@@ -1,0 +1,521 @@
+// ============================================================================
+// hk_io.sv  I/O-coherent AXI4 slave
+// ============================================================================
+
+module hk_io
+  import hk_pkg::*;
+#(
+    parameter int IO_ID_W = 8
+) (
+    input logic   clk,
+    input logic   rst_n,
+    input slice_t slice_id,
+    input logic   init_done,
+
+    hk_io_trk_if.io   trk,
+    hk_ioev_if.io  race,
+    hk_dbuf_wr_if.src dbuf_wr,
+    hk_dbuf_rd_if.src dbuf_rd,
+
+    // ---- AXI4 slave -----------------------------------------------------------
+    input  logic                awvalid,
+    output logic                awready,
+    input  logic  [IO_ID_W-1:0] awid,
+    input  addr_t               awaddr,
+    input  logic  [        7:0] awlen,
+    input  logic  [        2:0] awsize,
+    input  logic  [        1:0] awburst,
+    input  logic                wvalid,
+    output logic                wready,
+    input  beat_t               wdata,
+    input  strb_t               wstrb,
+    input  logic                wlast,
+    output logic                bvalid,
+    input  logic                bready,
+    output logic  [IO_ID_W-1:0] bid,
+    output logic  [        1:0] bresp,
+    input  logic                arvalid,
+    output logic                arready,
+    input  logic  [IO_ID_W-1:0] arid,
+    input  addr_t               araddr,
+    input  logic  [        7:0] arlen,
+    input  logic  [        2:0] arsize,
+    input  logic  [        1:0] arburst,
+    output logic                rvalid,
+    input  logic                rready,
+    output logic  [IO_ID_W-1:0] rid,
+    output beat_t               rdata,
+    output logic  [        1:0] rresp,
+    output logic                rlast
+);
+
+  typedef logic [IO_ID_W-1:0] io_id_t;
+
+  // The beat count ends a burst; WLAST is only checked against it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_wlast;
+  assign unused_wlast = wlast;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic io_mask_t slot_bit(logic valid, io_slot_t s);
+    return valid ? io_mask_t'(1) << s : '0;
+  endfunction
+
+  function automatic io_slot_t slot_index(io_mask_t onehot);
+    io_slot_t r;
+    r = '0;
+    for (int i = 0; i < IO_SLOTS; i++) if (onehot[i]) r = r | io_slot_t'(unsigned'(i));
+    return r;
+  endfunction
+
+  // ---- Slot state -------------------------------------------------------------
+  // ahead[s]: older slots of the same direction and ID, cleared as they free.
+  // A refused burst (burst.bad) never takes a tracker and counts as released.
+  io_mask_t  slot_v;
+  io_mask_t  slot_wr;
+  io_id_t    slot_id   [IO_SLOTS];
+  line_t     slot_line [IO_SLOTS];
+  io_burst_t slot_burst[IO_SLOTS];
+  io_mask_t  ahead     [IO_SLOTS];
+  io_mask_t  data_in;
+  io_mask_t  full;
+  io_mask_t  asked;
+  io_mask_t  placed;
+  tid_t      slot_tid  [IO_SLOTS];
+  io_mask_t  ev_seen;
+  io_mask_t  failed;
+  io_mask_t  poisoned;
+  io_mask_t  released;
+  io_mask_t  r_started;
+  io_mask_t  r_done;
+  io_mask_t  b_started;
+  io_mask_t  bad_m;
+
+  always_comb begin
+    for (int i = 0; i < IO_SLOTS; i++) bad_m[i] = slot_burst[i].bad;
+  end
+
+  // ---- Address acceptance ---------------------------------------------------------
+  // AR takes the lowest free slot and AW the highest. With one slot left and
+  // both channels asking, they take turns.
+  io_mask_t  free_m;
+  io_mask_t  ar_m;
+  io_mask_t  aw_m;
+  logic      any_free;
+  logic      two_free;
+  logic      turn_ar;
+  logic      ar_fire;
+  logic      aw_fire;
+  io_slot_t  aw_slot;
+  io_burst_t ar_burst;
+  io_burst_t aw_burst;
+  io_mask_t  free_now;
+
+  assign free_m   = ~slot_v;
+  assign any_free = free_m != '0;
+  assign two_free = (free_m & (free_m - 1'b1)) != '0;
+
+  always_comb begin
+    ar_m = '0;
+    aw_m = '0;
+    for (int i = IO_SLOTS - 1; i >= 0; i--) if (free_m[i]) ar_m = io_mask_t'(1) << i;
+    for (int i = 0; i < IO_SLOTS; i++) if (free_m[i]) aw_m = io_mask_t'(1) << i;
+  end
+
+  assign aw_slot = slot_index(aw_m);
+  assign arready = rst_n && init_done && any_free && (two_free || turn_ar || !awvalid);
+  assign awready = rst_n && init_done && any_free && (two_free || !turn_ar || !arvalid);
+  assign ar_fire = arvalid && arready;
+  assign aw_fire = awvalid && awready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) turn_ar <= 1'b1;
+    else if (!two_free && arvalid && awvalid && (ar_fire || aw_fire)) turn_ar <= !turn_ar;
+  end
+
+  always_comb begin
+    ar_burst       = '0;
+    ar_burst.ofs   = araddr[LINE_OFS_W-1:0];
+    ar_burst.len   = arlen;
+    ar_burst.size  = arsize;
+    ar_burst.burst = arburst;
+    ar_burst.bad   = !io_burst_ok(araddr, arlen, arsize, arburst, slice_id);
+    aw_burst       = '0;
+    aw_burst.ofs   = awaddr[LINE_OFS_W-1:0];
+    aw_burst.len   = awlen;
+    aw_burst.size  = awsize;
+    aw_burst.burst = awburst;
+    aw_burst.bad   = !io_burst_ok(awaddr, awlen, awsize, awburst, slice_id);
+  end
+
+  // ---- Write data ---------------------------------------------------------------------
+  logic     in_valid;
+  io_slot_t in_slot;
+  logic     in_full;
+  logic     job_valid;
+  io_slot_t job_slot;
+  logic     merged_valid;
+  tid_t     merged_tid;
+  logic     merged_poison;
+  logic     mrg_rd_valid;
+  tid_t     mrg_rd_tid;
+  logic     mrg_rd_beat;
+  logic     mrg_rd_ready;
+  logic     ret_rd_valid;
+  tid_t     ret_rd_tid;
+  logic     ret_rd_beat;
+  logic     ret_rd_ready;
+
+  hk_io_wr u_wr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .aw_push      (aw_fire),
+      .aw_slot      (aw_slot),
+      .aw_burst     (aw_burst),
+      .wvalid       (wvalid),
+      .wready       (wready),
+      .wdata        (wdata),
+      .wstrb        (wstrb),
+      .in_valid     (in_valid),
+      .in_slot      (in_slot),
+      .in_full      (in_full),
+      .job_valid    (job_valid),
+      .job_slot     (job_slot),
+      .job_tid      (slot_tid[job_slot]),
+      .job_part     (!full[job_slot]),
+      .merged_valid (merged_valid),
+      .merged_tid   (merged_tid),
+      .merged_poison(merged_poison),
+      .rd_valid     (mrg_rd_valid),
+      .rd_tid       (mrg_rd_tid),
+      .rd_beat      (mrg_rd_beat),
+      .rd_ready     (mrg_rd_ready),
+      .rd_data      (dbuf_rd.rdata),
+      .rd_poison    (dbuf_rd.rpoison),
+      .dbuf_wr      (dbuf_wr)
+  );
+
+  assign race.merged_valid = merged_valid;
+  assign race.merged_tid   = merged_tid;
+
+  // ---- Tracker requests -----------------------------------------------------------------
+  // A write asks once its data is in and every older write with its ID has
+  // released its line. A read asks at once.
+  io_mask_t req_cand;
+  io_mask_t req_grant;
+  io_slot_t req_pick;
+  logic     req_any;
+  logic     req_load;
+  logic     req_valid;
+  io_slot_t req_slot;
+  line_t    req_line;
+  opcode_e  req_opcode;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  io_mask_t req_grant_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int i = 0; i < IO_SLOTS; i++) begin
+      req_cand[i] = slot_v[i] && !asked[i]
+          && (!slot_wr[i] || (data_in[i] && (ahead[i] & ~released) == '0));
+    end
+  end
+
+  hk_race_pick #(
+      .WIDTH(IO_SLOTS),
+      .IDX_W(IO_SLOT_W)
+  ) u_req_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(req_cand),
+      .take   (req_load),
+      .grant  (req_grant),
+      .index  (req_pick),
+      .any    (req_any)
+  );
+
+  assign req_grant_unused = req_grant;
+  assign req_load         = req_any && (!req_valid || trk.admit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+    end else if (req_load) begin
+      req_valid <= 1'b1;
+    end else if (trk.admit) begin
+      req_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_load) begin
+      req_slot   <= req_pick;
+      req_line   <= slot_line[req_pick];
+      req_opcode <= !slot_wr[req_pick] ? OP_IO_READ : full[req_pick] ? OP_IO_FULL : OP_IO_PART;
+    end
+  end
+
+  assign trk.req_valid  = req_valid;
+  assign trk.req_line   = req_line;
+  assign trk.req_opcode = req_opcode;
+  assign trk.req_slot   = req_slot;
+
+  // ---- Tracker events ---------------------------------------------------------------------
+  // Events name trackers, so each is matched against the slots that hold one.
+  io_mask_t ev_m;
+  io_mask_t rel_m;
+  io_mask_t merged_m;
+
+  always_comb begin
+    for (int i = 0; i < IO_SLOTS; i++) begin
+      logic live;
+      live = slot_v[i] && placed[i] && !released[i];
+      ev_m[i] = live && race.ev_valid && slot_tid[i] == race.ev_tid;
+      merged_m[i] = live && merged_valid && slot_tid[i] == merged_tid;
+      rel_m[i]    = live && ((race.rel_valid[0] && slot_tid[i] == race.rel_tid[0])
+                          || (race.rel_valid[1] && slot_tid[i] == race.rel_tid[1]));
+    end
+  end
+
+  // A write's event starts its merge unless the lookup refused it
+  assign job_valid = ((ev_m & slot_wr) != '0) && !race.ev_fail;
+  assign job_slot  = slot_index(ev_m);
+
+  // ---- Read return ------------------------------------------------------------------------
+  io_mask_t r_ready;
+  logic     r_start;
+  io_slot_t r_start_slot;
+  logic     r_end;
+  io_slot_t r_end_slot;
+
+  always_comb begin
+    for (int i = 0; i < IO_SLOTS; i++) begin
+      r_ready[i] = slot_v[i] && !slot_wr[i] && !r_started[i] && (ev_seen[i] || bad_m[i])
+          && (ahead[i] & ~r_done) == '0;
+    end
+  end
+
+  hk_io_rd #(
+      .IO_ID_W(IO_ID_W)
+  ) u_rd (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ready      (r_ready),
+      .slot_burst (slot_burst),
+      .slot_tid   (slot_tid),
+      .slot_id    (slot_id),
+      .slot_err   (bad_m | failed),
+      .start_valid(r_start),
+      .start_slot (r_start_slot),
+      .done_valid (r_end),
+      .done_slot  (r_end_slot),
+      .rd_valid   (ret_rd_valid),
+      .rd_tid     (ret_rd_tid),
+      .rd_beat    (ret_rd_beat),
+      .rd_ready   (ret_rd_ready),
+      .rd_data    (dbuf_rd.rdata),
+      .rd_poison  (dbuf_rd.rpoison),
+      .rvalid     (rvalid),
+      .rready     (rready),
+      .rid        (rid),
+      .rdata      (rdata),
+      .rresp      (rresp),
+      .rlast      (rlast)
+  );
+
+  // ---- Data buffer reads ------------------------------------------------------------------
+  // The merge and the read return share one port, taking turns when both ask.
+  logic rd_turn_mrg;
+  logic rd_sel_mrg;
+
+  assign rd_sel_mrg    = mrg_rd_valid && (!ret_rd_valid || rd_turn_mrg);
+  assign dbuf_rd.valid = mrg_rd_valid || ret_rd_valid;
+  assign dbuf_rd.tid   = rd_sel_mrg ? mrg_rd_tid : ret_rd_tid;
+  assign dbuf_rd.beat  = rd_sel_mrg ? mrg_rd_beat : ret_rd_beat;
+  assign mrg_rd_ready  = dbuf_rd.ready && rd_sel_mrg;
+  assign ret_rd_ready  = dbuf_rd.ready && !rd_sel_mrg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rd_turn_mrg <= 1'b0;
+    else if (dbuf_rd.valid && dbuf_rd.ready) rd_turn_mrg <= !rd_sel_mrg;
+  end
+
+  // ---- Write response -------------------------------------------------------------------
+  // A write answers once its line is released, which follows its post to the
+  // write buffer; a refused burst answers after its last beat.
+  io_mask_t b_ready;
+  io_mask_t b_grant;
+  io_slot_t b_pick;
+  logic     b_any;
+  logic     b_load;
+  logic     b_valid;
+  io_slot_t b_slot;
+  logic     b_fire;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  io_mask_t b_grant_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int i = 0; i < IO_SLOTS; i++) begin
+      b_ready[i] = slot_v[i] && slot_wr[i] && data_in[i] && released[i] && !b_started[i]
+          && ahead[i] == '0;
+    end
+  end
+
+  hk_race_pick #(
+      .WIDTH(IO_SLOTS),
+      .IDX_W(IO_SLOT_W)
+  ) u_b_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(b_ready),
+      .take   (b_load),
+      .grant  (b_grant),
+      .index  (b_pick),
+      .any    (b_any)
+  );
+
+  assign b_grant_unused = b_grant;
+  assign b_fire         = bvalid && bready;
+  assign b_load         = b_any && (!b_valid || b_fire);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) b_valid <= 1'b0;
+    else if (b_load) b_valid <= 1'b1;
+    else if (b_fire) b_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_load) begin
+      b_slot <= b_pick;
+      bid    <= slot_id[b_pick];
+      bresp  <= (bad_m[b_pick] || failed[b_pick] || poisoned[b_pick]) ? AXI_SLVERR : AXI_OKAY;
+    end
+  end
+
+  assign bvalid = rst_n && b_valid;
+
+  // ---- Slot release ---------------------------------------------------------------------
+  // A read frees its slot, and its tracker, once its last beat has left and its
+  // line is released; one such read per cycle.
+  io_mask_t r_free_cand;
+  io_mask_t r_free_m;
+  logic     trk_free;
+  io_slot_t trk_free_slot;
+
+  always_comb begin
+    r_free_cand = slot_v & ~slot_wr & r_done & released;
+    r_free_m    = '0;
+    for (int i = IO_SLOTS - 1; i >= 0; i--) if (r_free_cand[i]) r_free_m = io_mask_t'(1) << i;
+  end
+
+  assign free_now = r_free_m | slot_bit(b_fire, b_slot);
+  assign trk_free_slot = slot_index(r_free_m);
+  assign trk_free = (r_free_m & placed) != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trk.free_valid <= 1'b0;
+      trk.free_tid   <= '0;
+    end else begin
+      trk.free_valid <= trk_free;
+      trk.free_tid   <= slot_tid[trk_free_slot];
+    end
+  end
+
+  // ---- Slot update --------------------------------------------------------------------------
+  io_mask_t ar_new;
+  io_mask_t aw_new;
+  io_mask_t admit_m;
+  io_mask_t in_m;
+
+  assign ar_new  = ar_fire ? ar_m : '0;
+  assign aw_new  = aw_fire ? aw_m : '0;
+  assign admit_m = slot_bit(trk.admit, req_slot);
+  assign in_m    = slot_bit(in_valid, in_slot);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_v    <= '0;
+      slot_wr   <= '0;
+      data_in   <= '0;
+      full      <= '0;
+      asked     <= '0;
+      placed    <= '0;
+      ev_seen   <= '0;
+      failed    <= '0;
+      poisoned  <= '0;
+      released  <= '0;
+      r_started <= '0;
+      r_done    <= '0;
+      b_started <= '0;
+      for (int i = 0; i < IO_SLOTS; i++) ahead[i] <= '0;
+    end else begin
+      for (int i = 0; i < IO_SLOTS; i++) begin
+        if (ar_new[i] || aw_new[i]) begin
+          slot_v[i]    <= 1'b1;
+          slot_wr[i]   <= aw_new[i];
+          data_in[i]   <= 1'b0;
+          full[i]      <= 1'b0;
+          asked[i]     <= ar_new[i] ? ar_burst.bad : aw_burst.bad;
+          placed[i]    <= 1'b0;
+          ev_seen[i]   <= 1'b0;
+          failed[i]    <= 1'b0;
+          poisoned[i]  <= 1'b0;
+          released[i]  <= ar_new[i] ? ar_burst.bad : aw_burst.bad;
+          r_started[i] <= 1'b0;
+          r_done[i]    <= 1'b0;
+          b_started[i] <= 1'b0;
+        end else begin
+          if (free_now[i]) slot_v[i] <= 1'b0;
+          if (in_m[i]) begin
+            data_in[i] <= 1'b1;
+            full[i]    <= in_full;
+          end
+          if (req_load && req_pick == io_slot_t'(i)) asked[i] <= 1'b1;
+          if (admit_m[i]) placed[i] <= 1'b1;
+          if (ev_m[i]) begin
+            ev_seen[i] <= 1'b1;
+            failed[i]  <= race.ev_fail;
+          end
+          if (merged_m[i]) poisoned[i] <= merged_poison;
+          if (rel_m[i]) released[i] <= 1'b1;
+          if (r_start && r_start_slot == io_slot_t'(i)) r_started[i] <= 1'b1;
+          if (r_end && r_end_slot == io_slot_t'(i)) r_done[i] <= 1'b1;
+          if (b_load && b_pick == io_slot_t'(i)) b_started[i] <= 1'b1;
+        end
+
+        // Order within an ID
+        if (ar_new[i]) begin
+          for (int j = 0; j < IO_SLOTS; j++) begin
+            ahead[i][j] <= slot_v[j] && !free_now[j] && !slot_wr[j] && slot_id[j] == arid;
+          end
+        end else if (aw_new[i]) begin
+          for (int j = 0; j < IO_SLOTS; j++) begin
+            ahead[i][j] <= slot_v[j] && !free_now[j] && slot_wr[j] && slot_id[j] == awid;
+          end
+        end else begin
+          ahead[i] <= ahead[i] & ~free_now;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < IO_SLOTS; i++) begin
+      if (ar_new[i]) begin
+        slot_id[i]    <= arid;
+        slot_line[i]  <= addr_line(araddr);
+        slot_burst[i] <= ar_burst;
+      end else if (aw_new[i]) begin
+        slot_id[i]    <= awid;
+        slot_line[i]  <= addr_line(awaddr);
+        slot_burst[i] <= aw_burst;
+      end
+      if (admit_m[i]) slot_tid[i] <= trk.tid;
+    end
+  end
+
+endmodule

@@ -65,7 +65,8 @@ module hk_top
     input  logic                 mem_ruser,
 
     // ---- I/O slave, AXI4 ----------------------------------------------------
-    // The I/O and maintenance units are not built, so their inputs are unread.
+    // The maintenance unit is not built, and the I/O slave ignores AxLOCK,
+    // AxCACHE and AxPROT, so those inputs are unread.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 io_awvalid,
     output logic                 io_awready,
@@ -138,6 +139,10 @@ module hk_top
   hk_dbuf_rd_if dbuf_rd_out_bus ();
   hk_dbuf_rd_if dbuf_rd_mem_bus ();
   hk_dbuf_rd_if dbuf_rd_atom_bus ();
+  hk_io_trk_if io_trk_bus ();
+  hk_ioev_if io_race_bus ();
+  hk_dbuf_wr_if dbuf_wr_io_bus ();
+  hk_dbuf_rd_if dbuf_rd_io_bus ();
 
   logic init_done;
   logic alloc_valid;
@@ -168,6 +173,7 @@ module hk_top
       .busy       (busy_bus.trk),
       .trk        (trk_bus.trk),
       .atom       (atom_bus.trk),
+      .io         (io_trk_bus.trk),
       .rsp_out    (rsp_retry_bus.src),
       .alloc_valid(alloc_valid),
       .alloc_tid  (alloc_tid)
@@ -198,7 +204,8 @@ module hk_top
       .rsp_out    (rsp_race_bus.src),
       .dat_out    (dat_race_bus.src),
       .mem        (mem_bus.race),
-      .atom       (atom_bus.race)
+      .atom       (atom_bus.race),
+      .io         (io_race_bus.race)
   );
 
   // ---- Snoops -------------------------------------------------------------------
@@ -264,9 +271,11 @@ module hk_top
       .wr_in     (dbuf_wr_in_bus.dst),
       .wr_mem    (dbuf_wr_mem_bus.dst),
       .wr_atom   (dbuf_wr_atom_bus.dst),
+      .wr_io     (dbuf_wr_io_bus.dst),
       .rd_out    (dbuf_rd_out_bus.dst),
       .rd_mem    (dbuf_rd_mem_bus.dst),
-      .rd_atom   (dbuf_rd_atom_bus.dst)
+      .rd_atom   (dbuf_rd_atom_bus.dst),
+      .rd_io     (dbuf_rd_io_bus.dst)
   );
 
   // ---- Far atomics --------------------------------------------------------------
@@ -296,20 +305,52 @@ module hk_top
       .out_crd_rtn(lnk_out_crd_rtn)
   );
 
-  // ---- I/O slave and maintenance port ----------------------------------------------
-  // The I/O and maintenance units are not built yet: the slave accepts nothing
-  // and every APB access completes with PSLVERR.
-  assign io_awready  = 1'b0;
-  assign io_wready   = 1'b0;
-  assign io_bvalid   = 1'b0;
-  assign io_bid      = '0;
-  assign io_bresp    = 2'b00;
-  assign io_arready  = 1'b0;
-  assign io_rvalid   = 1'b0;
-  assign io_rid      = '0;
-  assign io_rdata    = '0;
-  assign io_rresp    = 2'b00;
-  assign io_rlast    = 1'b0;
+  // ---- I/O slave ----------------------------------------------------------------
+  hk_io #(
+      .IO_ID_W(IO_ID_W)
+  ) u_io (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slice_id (slice_id),
+      .init_done(init_done),
+      .trk      (io_trk_bus.io),
+      .race     (io_race_bus.io),
+      .dbuf_wr  (dbuf_wr_io_bus.src),
+      .dbuf_rd  (dbuf_rd_io_bus.src),
+      .awvalid  (io_awvalid),
+      .awready  (io_awready),
+      .awid     (io_awid),
+      .awaddr   (io_awaddr),
+      .awlen    (io_awlen),
+      .awsize   (io_awsize),
+      .awburst  (io_awburst),
+      .wvalid   (io_wvalid),
+      .wready   (io_wready),
+      .wdata    (io_wdata),
+      .wstrb    (io_wstrb),
+      .wlast    (io_wlast),
+      .bvalid   (io_bvalid),
+      .bready   (io_bready),
+      .bid      (io_bid),
+      .bresp    (io_bresp),
+      .arvalid  (io_arvalid),
+      .arready  (io_arready),
+      .arid     (io_arid),
+      .araddr   (io_araddr),
+      .arlen    (io_arlen),
+      .arsize   (io_arsize),
+      .arburst  (io_arburst),
+      .rvalid   (io_rvalid),
+      .rready   (io_rready),
+      .rid      (io_rid),
+      .rdata    (io_rdata),
+      .rresp    (io_rresp),
+      .rlast    (io_rlast)
+  );
+
+  // ---- Maintenance port ------------------------------------------------------------
+  // The maintenance unit is not built yet: every APB access completes with
+  // PSLVERR.
   assign apb_prdata  = '0;
   assign apb_pready  = 1'b1;
   assign apb_pslverr = 1'b1;

@@ -337,7 +337,7 @@ module hk_race
       drop_pend     <= 1'b0;
       drop_pend_tid <= '0;
     end else begin
-      load_valid   <= snp_valid && snp_ready && (snp_kind == SNP_INV || snp_kind == SNP_COPY);
+      load_valid   <= snp_valid && snp_ready && snp_kind == SNP_INV;
       load_tid     <= snp_tid;
       load_targets <= snp_targets;
       loaded_valid <= load_valid;
@@ -349,6 +349,8 @@ module hk_race
       drop_tid     <= drop_read ? req_tid : drop_pend_tid;
       drop_pend    <= drop_load || (drop_pend && drop_read && drop_pend_ok);
       if (drop_load) drop_pend_tid <= drop_pick;
+      // SnpCopy waits for its one ack like an invalidation
+      if (snp_valid && snp_ready && snp_kind == SNP_COPY) load_valid <= 1'b1;
     end
   end
 

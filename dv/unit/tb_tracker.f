@@ -6,6 +6,7 @@ rtl/if/hk_trk_if.sv
 rtl/if/hk_atom_if.sv
 rtl/if/hk_msg_if.sv
 rtl/if/hk_retry_if.sv
+rtl/if/hk_io_trk_if.sv
 rtl/hk_retry.sv
 rtl/hk_tracker_issue.sv
 rtl/hk_tracker.sv

@@ -33,6 +33,7 @@ module tb_tracker;
   hk_trk_if trk_bus ();
   hk_atom_if atom_bus ();
   hk_msg_if rsp_bus ();
+  hk_io_trk_if io_bus ();
 
   hk_tracker dut (
       .clk        (clk),
@@ -42,10 +43,19 @@ module tb_tracker;
       .busy       (busy_bus.trk),
       .trk        (trk_bus.trk),
       .atom       (atom_bus.trk),
+      .io         (io_bus.trk),
       .rsp_out    (rsp_bus.src),
       .alloc_valid(alloc_valid),
       .alloc_tid  (alloc_tid)
   );
+
+  // No I/O operations in this bench
+  assign io_bus.req_valid  = 1'b0;
+  assign io_bus.req_line   = '0;
+  assign io_bus.req_opcode = OP_NONE;
+  assign io_bus.req_slot   = '0;
+  assign io_bus.free_valid = 1'b0;
+  assign io_bus.free_tid   = '0;
 
   initial clk = 1'b0;
   always #(PERIOD / 2) clk = ~clk;

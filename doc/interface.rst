@@ -57,7 +57,7 @@ initialization ends.
                        is deasserted
    Memory master       No AR or AW is issued; BREADY and RREADY may be high
    I/O slave           AWREADY, WREADY and ARREADY are low
-   APB                 Accesses complete (see section 16)
+   APB                 PREADY is low, so no access completes (section 16)
    ==================  =====================================================
 
 The filter holds no usable state after a reset. The agents and the memory
@@ -81,7 +81,7 @@ The table below lists the global ports.
    clk           in     1       Clock
    rst_n         in     1       Synchronous reset, active low
    slice_id      in     4       Slice strap, compared with line address bits 3:0
-   irq           out    1       Interrupt (not functional in this release)
+   irq           out    1       Error interrupt, a level (section 16)
    ============  =====  ======  ================================================
 
 The table below lists the link ports. ``HDR_W`` is 99 bits in FM32 and 102 bits
@@ -157,8 +157,7 @@ every ready output is low and no response is given.
 
 The APB port is a 32-bit APB slave with the ports ``apb_psel``, ``apb_penable``,
 ``apb_pwrite``, ``apb_paddr`` (12 bits), ``apb_pwdata``, ``apb_prdata``,
-``apb_pready`` and ``apb_pslverr``. In this release the maintenance unit is not
-built: every access completes at once with ``apb_pslverr`` set and read data 0.
+``apb_pready`` and ``apb_pslverr``. Section 16 gives its registers and timing.
 
 Link layer
 ==========
@@ -579,8 +578,8 @@ Errors
 ======
 
 Nothing hangs on an error: every request completes. The table below gives the
-response to each error. The maintenance unit that will log errors and raise
-the interrupt is not built in this release.
+response to each error. Every error is also reported to the error log of the
+maintenance unit, which counts it and can raise the interrupt (section 16).
 
 .. table:: Error responses
 
@@ -588,15 +587,16 @@ the interrupt is not built in this release.
    Error                                       Response
    ==========================================  ==============================================================
    Single-bit filter error                     Corrected in the lookup, the corrected row is written back
-   Double-bit filter error                     The way is fenced: it is never hit or victimized and keeps its
-                                               raw bits until reset. A ReadShared, ReadUnique or CleanUnique
+   Double-bit filter error                     The way is fenced: it is rewritten as a fence entry, never hit
+                                               or victimized, and stays fenced until reset or a clearing sweep
+                                               (section 16). A ReadShared, ReadUnique or CleanUnique
                                                that misses in that set gets CompData with state I and poison,
                                                and nothing is committed. An Atomic that misses there gets a
                                                poisoned AtomicResult of 0 and memory is not written. A
                                                WriteBack from an unrecorded requester in that set whose
                                                WriteData has state M is written to memory with its poison
    Memory read error response                  The line is poisoned (section 11)
-   Memory write error response                 Logged
+   Memory write error response                 Logged only
    Bad request opcode or wrong slice bits      Comp with err set, no tracker, no state change
    ReadShared, ReadUnique or CleanUnique       Comp with err set, no state change, no CompAck expected
    from the recorded E owner
@@ -606,7 +606,8 @@ the interrupt is not built in this release.
 A fenced way cannot be cleared safely while any agent may hold a line it
 tracked, because the lost tag leaves no way to snoop those copies. Misses in a
 fenced set are therefore never installed, so no later request is served stale
-data as good.
+data as good. Software clears fences only after flushing every agent, through a
+sweep (section 16).
 
 LP64 variant
 ============
@@ -641,10 +642,303 @@ this release.
 Maintenance port
 ================
 
-The maintenance unit, which will hold the error log, the clean-and-invalidate
-by range, the filter sweep and the ECC scrub, is not built in this release.
-Every APB access completes in its first access cycle with PSLVERR set and
-PRDATA zero.
+The maintenance unit holds the block's registers, the error log, the
+clean-and-invalidate of an address range, the filter sweep and the ECC scrub.
+Software reaches it through the APB port. Walks and scrub passes are issued
+into the filter pipeline as low-priority operations, and their recalls use the
+recall trackers of section 10, so agent traffic keeps running while they work.
+
+APB access
+----------
+
+The port is an APB slave with a 12-bit byte address and 32-bit data.
+Registers are word aligned. The table below gives the timing and response of
+each kind of access.
+
+.. table:: APB responses
+
+   ===============================================  ===========  =======  ===========================
+   Access                                           Wait states  PSLVERR  Effect
+   ===============================================  ===========  =======  ===========================
+   Read of a mapped register                        1            0        PRDATA holds the register
+   Read of a write-only register                    1            0        PRDATA is 0
+   Read of an unmapped address                      1            1        PRDATA is 0
+   Write to an RW, W1C or write-only register       0            0        As the register table gives
+   Write to a read-only register                    0            1        None
+   Write to an unmapped address                     0            1        None
+   Write to WALK_CMD while WALK_STATUS.BUSY is set  0            1        None
+   Write to WALK_CMD with both RANGE and SWEEP set  0            1        None
+   ===============================================  ===========  =======  ===========================
+
+An address is unmapped when it is not in the register table or when
+``apb_paddr[1:0]`` is not zero. Reads have no side effect. Bits that the table
+does not list read as 0, and writes to them are ignored. ``apb_pready`` is low
+while ``rst_n`` is low. An access whose setup phase is in the first cycle after
+reset completes normally, and the port works during the filter
+initialization.
+
+Register map
+------------
+
+The table below lists every register with its fields. Access types are RO (read
+only), RW (read and write), W1C (read, and write 1 to clear a bit) and WO (write
+only, reads as 0). Reset values are given in hexadecimal.
+
+.. table:: Maintenance registers
+
+   =======  =================  ==========  =====  ======  ============  =============================================
+   Address  Register           Field       Bits   Access  Reset         Meaning
+   =======  =================  ==========  =====  ======  ============  =============================================
+   0x000    HK_ID              MAGIC       31:16  RO      484E          Block identifier
+   0x000    HK_ID              VERSION     15:8   RO      01            Register map version
+   0x000    HK_ID              VARIANT     0      RO      0 or 1        0 for FM32, 1 for LP64
+   0x004    HK_CONFIG          LOG_DEPTH   31:28  RO      8             Records the error log holds
+   0x004    HK_CONFIG          RECALL_TRK  27:24  RO      8             Reserved recall trackers
+   0x004    HK_CONFIG          TRACKERS    23:16  RO      40            Trackers (64)
+   0x004    HK_CONFIG          SET_BITS    15:12  RO      B             Set index bits (2,048 sets)
+   0x004    HK_CONFIG          WAYS        11:8   RO      C             Ways per set (12)
+   0x004    HK_CONFIG          AGENTS      7:0    RO      20 or 40      Agents served (32 in FM32, 64 in LP64)
+   0x010    SCRUB_CTRL         ENABLE      0      RW      0             Scrub passes are issued
+   0x014    SCRUB_INTERVAL     CYCLES      23:0   RW      010000        Cycles from one scrub pass to the next.
+                                                                        Values below 16 act as 16
+   0x018    SCRUB_STATUS       ROUNDS      31:16  RO      0             Scrub rounds completed, modulo 65,536
+   0x018    SCRUB_STATUS       NEXT_SET    10:0   RO      0             Set of the next scrub pass
+   0x020    WALK_START_LO      ADDR        31:6   RW      0             Start address bits 31:6
+   0x024    WALK_START_HI      ADDR        15:0   RW      0             Start address bits 47:32
+   0x028    WALK_END_LO        ADDR        31:6   RW      0             End address bits 31:6
+   0x02C    WALK_END_HI        ADDR        15:0   RW      0             End address bits 47:32
+   0x030    WALK_CMD           CLEAR       2      WO      0             With SWEEP, clear the ways fenced before
+                                                                        the latest FLUSH_DONE write
+   0x030    WALK_CMD           SWEEP       1      WO      0             Start a sweep
+   0x030    WALK_CMD           RANGE       0      WO      0             Start a range clean-and-invalidate
+   0x034    WALK_STATUS        LINE_MODE   6      RO      0             The range walk visits lines, not sets
+   0x034    WALK_STATUS        OP          5:4    RO      0             Latest command: 0 none, 1 range, 2 sweep
+   0x034    WALK_STATUS        CLEARED     3      RO      0             The walk cleared at least one fence
+   0x034    WALK_STATUS        FENCE_MET   2      RO      0             The walk met a fenced way that it left
+                                                                        fenced
+   0x034    WALK_STATUS        DONE        1      RO      0             The walk has ended. Cleared by the next
+                                                                        command
+   0x034    WALK_STATUS        BUSY        0      RO      0             A walk is in progress
+   0x038    WALK_PROGRESS      SET         10:0   RO      0             Set of the walk's latest pass
+   0x03C    WALK_RECALLS       COUNT       23:0   RO      0             Recalls started or queued by the walk
+   0x040    FENCE_SEQ          FLUSHED     31:16  RO      0             Number captured by the latest FLUSH_DONE
+                                                                        write
+   0x040    FENCE_SEQ          CURRENT     15:0   RO      0             Stamp given to new fences
+   0x044    FLUSH_DONE         (any)       31:0   WO      0             Agents flushed: FLUSHED takes CURRENT and
+                                                                        CURRENT advances by one, modulo 65,536
+   0x080    ERR_STATUS         CLASS       6:0    W1C     0             Sticky status, bit c for error class c
+   0x084    ERR_ENABLE         CLASS       6:0    RW      0             Interrupt enable, bit c for class c
+   0x088    ERR_QUEUE          OVERFLOW    31:16  RO      0             Reports not queued, saturating at FFFF
+   0x088    ERR_QUEUE          COUNT       3:0    RO      0             Records in the queue, 0 to 8
+   0x08C    ERR_POP            (any)       31:0   WO      0             Remove the head record
+   0x090    ERR_CLEAR          OVERFLOW    16     WO      0             Clear ERR_QUEUE.OVERFLOW
+   0x090    ERR_CLEAR          COUNTERS    6:0    WO      0             Clear ERR_COUNT of class c for each bit c
+   0x0A0    ERR_HEAD_INFO      VALID       31     RO      0             The queue holds a record
+   0x0A0    ERR_HEAD_INFO      SRC_VALID   30     RO      0             SRC holds an agent or an AXI ID
+   0x0A0    ERR_HEAD_INFO      LOC_VALID   29     RO      0             SET and WAY name a filter way
+   0x0A0    ERR_HEAD_INFO      SET         26:16  RO      0             Filter set
+   0x0A0    ERR_HEAD_INFO      WAY         11:8   RO      0             Filter way
+   0x0A0    ERR_HEAD_INFO      DETAIL      6:4    RO      0             Protocol error kind
+   0x0A0    ERR_HEAD_INFO      CLASS       2:0    RO      0             Error class
+   0x0A4    ERR_HEAD_ADDR_LO   ADDR        31:6   RO      0             Line address bits 31:6
+   0x0A8    ERR_HEAD_ADDR_HI   ADDR        15:0   RO      0             Line address bits 47:32
+   0x0AC    ERR_HEAD_CODE      SRC         23:16  RO      0             Agent or AXI ID
+   0x0AC    ERR_HEAD_CODE      SYNDROME    7:0    RO      0             SECDED syndrome
+   0x0C0    ERR_COUNT0 to 6    COUNT       15:0   RO      0             Reports of class c at 0x0C0 + 4c,
+                                                                        saturating at FFFF
+   =======  =================  ==========  =====  ======  ============  =============================================
+
+The head record fields read as 0 while the queue is empty.
+
+Error log
+---------
+
+Every error of section 13 is reported to the log with its class. The table
+below gives the classes and the fields each record carries. A field not named
+for a class reads as 0.
+
+.. table:: Error classes
+
+   =====  ==========  ==============================================  ===============================================
+   Class  Name        Reported when                                   Record fields
+   =====  ==========  ==============================================  ===============================================
+   0      CORR        A filter pass finds a single-bit error          SET, WAY and SYNDROME of the lowest corrected
+                                                                      way, ADDR the line of its corrected entry (tag
+                                                                      zero when the way is empty)
+   1      UNCORR      A filter pass finds an uncorrectable error      SET, WAY and SYNDROME of the lowest such way,
+                      and fences the way                              ADDR with the set and slice bits only
+   2      MEM_RD      A memory read returns an error response         ADDR, SRC the RID
+   3      MEM_WR      A memory write returns an error response        ADDR, SRC the BID
+   4      POISON      An agent sends a data message with poison       ADDR, SRC the agent
+   5      PROTO       A protocol error of section 13                  DETAIL, ADDR, SRC the agent
+   6      FENCE       A range walk or sweep leaves a fenced way in    SET and WAY of the lowest way left fenced, ADDR
+                      a set it visits                                 with the set and slice bits only
+   =====  ==========  ==============================================  ===============================================
+
+The table below gives the DETAIL codes of class PROTO.
+
+.. table:: Protocol error kinds
+
+   ======  ==========  =============================================================
+   DETAIL  Name        Error
+   ======  ==========  =============================================================
+   0       OPCODE      An opcode that is not valid on its channel
+   1       SLICE       A request whose slice bits differ from ``slice_id``
+   2       OWNER       ReadShared, ReadUnique or CleanUnique from the recorded owner
+   3       STRAY       A response or data message that no tracker expects
+   4       SENDER      A response or data message from an agent that the tracker
+                       it names does not expect it from
+   ======  ==========  =============================================================
+
+A filter pass reports at most one CORR and one UNCORR record, for the lowest
+way of each kind, and every other way is still corrected or fenced. A poisoned
+data message gives one record, made on its beat 0.
+
+Each report adds one to the counter of its class and sets the class bit of
+ERR_STATUS, whether or not the record is queued. The records enter a queue of
+8 in the order the log receives them. Each source of reports has one holding
+register. In every cycle the occupied holding register of the first source in
+the order filter corrections, filter fences, memory, ingress, protocol
+decisions, walk moves its record
+to the queue, or drops it when the queue is full. A report that finds its
+holding register still occupied is dropped too, and every dropped record adds
+one to ERR_QUEUE.OVERFLOW.
+
+Software reads the head record through ERR_HEAD_INFO, ERR_HEAD_ADDR_LO,
+ERR_HEAD_ADDR_HI and ERR_HEAD_CODE, and then writes ERR_POP to remove it. A
+write to ERR_POP with the queue empty has no effect.
+
+The ``irq`` output is a level. It is high while any bit of ERR_STATUS and the
+same bit of ERR_ENABLE are both set, from one cycle after that state is
+reached, and it falls one cycle after software clears the status bit or the
+enable.
+
+Range clean and sweep
+---------------------
+
+A write of WALK_CMD with RANGE set starts a clean-and-invalidate of the lines
+from WALK_START to WALK_END, both included. A write with SWEEP set walks every
+set and recalls every valid entry, which flushes the slice from the filter.
+Only the lines homed in this slice are affected. WALK_STATUS.BUSY is set from
+the write until the walk ends, when DONE is set. A command clears DONE,
+FENCE_MET, CLEARED and WALK_RECALLS. CLEAR is ignored without SWEEP, and a
+write with neither RANGE nor SWEEP has no effect. A range whose end is below
+its start visits no set and ends at once.
+
+A walk visits its sets one at a time. A range that holds fewer than 2,048
+lines of this slice visits only the set of each of those lines
+(WALK_STATUS.LINE_MODE), and any other walk visits all 2,048 sets in order.
+On a set, the walk issues passes through the filter pipeline. Each pass reads
+the set and takes the lowest way that holds a line the walk must recall and
+that the walk has not yet taken on this set, so each way is taken at most once
+per visit. The line's recall then goes one of three ways:
+
+* The line is not held by a tracker. A recall tracker is allocated, the pass
+  writes the way as empty, and the recall tracker sends SnpInv to every holder
+  and writes dirty data to memory, as for a filter victim.
+* The line is held by a tracker. A recall tracker is allocated and placed in
+  the line's wait list directly behind the active transaction, ahead of every
+  request already waiting. When it reaches the head, its pass looks the line up
+  and, if the filter still holds it, moves the entry into the recall tracker
+  and recalls it as above. Otherwise the recall ends with nothing to do.
+* No recall tracker can be allocated, the line's active transaction is being
+  released in that cycle, or the snoop unit cannot take a job. The walk issues
+  the pass again after the next tracker release, or after 16 cycles, whichever
+  comes first.
+
+A pass that finds no way left to take finishes the set. A walk therefore stays
+on a set until every entry that it must recall has been recalled or has a
+recall queued, and never replays a recall behind a line that agents request
+continuously. The walk ends when it has finished its last set, every recall
+tracker that it allocated has been released, and every write that was in the
+write buffer at that moment has its write response. At DONE, every line of the
+range that the filter held when the command was written has been recalled at
+least once since the command: invalidated in every agent, with its dirty data
+in memory. Only a line that agents requested again after its recall can be
+cached at DONE.
+
+Agent requests are served as usual during a walk, with no error and no Retry
+due to the walk. A request to a line with a recall active or queued waits
+behind it in the line's wait list, then misses and reads memory, which holds
+the recalled data. A request to a line whose set the walk has not reached yet
+is served as usual, and the walk recalls the line later. A line installed in a
+set that the walk has finished stays cached at DONE, so software that needs the
+whole range uncached at DONE must keep agents from requesting it during the
+walk.
+
+A way fenced by an uncorrectable error cannot be recalled, because its tag is
+lost. When a range walk or a sweep visits a set that has a fenced way and
+leaves it fenced, it sets WALK_STATUS.FENCE_MET and reports a FENCE record for
+the set. A sweep started with CLEAR writes as empty every fenced way whose
+stamp differs from FENCE_SEQ.CURRENT at its pass, sets CLEARED, and reports
+FENCE only for the ways it leaves fenced.
+
+Fences
+------
+
+A pass of any kind that finds an uncorrectable error reports UNCORR and
+rewrites the way as a fence entry whose stamp is FENCE_SEQ.CURRENT. A fence
+entry has the same effect as the uncorrectable way (section 13): it is never
+hit or victimized, and misses in its set are poisoned. The entry stays until
+reset or until a sweep with CLEAR clears it.
+
+Software writes FLUSH_DONE only after every agent has written back and
+invalidated every line of this slice. The write copies CURRENT into FLUSHED and
+advances CURRENT by one. A sweep with CLEAR clears only fence entries stamped
+with an older number, so a way fenced after the write, even by an upset
+before the sweep reaches its set, stays fenced until the next FLUSH_DONE write
+and clearing sweep, or until reset. Because the stamp is compared for
+equality, a fence that outlives 65,536 FLUSH_DONE writes without a clearing
+sweep may be kept, never cleared early.
+
+ECC scrub
+---------
+
+While SCRUB_CTRL.ENABLE is set, the unit issues a scrub pass on set
+SCRUB_STATUS.NEXT_SET every SCRUB_INTERVAL.CYCLES cycles and then advances
+NEXT_SET, wrapping from 2,047 to 0 and counting a round. A scrub pass reads the
+set, writes the row back with every single-bit error corrected, and fences
+every way with an uncorrectable error, reporting both as for any pass. It
+changes no valid entry. A scrub pass that waits for its slot delays the next
+one, and clearing ENABLE stops the passes without resetting NEXT_SET.
+
+Pipeline slots and duration
+---------------------------
+
+Walk and scrub passes share one pipeline source, which has the lowest
+priority. When both are ready they take turns. A maintenance pass that has
+been offered for 15 cycles without a slot takes the next cycle's slot ahead of
+every other source, unless its set is still in the pipeline. While agents
+offer a request in every cycle, maintenance therefore takes at most one slot
+in 16, and a ready maintenance pass gets a slot within 16 cycles of its set
+leaving the pipeline.
+
+A walk's duration is set by the turnover of the recall trackers. A walk that
+visits V sets and recalls or queues R entries issues V + R passes, plus one
+for each refusal. Each pass takes at most 24 cycles from the result of the
+previous one: up to 16 for its slot, six through the pipeline and two to
+return its result. A refused pass waits for the next tracker release. A recall
+tracker lives for one snoop round trip to the line's holders, plus the time to
+post a dirty line to the write buffer. With L the longest such lifetime, A the
+longest remaining life of a transaction that a queued recall waits behind, and
+B the longest write response time, the walk ends within
+
+  24 (V + R) + L (R / 8 + 1) + A + B cycles
+
+as long as agent traffic leaves the 8 reserved recall trackers to the walk.
+Victim recalls of agent misses compete for the same trackers and lengthen the
+walk by their own turnover. A sweep over full sets has V = 2,048 and R up to
+24,576.
+
+Reset
+-----
+
+``rst_n`` returns every maintenance register to its reset value, empties the
+error log and its holding registers, clears the counters and the sticky status,
+stops the scrub and abandons a walk in progress without setting DONE.
+FENCE_SEQ returns to 0, and the filter initialization (section 2) erases every
+fence entry. A walk command written during the initialization is accepted, and
+its passes, like scrub passes, start when the initialization ends.
 
 Performance
 ===========
@@ -673,7 +967,10 @@ The directory pipeline has a port ``commit`` (interface ``hk_commit_if``) that a
 bound monitor can watch. It pulses ``valid`` for every write of an operation's
 entry, with the line, the new entry and the tracker, and ``vic_valid`` with the
 line and recall tracker of a victim that leaves the filter in the same write.
-Two consecutive commits of the same entry for one line count as one.
+Two consecutive commits of the same entry for one line count as one. A walk
+recall commits the recalled line with an entry of state I and the recall
+tracker, in the pass that moves the entry into the tracker. Scrub passes,
+corrections, fences and fence clears commit nothing.
 
 The filter's error injection works on the RAM model's rows. Set *s* is kept in
 bank ``s[2:0]``, row ``s[10:3]``, and way *w* in way group ``w / 3`` of that
@@ -681,4 +978,6 @@ bank, at row bits ``74k+73`` down to ``74k`` for ``k = w mod 3`` (FM32; bits 255
 to 222 are zero). In a way's 74-bit word, bits 73 to 8 hold the entry (tag
 73:47, state 46:45, sharers 44:13, owner 12:8), bit 7 is the overall parity,
 which makes the word's parity even, and bits 6 to 0 are the Hamming check bits.
-Flipping any two bits of a word gives an uncorrectable error.
+Flipping any two bits of a word gives an uncorrectable error. A fence entry
+is a valid code word with state 3, the stamp in tag bits 15:0, and every other
+entry bit zero.

@@ -194,17 +194,30 @@ package hk_pkg;
     LK_MAINT   = 2'd3
   } lk_kind_e;
 
+  // Maintenance passes (LK_MAINT). A set pass names its set in line (tag zero),
+  // MNT_RECALL is the pass of a queued walk recall on its own line.
+  typedef enum logic [2:0] {
+    MNT_SCRUB  = 3'd0,
+    MNT_RANGE  = 3'd1,
+    MNT_SWEEP  = 3'd2,
+    MNT_CLEAR  = 3'd3,
+    MNT_RECALL = 3'd4
+  } mnt_op_e;
+
   // LK_INSTALL: tid is the recall tracker (line is the victim), aux_tid the
-  // waiting request whose line takes the claimed way.
+  // waiting request whose line takes the claimed way. LK_MAINT: mop and the
+  // ways a set pass skips.
   typedef struct packed {
-    lk_kind_e kind;
-    tid_t     tid;
-    line_t    line;
-    opcode_e  opcode;
-    agent_t   src;
-    tid_t     aux_tid;
-    line_t    aux_line;
-    way_t     claim_way;
+    lk_kind_e  kind;
+    tid_t      tid;
+    line_t     line;
+    opcode_e   opcode;
+    agent_t    src;
+    tid_t      aux_tid;
+    line_t     aux_line;
+    way_t      claim_way;
+    mnt_op_e   mop;
+    way_mask_t skip;
   } lk_op_t;
 
   typedef enum logic [1:0] {
@@ -261,6 +274,23 @@ package hk_pkg;
   } proto_err_e;
 
   localparam int ERR_SRC_W = 8;
+
+  // ---- Maintenance ---------------------------------------------------------------
+  // Fence entries carry a stamp in the low tag bits.
+  localparam int FENCE_SEQ_W = 16;
+  localparam int ERR_LOG_DEPTH = 8;
+  localparam int ERR_CNT_W = 16;
+  localparam int MAINT_SLOT_WAIT = 15;
+
+  typedef logic [FENCE_SEQ_W-1:0] fence_seq_t;
+
+  // Outcome of a walk set pass
+  typedef enum logic [1:0] {
+    WR_NONE     = 2'd0,
+    WR_RECALLED = 2'd1,
+    WR_QUEUED   = 2'd2,
+    WR_REFUSED  = 2'd3
+  } walk_res_e;
 
   // src holds an agent or an AXI ID; src_valid says it is meaningful.
   typedef struct packed {

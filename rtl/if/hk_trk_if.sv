@@ -12,6 +12,10 @@
 //   claim    tid claims way cl_way of set cl_set, held by line cl_line: queue
 //            a recall tracker on cl_line directly behind its active
 //            transaction, with an install pass for tid; cl_ok = 0 means replay
+//   walk     allocate a recall tracker for wk_line for a maintenance walk:
+//            at once when no tracker holds the line (wk_ok, wk_queued = 0),
+//            or queued directly behind the line's active transaction
+//            (wk_queued), with an MNT_RECALL pass at the head; rc_tid names it
 //   park     tid waits for a claim in its set to resolve, then looks up again
 //   replay   tid looks up again
 //   install  the install pass of recall tracker tid has written the entry of
@@ -51,6 +55,12 @@ interface hk_trk_if;
   way_t            cl_way;
   line_t           cl_line;
   logic            cl_ok;
+
+  // Walk recalls
+  logic            wk_valid;
+  line_t           wk_line;
+  logic            wk_ok;
+  logic            wk_queued;
 
   // Parking, replay, install pass
   logic            park_valid;
@@ -96,6 +106,10 @@ interface hk_trk_if;
       input cl_way,
       input cl_line,
       output cl_ok,
+      input wk_valid,
+      input wk_line,
+      output wk_ok,
+      output wk_queued,
       input park_valid,
       input park_tid,
       input replay_valid,
@@ -135,6 +149,10 @@ interface hk_trk_if;
       output cl_way,
       output cl_line,
       input cl_ok,
+      output wk_valid,
+      output wk_line,
+      input wk_ok,
+      input wk_queued,
       output park_valid,
       output park_tid,
       output replay_valid,

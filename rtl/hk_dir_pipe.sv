@@ -12,12 +12,17 @@ module hk_dir_pipe
            hk_decide_if.pipe decide,
            hk_commit_if.pipe commit,
            hk_mem_if.pipe    mem,
+           hk_maint_if.pipe  maint,
+           hk_err_if.src     err_corr,
+           hk_err_if.src     err_fence,
     output logic             init_done
 );
 
   localparam int GROUP_W = WAYS_PER_GROUP * ENTRY_RAW_W;
   localparam int FLIGHT = 5;
   localparam logic [15:0] LFSR_SEED = 16'hACE1;
+
+  typedef logic [$clog2(MAINT_SLOT_WAIT+1)-1:0] slot_wait_t;
 
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ROW_W-1:0] row_t;
@@ -26,6 +31,19 @@ module hk_dir_pipe
   if (GROUP_W > RAM_W) begin : g_row_too_wide
     $error("hk_dir_pipe: %0d ways do not fit in one RAM row", WAYS_PER_GROUP);
   end
+
+  function automatic way_mask_t lowest_way(way_mask_t mask);
+    return mask & (~mask + way_mask_t'(1));
+  endfunction
+
+  function automatic way_t encode_way(way_mask_t select);
+    way_t index;
+    index = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (select[w]) index = index | way_t'(w);
+    end
+    return index;
+  endfunction
 
   function automatic dir_entry_t select_entry(entry_raw_t [WAYS-1:0] codes, way_mask_t select);
     dir_entry_t entry;
@@ -43,13 +61,15 @@ module hk_dir_pipe
 
   logic                         p3_valid;
   lk_op_t                       p3_op;
-  group_row_t                   p3_row           [WAY_GROUPS];
+  group_row_t                   p3_row            [WAY_GROUPS];
 
   logic                         p4_valid;
   lk_op_t                       p4_op;
   entry_raw_t  [      WAYS-1:0] p4_fixed;
   way_mask_t                    p4_corrected;
   way_mask_t                    p4_uncorrectable;
+  way_mask_t                    p4_upset;
+  logic        [     ECC_W-1:0] p4_syndrome       [      WAYS];
   way_mask_t                    p4_empty;
   way_mask_t                    p4_shared;
   way_mask_t                    p4_exclusive;
@@ -69,8 +89,16 @@ module hk_dir_pipe
   line_t                        p5_alloc_line;
   logic                         p5_fenced;
   entry_raw_t  [      WAYS-1:0] p5_fixed;
-  way_mask_t                    p5_corrected;
+  way_mask_t                    p5_rewrite;
   way_mask_t                    p5_uncorrectable;
+  way_mask_t                    p5_cleared;
+  logic                         p5_corr_any;
+  way_t                         p5_corr_way;
+  logic        [     ECC_W-1:0] p5_corr_syndrome;
+  tag_t                         p5_corr_tag;
+  logic                         p5_upset_any;
+  way_t                         p5_upset_way;
+  logic        [     ECC_W-1:0] p5_upset_syndrome;
 
   logic                         p6_valid;
   lk_op_t                       p6_op;
@@ -136,28 +164,37 @@ module hk_dir_pipe
   // ---- P1 arbitration ------------------------------------------------------
   // A candidate waits while its set is anywhere in P2 to P6, so a row is never
   // read again before its write-back. The P6 write owns its bank this cycle.
-  logic                q_valid;
-  logic                n_valid;
-  logic                n_kill;
-  logic                q_take;
-  logic                n_take;
-  logic                take;
-  set_t                q_set;
-  set_t                n_set;
-  logic                q_hazard;
-  logic                n_hazard;
-  lk_op_t              take_op;
-  set_t                take_set;
-  bank_t               take_bank;
-  row_t                take_row;
-  logic   [FLIGHT-1:0] flight_valid;
-  set_t                flight_set   [FLIGHT];
+  logic                    q_valid;
+  logic                    n_valid;
+  logic                    m_valid;
+  logic                    n_kill;
+  logic                    q_take;
+  logic                    n_take;
+  logic                    m_take;
+  logic                    take;
+  set_t                    q_set;
+  set_t                    n_set;
+  set_t                    m_set;
+  logic                    q_hazard;
+  logic                    n_hazard;
+  logic                    m_hazard;
+  logic                    m_ready;
+  logic                    m_urgent;
+  slot_wait_t              m_wait;
+  lk_op_t                  take_op;
+  set_t                    take_set;
+  bank_t                   take_bank;
+  row_t                    take_row;
+  logic       [FLIGHT-1:0] flight_valid;
+  set_t                    flight_set   [FLIGHT];
 
   assign q_valid = lookup.q_valid;
   assign n_valid = lookup.n_valid;
   assign n_kill = lookup.n_kill;
   assign q_set = line_set(lookup.q_op.line);
   assign n_set = line_set(lookup.n_op.line);
+  assign m_valid = maint.valid;
+  assign m_set = line_set(maint.op.line);
 
   assign flight_valid = {p6_valid, p5_valid, p4_valid, p3_valid, p2_valid};
   assign flight_set[0] = p2_set;
@@ -169,22 +206,36 @@ module hk_dir_pipe
   always_comb begin
     q_hazard = write_any && (write_bank == q_set[BANK_W-1:0]);
     n_hazard = write_any && (write_bank == n_set[BANK_W-1:0]);
+    m_hazard = write_any && (write_bank == m_set[BANK_W-1:0]);
     for (int s = 0; s < FLIGHT; s++) begin
       q_hazard = q_hazard || (flight_valid[s] && (flight_set[s] == q_set));
       n_hazard = n_hazard || (flight_valid[s] && (flight_set[s] == n_set));
+      m_hazard = m_hazard || (flight_valid[s] && (flight_set[s] == m_set));
     end
   end
 
-  assign q_take        = init_done && q_valid && !q_hazard;
-  assign n_take        = init_done && n_valid && !n_hazard && !q_take;
-  assign take          = q_take || n_take;
-  assign take_op       = q_take ? lookup.q_op : lookup.n_op;
+  // Maintenance passes take the slots that agents leave, and after waiting
+  // MAINT_SLOT_WAIT cycles one slot ahead of them.
+  assign m_ready       = init_done && m_valid && !m_hazard;
+  assign m_urgent      = m_wait == slot_wait_t'(MAINT_SLOT_WAIT);
+  assign q_take        = init_done && q_valid && !q_hazard && !(m_urgent && m_ready);
+  assign n_take        = init_done && n_valid && !n_hazard && !q_take && !(m_urgent && m_ready);
+  assign m_take        = m_ready && !q_take && !n_take;
+  assign take          = q_take || n_take || m_take;
+  assign take_op       = q_take ? lookup.q_op : n_take ? lookup.n_op : maint.op;
   assign take_set      = line_set(take_op.line);
   assign take_bank     = take_set[BANK_W-1:0];
   assign take_row      = take_set[SET_W-1:BANK_W];
 
   assign lookup.q_take = q_take;
   assign lookup.n_take = n_take;
+  assign maint.take    = m_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) m_wait <= '0;
+    else if (!m_valid || m_take) m_wait <= '0;
+    else if (!m_urgent) m_wait <= m_wait + slot_wait_t'(1);
+  end
 
   // ---- Filter RAMs ---------------------------------------------------------
   group_row_t ram_rdata[BANKS][WAY_GROUPS];
@@ -252,16 +303,18 @@ module hk_dir_pipe
   assign mem.rd0_line = p2_op.line;
 
   // ---- P3 decode and compare -----------------------------------------------
-  entry_raw_t [WAYS-1:0] p3_raw;
-  entry_raw_t [WAYS-1:0] p3_fixed;
-  way_mask_t             p3_corrected;
-  way_mask_t             p3_uncorrectable;
-  way_mask_t             p3_empty;
-  way_mask_t             p3_shared;
-  way_mask_t             p3_exclusive;
-  way_mask_t             p3_match;
-  way_mask_t             p3_victim_match;
-  line_t                 p3_lookup_line;
+  entry_raw_t [ WAYS-1:0] p3_raw;
+  entry_raw_t [ WAYS-1:0] p3_fixed;
+  way_mask_t              p3_corrected;
+  way_mask_t              p3_uncorrectable;
+  way_mask_t              p3_upset;
+  logic       [ECC_W-1:0] p3_syndrome      [WAYS];
+  way_mask_t              p3_empty;
+  way_mask_t              p3_shared;
+  way_mask_t              p3_exclusive;
+  way_mask_t              p3_match;
+  way_mask_t              p3_victim_match;
+  line_t                  p3_lookup_line;
 
   always_ff @(posedge clk) begin
     if (!rst_n) p3_valid <= 1'b0;
@@ -288,6 +341,8 @@ module hk_dir_pipe
       .fixed        (p3_fixed),
       .corrected    (p3_corrected),
       .uncorrectable(p3_uncorrectable),
+      .upset        (p3_upset),
+      .syndrome     (p3_syndrome),
       .empty        (p3_empty),
       .shared       (p3_shared),
       .exclusive    (p3_exclusive),
@@ -317,6 +372,8 @@ module hk_dir_pipe
     p4_fixed         <= p3_fixed;
     p4_corrected     <= p3_corrected;
     p4_uncorrectable <= p3_uncorrectable;
+    p4_upset         <= p3_upset;
+    p4_syndrome      <= p3_syndrome;
     p4_empty         <= p3_empty;
     p4_shared        <= p3_shared;
     p4_exclusive     <= p3_exclusive;
@@ -334,25 +391,88 @@ module hk_dir_pipe
   // Folds 12 to 15 onto 0 to 3, a small bias that replacement tolerates.
   assign start = (lfsr[3:2] == 2'b11) ? way_t'(lfsr[1:0]) : way_t'(lfsr[3:0]);
 
+  // ---- P4 maintenance ------------------------------------------------------
+  // A set pass names no line, so it never hits. A range pass takes ways whose
+  // line lies in the range, a sweep every valid way. A clearing sweep empties
+  // fence entries stamped before the latest flush.
+  logic                  is_maint;
+  logic                  set_pass;
+  logic                  walk_pass;
+  logic                  clear_pass;
+  way_mask_t             match_in;
+  way_mask_t             in_range;
+  way_mask_t             walk_candidates;
+  way_mask_t             clear_mask;
+  entry_raw_t            fence_code;
+  dir_entry_t            fence_entry;
+  entry_raw_t [WAYS-1:0] p4_written;
+
+  assign is_maint   = p4_op.kind == LK_MAINT;
+  assign set_pass   = is_maint && p4_op.mop != MNT_RECALL;
+  assign walk_pass  = is_maint && p4_op.mop inside {MNT_RANGE, MNT_SWEEP, MNT_CLEAR};
+  assign clear_pass = is_maint && p4_op.mop == MNT_CLEAR;
+  assign match_in   = set_pass ? '0 : p4_match;
+
+  dir_entry_t p4_entry[WAYS];
+  line_t      way_line[WAYS];
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      p4_entry[w] = dir_entry_t'(p4_fixed[w][ENTRY_RAW_W-1:ECC_W]);
+      way_line[w] = make_line(p4_entry[w].tag, line_set(p4_op.line), line_slice(p4_op.line));
+      in_range[w]   = (p4_op.mop != MNT_RANGE)
+          || (way_line[w] >= maint.range_lo && way_line[w] <= maint.range_hi);
+      clear_mask[w] = clear_pass && p4_uncorrectable[w] && !p4_upset[w]
+          && (p4_entry[w].tag[FENCE_SEQ_W-1:0] != maint.seq);
+    end
+  end
+
+  assign walk_candidates = walk_pass ? ((p4_shared | p4_exclusive) & in_range & ~p4_op.skip) : '0;
+
+  // New fences take the current stamp
+  always_comb begin
+    fence_entry                      = '0;
+    fence_entry.state                = DIR_X;
+    fence_entry.tag[FENCE_SEQ_W-1:0] = maint.seq;
+  end
+
+  hk_secded_enc #(
+      .DATA_W (ENTRY_W),
+      .CHECK_W(ECC_W)
+  ) u_fence_enc (
+      .data(fence_entry),
+      .code(fence_code)
+  );
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      if (p4_upset[w]) p4_written[w] = fence_code;
+      else if (clear_mask[w]) p4_written[w] = '0;
+      else p4_written[w] = p4_fixed[w];
+    end
+  end
+
   hk_dir_victim u_victim (
-      .kind         (p4_op.kind),
-      .claim_way    (p4_op.claim_way),
-      .start        (start),
-      .uncorrectable(p4_uncorrectable),
-      .empty        (p4_empty),
-      .shared       (p4_shared),
-      .exclusive    (p4_exclusive),
-      .match        (p4_match),
-      .victim_match (p4_victim_match),
-      .busy         (p4_busy),
-      .claimed      (p4_claimed),
-      .hit          (hit),
-      .hit_select   (hit_select),
-      .hit_way      (hit_way),
-      .alloc_kind   (alloc_kind),
-      .alloc_select (alloc_select),
-      .alloc_way    (alloc_way),
-      .fenced       (fenced)
+      .kind           (p4_op.kind),
+      .claim_way      (p4_op.claim_way),
+      .start          (start),
+      .uncorrectable  (p4_uncorrectable),
+      .empty          (p4_empty),
+      .shared         (p4_shared),
+      .exclusive      (p4_exclusive),
+      .match          (match_in),
+      .victim_match   (p4_victim_match),
+      .busy           (p4_busy),
+      .claimed        (p4_claimed),
+      .walk           (walk_pass),
+      .walk_candidates(walk_candidates),
+      .hit            (hit),
+      .hit_select     (hit_select),
+      .hit_way        (hit_way),
+      .alloc_kind     (alloc_kind),
+      .alloc_select   (alloc_select),
+      .alloc_way      (alloc_way),
+      .fenced         (fenced)
   );
 
   assign alloc_entry = select_entry(p4_fixed, alloc_select);
@@ -377,25 +497,96 @@ module hk_dir_pipe
     p5_alloc_entry   <= alloc_entry;
     p5_alloc_line    <= make_line(alloc_entry.tag, line_set(p4_op.line), line_slice(p4_op.line));
     p5_fenced        <= fenced;
-    p5_fixed         <= p4_fixed;
-    p5_corrected     <= p4_corrected;
+    p5_fixed         <= p4_written;
+    p5_rewrite       <= p4_corrected | p4_upset | clear_mask;
     p5_uncorrectable <= p4_uncorrectable;
+    p5_cleared       <= clear_mask;
   end
 
-  assign decide.valid       = p5_valid;
-  assign decide.op          = p5_op;
-  assign decide.hit         = p5_hit;
-  assign decide.hit_way     = p5_hit_way;
-  assign decide.hit_entry   = p5_hit_entry;
-  assign decide.alloc_kind  = p5_alloc_kind;
-  assign decide.alloc_way   = p5_alloc_way;
-  assign decide.alloc_entry = p5_alloc_entry;
-  assign decide.alloc_line  = p5_alloc_line;
-  assign decide.fenced      = p5_fenced;
+  // ---- Error reports -------------------------------------------------------
+  // One record per pass and kind, for the lowest way
+  way_mask_t corr_first;
+  way_mask_t upset_first;
+  way_t      corr_way;
+  way_t      upset_way;
 
-  assign race_wr_en         = decide.wr_en;
-  assign race_wr_way        = decide.wr_way;
-  assign race_replay        = decide.replay;
+  assign corr_first  = lowest_way(p4_corrected);
+  assign upset_first = lowest_way(p4_upset);
+  assign corr_way    = encode_way(corr_first);
+  assign upset_way   = encode_way(upset_first);
+
+  logic [ECC_W-1:0] corr_syndrome;
+  logic [ECC_W-1:0] upset_syndrome;
+
+  always_comb begin
+    corr_syndrome  = '0;
+    upset_syndrome = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (corr_first[w]) corr_syndrome = corr_syndrome | p4_syndrome[w];
+      if (upset_first[w]) upset_syndrome = upset_syndrome | p4_syndrome[w];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p5_corr_any  <= 1'b0;
+      p5_upset_any <= 1'b0;
+    end else begin
+      p5_corr_any  <= p4_valid && p4_corrected != '0;
+      p5_upset_any <= p4_valid && p4_upset != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p5_corr_way       <= corr_way;
+    p5_corr_syndrome  <= corr_syndrome;
+    p5_corr_tag       <= select_entry(p4_fixed, corr_first).tag;
+    p5_upset_way      <= upset_way;
+    p5_upset_syndrome <= upset_syndrome;
+  end
+
+  always_comb begin
+    err_corr.rec            = '0;
+    err_corr.rec.cls        = ERR_CORR;
+    err_corr.rec.line       = make_line(p5_corr_tag, line_set(p5_op.line), line_slice(p5_op.line));
+    err_corr.rec.set        = line_set(p5_op.line);
+    err_corr.rec.way        = p5_corr_way;
+    err_corr.rec.loc_valid  = 1'b1;
+    err_corr.rec.syndrome   = p5_corr_syndrome;
+    err_fence.rec           = '0;
+    err_fence.rec.cls       = ERR_UNCORR;
+    err_fence.rec.line      = make_line('0, line_set(p5_op.line), line_slice(p5_op.line));
+    err_fence.rec.set       = line_set(p5_op.line);
+    err_fence.rec.way       = p5_upset_way;
+    err_fence.rec.loc_valid = 1'b1;
+    err_fence.rec.syndrome  = p5_upset_syndrome;
+  end
+
+  assign err_corr.valid  = p5_corr_any;
+  assign err_fence.valid = p5_upset_any;
+
+  // ---- Fence view of maintenance passes --------------------------------------
+  way_mask_t fence_left_mask;
+
+  assign fence_left_mask     = p5_uncorrectable & ~p5_cleared;
+  assign maint.fence_left    = fence_left_mask != '0;
+  assign maint.fence_way     = encode_way(lowest_way(fence_left_mask));
+  assign maint.fence_cleared = p5_cleared != '0;
+
+  assign decide.valid        = p5_valid;
+  assign decide.op           = p5_op;
+  assign decide.hit          = p5_hit;
+  assign decide.hit_way      = p5_hit_way;
+  assign decide.hit_entry    = p5_hit_entry;
+  assign decide.alloc_kind   = p5_alloc_kind;
+  assign decide.alloc_way    = p5_alloc_way;
+  assign decide.alloc_entry  = p5_alloc_entry;
+  assign decide.alloc_line   = p5_alloc_line;
+  assign decide.fenced       = p5_fenced;
+
+  assign race_wr_en          = decide.wr_en;
+  assign race_wr_way         = decide.wr_way;
+  assign race_replay         = decide.replay;
 
   // ---- P6 write ------------------------------------------------------------
   // The macros to write are decided here rather than in P6, because the bank
@@ -407,7 +598,7 @@ module hk_dir_pipe
 
   for (genvar g = 0; g < WAY_GROUPS; g++) begin : g_group_write
     assign group_write[g] = p5_valid
-        && ((race_select[g*WAYS_PER_GROUP+:WAYS_PER_GROUP] | p5_corrected[g*WAYS_PER_GROUP+:WAYS_PER_GROUP]) != '0);
+        && ((race_select[g*WAYS_PER_GROUP+:WAYS_PER_GROUP] | p5_rewrite[g*WAYS_PER_GROUP+:WAYS_PER_GROUP]) != '0);
   end
 
   always_ff @(posedge clk) begin

@@ -16,6 +16,8 @@ module hk_dir_victim
     input  way_mask_t   victim_match,
     input  way_mask_t   busy,
     input  way_mask_t   claimed,
+    input  logic        walk,
+    input  way_mask_t   walk_candidates,
     output logic        hit,
     output way_mask_t   hit_select,
     output way_t        hit_way,
@@ -83,16 +85,23 @@ module hk_dir_victim
   assign upper_pool = pool & upper;
   assign choice     = lowest((upper_pool != '0) ? upper_pool : pool);
 
-  // ---- Install pass --------------------------------------------------------
+  // ---- Install pass and walk pass -------------------------------------------
+  // A walk set pass takes the lowest way it must recall as its victim.
   way_mask_t claim_select;
+  way_mask_t walk_select;
 
   assign claim_select = way_mask_t'(1) << claim_way;
+  assign walk_select  = lowest(walk_candidates);
 
   always_comb begin
     if (kind == LK_INSTALL) begin
       alloc_select = claim_select;
       alloc_way    = claim_way;
       alloc_kind   = ((victim_match & claim_select) != '0) ? ALLOC_VICTIM : ALLOC_EMPTY;
+    end else if (walk) begin
+      alloc_select = walk_select;
+      alloc_way    = encode(walk_select);
+      alloc_kind   = (walk_candidates != '0) ? ALLOC_VICTIM : ALLOC_NONE;
     end else begin
       alloc_select = choice;
       alloc_way    = encode(choice);

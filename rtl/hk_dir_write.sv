@@ -42,7 +42,8 @@ module hk_dir_write
   assign wr_select = wr_en ? (way_mask_t'(1) << wr_way) : '0;
 
   // ---- Row data ------------------------------------------------------------
-  // Uncorrectable ways keep their raw bits, since fixed passes them through.
+  // Ways the pass does not write keep the word P4 left in fixed: corrected,
+  // rewritten as a fence entry, cleared, or unchanged.
   for (genvar g = 0; g < WAY_GROUPS; g++) begin : g_group
     for (genvar k = 0; k < WAYS_PER_GROUP; k++) begin : g_slot
       localparam int W = g * WAYS_PER_GROUP + k;
@@ -65,16 +66,25 @@ module hk_dir_write
   assign old_holds = ((wr_select & uncorrectable) == '0)
       && (old_entry.state == DIR_S || old_entry.state == DIR_E);
 
+  // A walk recall commits the recalled line with its recall tracker.
+  logic  is_walk;
+  line_t old_line;
+
+  assign is_walk = op.kind == LK_MAINT;
+  assign old_line = make_line(old_entry.tag, line_set(op.line), line_slice(op.line));
+
   assign commit_valid = valid && wr_en;
-  assign commit_tid = (op.kind == LK_INSTALL) ? op.aux_tid : op.tid;
-  assign commit_line = (op.kind == LK_INSTALL) ? op.aux_line : op.line;
+  assign commit_tid = (op.kind == LK_INSTALL) ? op.aux_tid : is_walk ? vic_tid : op.tid;
+  assign commit_line = (op.kind == LK_INSTALL) ? op.aux_line : is_walk ? old_line : op.line;
   assign commit_entry = wr_entry;
-  assign commit_vic_valid = commit_valid && old_holds && (old_entry.tag != line_tag(commit_line));
+  assign commit_vic_valid = commit_valid && !is_walk && old_holds && (old_entry.tag != line_tag(
+      commit_line
+  ));
   assign commit_vic_tid = vic_tid;
-  assign commit_vic_line = make_line(old_entry.tag, line_set(op.line), line_slice(op.line));
+  assign commit_vic_line = old_line;
   assign commit_vic_entry = old_entry;
 
   logic unused_op;
-  assign unused_op = ^{op.opcode, op.src, op.claim_way};
+  assign unused_op = ^{op.opcode, op.src, op.claim_way, op.mop, op.skip};
 
 endmodule

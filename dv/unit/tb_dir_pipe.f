@@ -4,6 +4,8 @@ rtl/if/hk_busy_if.sv
 rtl/if/hk_decide_if.sv
 rtl/if/hk_commit_if.sv
 rtl/if/hk_mem_if.sv
+rtl/if/hk_err_if.sv
+rtl/if/hk_maint_if.sv
 rtl/sim/fakeram7_256x256.sv
 rtl/sim/fakeram7_64x256.sv
 rtl/hk_sram.sv

@@ -40,6 +40,16 @@ module tb_dir_pipe;
   hk_decide_if decide ();
   hk_commit_if commit ();
   hk_mem_if mem ();
+  hk_maint_if maint ();
+  hk_err_if err_corr ();
+  hk_err_if err_fence ();
+
+  // No maintenance passes in this testbench
+  assign maint.valid    = 1'b0;
+  assign maint.op       = '0;
+  assign maint.range_lo = '0;
+  assign maint.range_hi = '0;
+  assign maint.seq      = '0;
 
   hk_dir_pipe dut (
       .clk      (clk),
@@ -49,6 +59,9 @@ module tb_dir_pipe;
       .decide   (decide.pipe),
       .commit   (commit.pipe),
       .mem      (mem.pipe),
+      .maint    (maint.pipe),
+      .err_corr (err_corr.src),
+      .err_fence(err_fence.src),
       .init_done(init_done)
   );
 
@@ -177,6 +190,13 @@ module tb_dir_pipe;
       end
     end
     return {data, ^{data, parity}, parity};
+  endfunction
+
+  function automatic dir_entry_t fence_entry();
+    dir_entry_t entry;
+    entry       = '0;
+    entry.state = DIR_X;
+    return entry;
   endfunction
 
   function automatic entry_raw_t expected_raw(set_t set, int way);
@@ -354,6 +374,8 @@ module tb_dir_pipe;
     op.aux_tid   = tid_t'($urandom);
     op.aux_line  = line_t'({$urandom, $urandom});
     op.claim_way = way_t'($urandom);
+    op.mop       = MNT_SCRUB;
+    op.skip      = '0;
     return op;
   endfunction
 
@@ -376,7 +398,11 @@ module tb_dir_pipe;
     op   = request_op(set, random_opcode(), $urandom_range(TAG_POOL - 1));
     pick = $urandom_range(99);
     if (pick < 4) op.kind = LK_IO;
-    else if (pick < 7) op.kind = LK_MAINT;
+    else if (pick < 7) begin
+      // The pass of a queued walk recall looks its line up as a request does
+      op.kind = LK_MAINT;
+      op.mop  = MNT_RECALL;
+    end
     return op;
   endfunction
 
@@ -774,6 +800,12 @@ module tb_dir_pipe;
       tid    = (rec.op.kind == LK_INSTALL) ? rec.op.aux_tid : rec.op.tid;
       old    = ref_entry[set][rec.wr_way];
       victim = holds(set, int'(rec.wr_way)) && old.tag != line_tag(line);
+      // A walk recall commits the line it takes out, with its recall tracker
+      if (rec.op.kind == LK_MAINT) begin
+        line   = make_line(old.tag, set, SLICE);
+        tid    = rec.vic_tid;
+        victim = 1'b0;
+      end
       if (commit.tid !== tid || commit.line !== line || commit.entry !== rec.wr_entry)
         fail("commit tid, line or entry");
       if (commit.vic_valid !== victim)
@@ -787,9 +819,11 @@ module tb_dir_pipe;
       if (victim) victims++;
     end
 
-    // The row is rewritten with every correctable error fixed
+    // The row is rewritten with every correctable error fixed and every
+    // fenced way as a fence entry of stamp 0
     for (int w = 0; w < WAYS; w++) begin
       if (!ref_fence[set][w]) ref_override[set][w] = 1'b0;
+      else ref_raw[set][w] = ref_encode(fence_entry());
     end
     if (rec.wr_en) ref_entry[set][rec.wr_way] = rec.wr_entry;
     row_check_pending = 1'b1;

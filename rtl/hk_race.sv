@@ -16,7 +16,9 @@ module hk_race
           hk_msg_if.src     rsp_out,
           hk_msg_if.src     dat_out,
           hk_mem_if.race    mem,
-          hk_atom_if.race   atom
+          hk_atom_if.race   atom,
+          hk_maint_if.race  maint,
+          hk_err_if.src     err_owner
 );
 
   function automatic tid_mask_t tid_bit(logic valid, tid_t tid);
@@ -125,7 +127,8 @@ module hk_race
   tid_mask_t drop_grant;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_lookup = ^{decide.op.claim_way, decide.alloc_entry.tag, evt.rsp_hdr, evt.dat_hdr};
+  assign unused_lookup = ^{decide.op.claim_way, decide.op.skip, decide.alloc_entry.tag, evt.rsp_hdr,
+                          evt.dat_hdr};
   assign unused_memory = ^{mem.rd_poison, mem.rd_err, mem.wr_err, mem.err_line};
   assign unused_tracker = ^{trk.ent_valid, trk.ent_recall, rsp_out.done, rsp_out.done_tid};
   assign snp_done = snpjob.done;
@@ -138,6 +141,10 @@ module hk_race
   logic       park_valid;
   logic       retry_valid;
   logic       inst_valid;
+  logic       wk_valid;
+  logic       walk_valid;
+  walk_res_e  walk_res;
+  logic       owner_error;
   logic       wr_en;
   way_t       wr_way;
   dir_entry_t wr_entry;
@@ -183,6 +190,7 @@ module hk_race
   hk_race_decide u_decide (
       .valid          (dec_valid),
       .kind           (dec_kind),
+      .mop            (decide.op.mop),
       .tid            (dec_tid),
       .op_line        (dec_line),
       .op_opcode      (dec_opcode),
@@ -209,6 +217,8 @@ module hk_race
       .rc_ok          (trk.rc_ok),
       .rc_tid         (trk.rc_tid),
       .cl_ok          (trk.cl_ok),
+      .wk_ok          (trk.wk_ok),
+      .wk_queued      (trk.wk_queued),
       .snp_ready      (snp_ready),
       .wr_en          (wr_en),
       .wr_way         (wr_way),
@@ -222,6 +232,10 @@ module hk_race
       .park_valid     (park_valid),
       .retry_valid    (retry_valid),
       .inst_valid     (inst_valid),
+      .wk_valid       (wk_valid),
+      .walk_valid     (walk_valid),
+      .walk_res       (walk_res),
+      .owner_error    (owner_error),
       .snp_valid      (snp_valid),
       .snp_tid        (snp_tid),
       .snp_kind       (snp_kind),
@@ -278,6 +292,8 @@ module hk_race
   assign trk.park_tid     = dec_tid;
   assign trk.replay_valid = retry_valid;
   assign trk.replay_tid   = dec_tid;
+  assign trk.wk_valid     = wk_valid;
+  assign trk.wk_line      = dec_alloc_line;
   assign trk.inst_valid   = inst_valid;
   assign trk.inst_tid     = dec_tid;
   assign trk.inst_aux     = dec_aux_tid;
@@ -802,6 +818,45 @@ module hk_race
       rel_tid[1]   <= rel_pick[1];
     end
   end
+
+  // ---- Maintenance view ----------------------------------------------------
+  assign maint.res_valid    = walk_valid;
+  assign maint.res          = walk_res;
+  assign maint.res_way      = dec_alloc_way;
+  assign maint.res_tid      = trk.rc_tid;
+  assign maint.rel_valid[0] = rel_valid[0];
+  assign maint.rel_valid[1] = rel_valid[1];
+  assign maint.rel_tid[0]   = rel_tid[0];
+  assign maint.rel_tid[1]   = rel_tid[1];
+
+  // ---- Owner error report --------------------------------------------------
+  logic   owner_err_q;
+  line_t  owner_err_line;
+  agent_t owner_err_src;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) owner_err_q <= 1'b0;
+    else owner_err_q <= owner_error;
+  end
+
+  always_ff @(posedge clk) begin
+    if (owner_error) begin
+      owner_err_line <= dec_line;
+      owner_err_src  <= dec_src;
+    end
+  end
+
+  always_comb begin
+    err_owner.rec           = '0;
+    err_owner.rec.cls       = ERR_PROTO;
+    err_owner.rec.detail    = PE_OWNER;
+    err_owner.rec.line      = owner_err_line;
+    err_owner.rec.set       = line_set(owner_err_line);
+    err_owner.rec.src_valid = 1'b1;
+    err_owner.rec.src       = ERR_SRC_W'(owner_err_src);
+  end
+
+  assign err_owner.valid  = owner_err_q;
 
   assign trk.rel_valid[0] = rel_valid[0];
   assign trk.rel_valid[1] = rel_valid[1];

@@ -8,6 +8,7 @@ module hk_race_decide
     // ---- Lookup result -----------------------------------------------------
     input logic        valid,
     input lk_kind_e    kind,
+    input mnt_op_e     mop,
     input tid_t        tid,
     input line_t       op_line,
     input opcode_e     op_opcode,
@@ -36,6 +37,8 @@ module hk_race_decide
     input logic      rc_ok,
     input tid_t      rc_tid,
     input logic      cl_ok,
+    input logic      wk_ok,
+    input logic      wk_queued,
     input logic      snp_ready,
 
     // ---- Directory write ---------------------------------------------------
@@ -53,6 +56,12 @@ module hk_race_decide
     output logic park_valid,
     output logic retry_valid,
     output logic inst_valid,
+    output logic wk_valid,
+
+    // ---- Walk result -------------------------------------------------------
+    output logic      walk_valid,
+    output walk_res_e walk_res,
+    output logic      owner_error,
 
     // ---- Snoop job ---------------------------------------------------------
     output logic       snp_valid,
@@ -122,8 +131,35 @@ module hk_race_decide
   agent_t fill_src;
   line_t  line;
 
-  assign is_req            = valid && kind == LK_REQ;
-  assign is_inst           = valid && kind == LK_INSTALL;
+  assign is_req  = valid && kind == LK_REQ;
+  assign is_inst = valid && kind == LK_INSTALL;
+
+  // Walk set passes carry their chosen way as an ALLOC_VICTIM. A queued walk
+  // recall's own pass moves its line's entry into its tracker, or ends.
+  logic is_walk;
+  logic is_wrec;
+  logic walk_cand;
+  logic walk_now;
+  logic wrec_go;
+  logic wrec_wait;
+  logic wrec_end;
+
+  assign is_walk = valid && kind == LK_MAINT && mop inside {MNT_RANGE, MNT_SWEEP, MNT_CLEAR};
+  assign is_wrec = valid && kind == LK_MAINT && mop == MNT_RECALL;
+  assign walk_cand = is_walk && alloc_kind == ALLOC_VICTIM;
+  assign wk_valid = walk_cand && snp_ready;
+  assign walk_now = wk_valid && wk_ok && !wk_queued;
+  assign wrec_go = is_wrec && hit && snp_ready;
+  assign wrec_wait = is_wrec && hit && !snp_ready;
+  assign wrec_end = is_wrec && !hit;
+
+  assign walk_valid = is_walk;
+  always_comb begin
+    if (!walk_cand) walk_res = WR_NONE;
+    else if (!wk_valid || !wk_ok) walk_res = WR_REFUSED;
+    else if (wk_queued) walk_res = WR_QUEUED;
+    else walk_res = WR_RECALLED;
+  end
   assign req_tid           = is_inst ? aux_tid : tid;
   assign inst_src          = ent_src[aux_tid];
   assign inst_clean_unique = ent_opcode[aux_tid] == OP_CLEAN_UNIQUE;
@@ -211,16 +247,17 @@ module hk_race_decide
   logic claimed;
   logic decided;
 
-  assign rc_valid    = is_req && vic_job && snp_ready;
-  assign cl_valid    = is_req && a_fill && alloc_kind == ALLOC_CLAIM;
-  assign park_valid  = is_req && a_fill && alloc_kind == ALLOC_NONE;
-  assign need_snp    = hit_job || vic_job;
-  assign retry_valid = (need_snp && !snp_ready) || (rc_valid && !rc_ok) || (cl_valid && !cl_ok);
-  assign claimed     = cl_valid && cl_ok;
-  assign decided     = (is_req || is_inst) && !retry_valid && !park_valid && !claimed;
-  assign replay      = retry_valid || park_valid;
-  assign inst_valid  = is_inst && decided;
-  assign vic_tid     = is_inst ? tid : rc_tid;
+  assign rc_valid = is_req && vic_job && snp_ready;
+  assign cl_valid = is_req && a_fill && alloc_kind == ALLOC_CLAIM;
+  assign park_valid = is_req && a_fill && alloc_kind == ALLOC_NONE;
+  assign need_snp = hit_job || vic_job;
+  assign retry_valid = (need_snp && !snp_ready) || (rc_valid && !rc_ok) || (cl_valid && !cl_ok)
+      || wrec_wait;
+  assign claimed = cl_valid && cl_ok;
+  assign decided = (is_req || is_inst) && !retry_valid && !park_valid && !claimed;
+  assign replay = retry_valid || park_valid;
+  assign inst_valid = is_inst && decided;
+  assign vic_tid = (is_inst || is_wrec) ? tid : rc_tid;
 
   // ---- Commit --------------------------------------------------------------
   logic       commit;
@@ -245,19 +282,21 @@ module hk_race_decide
     end
   end
 
-  assign wr_en       = decided && commit;
-  assign wr_way      = a_fill ? alloc_way : hit_way;
-  assign wr_entry    = entry;
-  assign hold_valid  = decided && (a_fill || (hit && !(commit && entry.state == DIR_I)));
-  assign hold_set    = line_set(line);
+  assign wr_en = (decided && commit) || walk_now || wrec_go;
+  assign wr_way = (a_fill || is_walk) ? alloc_way : hit_way;
+  assign wr_entry = (is_walk || is_wrec) ? '0 : entry;
+  assign hold_valid = decided && (a_fill || (hit && !(commit && entry.state == DIR_I)));
+  assign hold_set = line_set(line);
 
   // ---- Snoop job -----------------------------------------------------------
-  assign snp_valid   = hit_job || (vic_job && (is_inst || (rc_valid && rc_ok)));
-  assign snp_tid     = vic_job ? vic_tid : req_tid;
-  assign snp_kind    = !a_forward ? SNP_INV : read_shared ? SNP_FWD_S : SNP_FWD_U;
-  assign snp_targets = vic_job ? vic_targets : hit_targets;
-  assign snp_line    = vic_job ? alloc_line : line;
-  assign snp_fwd_id  = a_forward ? op_src : '0;
+  assign snp_valid   = hit_job || (vic_job && (is_inst || (rc_valid && rc_ok))) || walk_now || wrec_go;
+  assign snp_tid = (vic_job || is_walk || is_wrec) ? vic_tid : req_tid;
+  assign snp_kind = !a_forward ? SNP_INV : read_shared ? SNP_FWD_S : SNP_FWD_U;
+  assign snp_targets = (vic_job || is_walk) ? vic_targets : is_wrec ? holders(
+      hit_entry.state, hit_entry.sharers, hit_entry.owner
+  ) : hit_targets;
+  assign snp_line = (vic_job || is_walk) ? alloc_line : line;
+  assign snp_fwd_id = a_forward ? op_src : '0;
   assign snp_fwd_txn = a_forward ? ent_txn[tid] : '0;
 
   // ---- Memory reads --------------------------------------------------------
@@ -290,9 +329,10 @@ module hk_race_decide
 
   // ---- Progress set-up -----------------------------------------------------
   assign set_req         = decided;
-  assign set_recall      = decided && (is_inst || vic_job);
+  assign set_recall      = (decided && (is_inst || vic_job)) || walk_now || wrec_go || wrec_end;
   assign recall_tid      = vic_tid;
-  assign recall_job      = vic_job;
+  assign recall_job      = vic_job || walk_now || wrec_go;
+  assign owner_error     = decided && a_error;
   assign plan_need_data  = a_shared || a_inval || a_fill || atomic_read;
   assign plan_acks       = hit_job && !a_forward;
   assign plan_fwd        = a_forward;

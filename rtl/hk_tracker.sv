@@ -72,6 +72,7 @@ module hk_tracker
   set_t            claim_set_q[NUM_TRK];
   way_t            claim_way_q[NUM_TRK];
   tid_mask_t       inst_q;
+  tid_mask_t       walk_q;
   tid_t            aux_q      [NUM_TRK];
   ack_cnt_t        ack_q      [NUM_TRK];
   tid_mask_t       ack_zero_q;
@@ -80,6 +81,7 @@ module hk_tracker
   // which keeps the recall CAM off its enables. Nothing reads it earlier.
   tid_mask_t       rec_late_m;
   logic            rec_inst_q;
+  logic            rec_walk_q;
 
   trk_cnt_t        gen_free;
   logic            pend_v;
@@ -203,12 +205,17 @@ module hk_tracker
   logic      rc_ok;
   logic      cl_valid;
   logic      cl_ok;
+  logic      wk_hit;
+  logic      wk_now;
+  logic      wk_queue;
+  logic      rec_active;
+  logic      rec_behind;
   logic      rec_alloc;
   logic      link_to_recall;
   tid_t      head_next;
   logic      head_tail;
 
-  assign cam_line = trk.rc_valid ? trk.rc_line : trk.cl_line;
+  assign cam_line = trk.rc_valid ? trk.rc_line : trk.wk_valid ? trk.wk_line : trk.cl_line;
 
   always_comb begin
     head_next = '0;
@@ -229,15 +236,26 @@ module hk_tracker
   assign rc_ok          = trk.rc_valid & ~rc_hit & rec_avail;
   assign cl_valid       = trk.cl_valid;
   assign cl_ok          = cl_valid & ~trk.rc_valid & cl_head & rec_avail;
-  assign rec_alloc      = rc_ok | cl_ok;
+
+  // A walk recall starts at once on an idle line, or queues behind the head
+  // exactly as a claim does. A request allocated on an idle line in this cycle
+  // is not in the CAM yet, so it refuses both.
+  assign wk_hit         = |cam_match | (req_alloc & (req_line == trk.wk_line));
+  assign wk_now         = trk.wk_valid & ~wk_hit & rec_avail;
+  assign wk_queue       = trk.wk_valid & cl_head & rec_avail;
+  assign rec_active     = rc_ok | wk_now;
+  assign rec_behind     = cl_ok | wk_queue;
+  assign rec_alloc      = rec_active | rec_behind;
 
   // A request on the claimed line whose head is also its tail links behind the
   // new recall instead of the head.
-  assign link_to_recall = req_alloc & cl_ok & |(head_m & req_tail);
+  assign link_to_recall = req_alloc & rec_behind & |(head_m & req_tail);
 
   assign trk.rc_ok      = rc_ok;
   assign trk.rc_tid     = rec_tid;
   assign trk.cl_ok      = cl_ok;
+  assign trk.wk_ok      = wk_now | wk_queue;
+  assign trk.wk_queued  = wk_queue;
 
   // ---- Allocation pulse -----------------------------------------------------
   // A recall allocated with a request in one cycle pulses first, and the
@@ -308,6 +326,7 @@ module hk_tracker
       hold_v  <= '0;
       claim_v <= '0;
       inst_q  <= '0;
+      walk_q  <= '0;
       for (int i = 0; i < NUM_TRK; i++) begin
         next_q[i]  <= '0;
         phase_q[i] <= PH_WAIT;
@@ -329,13 +348,13 @@ module hk_tracker
         if (new_m[i]) begin
           tail_q[i] <= 1'b1;
         end else if (rec_m[i]) begin
-          if (rc_ok) begin
+          if (rec_active) begin
             tail_q[i] <= 1'b1;
           end else begin
             next_q[i] <= link_to_recall ? gen_lo : head_next;
             tail_q[i] <= ~link_to_recall & head_tail;
           end
-        end else if (cl_ok && head_m[i]) begin
+        end else if (rec_behind && head_m[i]) begin
           next_q[i] <= rec_tid;
           tail_q[i] <= 1'b0;
         end else if (req_alloc && req_tail[i]) begin
@@ -347,7 +366,7 @@ module hk_tracker
         if (new_m[i]) begin
           phase_q[i] <= req_hit ? PH_WAIT : (n_fire ? PH_ISSUED : PH_READY);
         end else if (rec_m[i]) begin
-          phase_q[i] <= rc_ok ? PH_ACTIVE : PH_WAIT;
+          phase_q[i] <= rec_active ? PH_ACTIVE : PH_WAIT;
         end else if (succ_m[i]) begin
           phase_q[i] <= PH_READY;
         end else if (take_m[i]) begin
@@ -374,6 +393,9 @@ module hk_tracker
 
         if (rec_late_m[i]) inst_q[i] <= rec_inst_q;
         else if (rel_m[i] || inst_m[i]) inst_q[i] <= 1'b0;
+
+        if (rec_late_m[i]) walk_q[i] <= rec_walk_q;
+        else if (rel_m[i]) walk_q[i] <= 1'b0;
       end
     end
   end
@@ -422,7 +444,10 @@ module hk_tracker
   end
 
   always_ff @(posedge clk) begin
-    if (rec_alloc) rec_inst_q <= cl_ok;
+    if (rec_alloc) begin
+      rec_inst_q <= cl_ok;
+      rec_walk_q <= wk_queue;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -484,6 +509,7 @@ module hk_tracker
   lk_op_t    next_op;
   lk_op_t    q_op_q;
   logic      next_inst;
+  logic      next_walk;
   tid_t      next_aux;
 
   hk_tracker_issue u_issue (
@@ -506,17 +532,20 @@ module hk_tracker
   always_comb begin
     next_op   = '0;
     next_inst = 1'b0;
+    next_walk = 1'b0;
     next_aux  = '0;
     for (int i = 0; i < NUM_TRK; i++) begin
       if (next_m[i]) begin
         next_inst      = next_inst | inst_q[i];
+        next_walk      = next_walk | walk_q[i];
         next_aux       = next_aux | aux_q[i];
         next_op.line   = next_op.line | line_q[i];
         next_op.opcode = opcode_e'(next_op.opcode | opcode_q[i]);
         next_op.src    = next_op.src | src_q[i];
       end
     end
-    next_op.kind = next_inst ? LK_INSTALL : LK_REQ;
+    next_op.kind = next_inst ? LK_INSTALL : next_walk ? LK_MAINT : LK_REQ;
+    next_op.mop  = next_walk ? MNT_RECALL : MNT_SCRUB;
     next_op.tid  = next_tid;
     if (next_inst) begin
       next_op.aux_tid   = next_aux;

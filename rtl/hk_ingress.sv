@@ -16,7 +16,8 @@ module hk_ingress
     output logic             [NUM_CH-1:0] in_crd_rtn,
            hk_req_if.src                  req,
            hk_evt_if.src                  evt,
-           hk_dbuf_wr_if.src              dbuf_wr
+           hk_dbuf_wr_if.src              dbuf_wr,
+           hk_err_if.src                  err
 );
 
   localparam int REQ_W = 1 + OPND_W + HDR_W;
@@ -39,6 +40,47 @@ module hk_ingress
     dat_opcode_ok = in_flit.opcode inside {OP_SNP_RESP_DATA, OP_FWD_ACK_DATA, OP_WRITE_DATA};
     req_bad = !req_opcode_ok || (line_slice(addr_line(in_flit.addr)) != slice_id);
   end
+
+  // ---- Error reports -------------------------------------------------------
+  // Bad opcodes on any channel, wrong slice bits on requests, and poisoned
+  // agent data, one record per data message on its beat 0.
+  logic     opcode_bad;
+  logic     slice_bad;
+  logic     poison_in;
+  logic     err_q;
+  err_rec_t err_rec_q;
+
+  always_comb begin
+    unique case (in_ch)
+      CH_REQ:  opcode_bad = !req_opcode_ok;
+      CH_RSP:  opcode_bad = !rsp_opcode_ok;
+      CH_DAT:  opcode_bad = !dat_opcode_ok;
+      default: opcode_bad = 1'b1;
+    endcase
+  end
+
+  assign slice_bad = (in_ch == CH_REQ) && (line_slice(addr_line(in_flit.addr)) != slice_id);
+  assign poison_in = (in_ch == CH_DAT) && in_flit.poison && !in_flit.beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) err_q <= 1'b0;
+    else err_q <= in_valid && (opcode_bad || slice_bad || poison_in);
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      err_rec_q           <= '0;
+      err_rec_q.cls       <= (opcode_bad || slice_bad) ? ERR_PROTO : ERR_POISON;
+      err_rec_q.detail    <= (slice_bad && !opcode_bad) ? PE_SLICE : PE_OPCODE;
+      err_rec_q.line      <= addr_line(in_flit.addr);
+      err_rec_q.set       <= line_set(addr_line(in_flit.addr));
+      err_rec_q.src_valid <= 1'b1;
+      err_rec_q.src       <= ERR_SRC_W'(in_flit.src);
+    end
+  end
+
+  assign err.valid = err_q;
+  assign err.rec   = err_rec_q;
 
   // ---- Request buffer ------------------------------------------------------
   // The head request sits in its own register, loaded from the FIFO or, when

@@ -10,6 +10,8 @@ module hk_mem
           hk_mem_if.mem     cmd,
           hk_dbuf_wr_if.src dbuf_wr,
           hk_dbuf_rd_if.src dbuf_rd,
+          hk_err_if.src     err,
+          hk_drain_if.src   drain,
 
     // ---- AXI4 master ------------------------------------------------------------
     output logic                 awvalid,
@@ -76,17 +78,18 @@ module hk_mem
 
   // ---- Read side -------------------------------------------------------------------
   line_t probe_line;
-  logic  probe_hit;
+  logic probe_hit;
   line_t head_line;
-  logic  head_hit;
-  logic  head_filled;
-  logic  head_poison;
-  logic  bypass_start;
-  logic  bypass_ok;
-  logic  bypass_hold;
-  beat_t bypass_rdata [BEATS];
-  logic  rd_err;
+  logic head_hit;
+  logic head_filled;
+  logic head_poison;
+  logic bypass_start;
+  logic bypass_ok;
+  logic bypass_hold;
+  beat_t bypass_rdata[BEATS];
+  logic rd_err;
   line_t rd_err_line;
+  logic [4:0] rd_err_id;
 
   hk_mem_rd u_rd (
       .clk         (clk),
@@ -104,6 +107,7 @@ module hk_mem
       .rd_poison   (cmd.rd_poison),
       .rd_err      (rd_err),
       .rd_err_line (rd_err_line),
+      .rd_err_id   (rd_err_id),
       .probe_line  (probe_line),
       .probe_hit   (probe_hit),
       .head_line   (head_line),
@@ -145,6 +149,8 @@ module hk_mem
       .wr_posted_tid(cmd.wr_posted_tid),
       .wr_err_event (wr_err_event),
       .wr_err_line  (wr_err_line),
+      .wb_pending   (drain.pending),
+      .wb_retire    (drain.retire),
       .dbuf_rd      (dbuf_rd),
       .probe_line   (probe_line),
       .probe_hit    (probe_hit),
@@ -185,12 +191,28 @@ module hk_mem
     end
   end
 
+  logic [3:0] wr_err_pend_id;
+
   always_ff @(posedge clk) begin
-    if (wr_err_event) wr_err_pend_line <= wr_err_line;
+    if (wr_err_event) begin
+      wr_err_pend_line <= wr_err_line;
+      wr_err_pend_id   <= bid;
+    end
   end
 
   assign cmd.rd_err   = rd_err;
   assign cmd.wr_err   = wr_err_pend && !rd_err;
   assign cmd.err_line = rd_err ? rd_err_line : wr_err_pend_line;
+
+  always_comb begin
+    err.rec           = '0;
+    err.rec.cls       = rd_err ? ERR_MEM_RD : ERR_MEM_WR;
+    err.rec.line      = cmd.err_line;
+    err.rec.set       = line_set(cmd.err_line);
+    err.rec.src_valid = 1'b1;
+    err.rec.src       = rd_err ? ERR_SRC_W'(rd_err_id) : ERR_SRC_W'(wr_err_pend_id);
+  end
+
+  assign err.valid = cmd.rd_err || cmd.wr_err;
 
 endmodule

@@ -9,19 +9,20 @@ module hk_mem_rd
     input logic rst_n,
 
     // ---- Read commands --------------------------------------------------------
-    input  logic  rd0_valid,
-    input  tid_t  rd0_tid,
-    input  line_t rd0_line,
-    input  logic  rd1_valid,
-    input  tid_t  rd1_tid,
-    input  line_t rd1_line,
-    input  logic  drop_valid,
-    input  tid_t  drop_tid,
-    output logic  rd_done,
-    output tid_t  rd_done_tid,
-    output logic  rd_poison,
-    output logic  rd_err,
+    input logic rd0_valid,
+    input tid_t rd0_tid,
+    input line_t rd0_line,
+    input logic rd1_valid,
+    input tid_t rd1_tid,
+    input line_t rd1_line,
+    input logic drop_valid,
+    input tid_t drop_tid,
+    output logic rd_done,
+    output tid_t rd_done_tid,
+    output logic rd_poison,
+    output logic rd_err,
     output line_t rd_err_line,
+    output logic [4:0] rd_err_id,
 
     // ---- Write buffer lookups -------------------------------------------------
     output line_t probe_line,
@@ -601,7 +602,10 @@ module hk_mem_rd
       rd_done_tid <= finish_tid;
       rd_poison   <= st_fin_poison[st_head];
     end
-    if (mem_free) rd_err_line <= slot_line[head_slot];
+    if (mem_free) begin
+      rd_err_line <= slot_line[head_slot];
+      rd_err_id   <= 5'(head_slot);
+    end
   end
 
 endmodule

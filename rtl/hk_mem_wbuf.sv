@@ -9,14 +9,16 @@ module hk_mem_wbuf
     input logic rst_n,
 
     // ---- Write commands -------------------------------------------------------
-    input  logic  wr_valid,
-    output logic  wr_ready,
-    input  tid_t  wr_tid,
-    input  line_t wr_line,
-    output logic  wr_posted,
-    output tid_t  wr_posted_tid,
-    output logic  wr_err_event,
+    input logic wr_valid,
+    output logic wr_ready,
+    input tid_t wr_tid,
+    input line_t wr_line,
+    output logic wr_posted,
+    output tid_t wr_posted_tid,
+    output logic wr_err_event,
     output line_t wr_err_line,
+    output logic [15:0] wb_pending,
+    output logic [15:0] wb_retire,
 
     // ---- Data buffer ------------------------------------------------------------
     hk_dbuf_rd_if.src dbuf_rd,
@@ -346,6 +348,10 @@ module hk_mem_wbuf
   end
 
   assign b_hot = entry_mask_t'(1) << bid;
+
+  // ---- Occupancy for walk completion ----------------------------------------------------
+  assign wb_pending = entry_valid;
+  assign wb_retire = b_fire ? b_hot : '0;
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin

@@ -14,6 +14,8 @@ rtl/if/hk_msg_if.sv
 rtl/if/hk_mem_if.sv
 rtl/if/hk_atom_if.sv
 rtl/if/hk_err_if.sv
+rtl/if/hk_maint_if.sv
+rtl/if/hk_drain_if.sv
 rtl/hk_sram.sv
 rtl/hk_fifo.sv
 rtl/hk_secded_enc.sv
@@ -39,4 +41,9 @@ rtl/hk_dbuf.sv
 rtl/hk_atomic_alu.sv
 rtl/hk_atomic.sv
 rtl/hk_egress.sv
+rtl/hk_maint_apb.sv
+rtl/hk_maint_log.sv
+rtl/hk_maint_walk.sv
+rtl/hk_maint_scrub.sv
+rtl/hk_maint.sv
 rtl/hk_top.sv

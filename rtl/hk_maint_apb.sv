@@ -1,0 +1,233 @@
+// ============================================================================
+// hk_maint_apb.sv  Maintenance APB slave and register decode
+// ============================================================================
+
+module hk_maint_apb
+  import hk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // ---- APB ----------------------------------------------------------------
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [11:0] paddr,
+    input  logic [31:0] pwdata,
+    output logic [31:0] prdata,
+    output logic        pready,
+    output logic        pslverr,
+
+    // ---- Configuration registers ----------------------------------------------
+    output logic         scrub_enable,
+    output logic  [23:0] scrub_interval,
+    output addr_t        walk_start,
+    output addr_t        walk_end,
+
+    // ---- Write strobes --------------------------------------------------------
+    output logic        walk_cmd,
+    output logic        walk_range,
+    output logic        walk_sweep,
+    output logic        walk_clear,
+    output logic        flush_done,
+    output logic        err_status_clear,
+    output logic        err_enable_write,
+    output logic        err_pop,
+    output logic        err_clear,
+    output logic [31:0] write_data,
+
+    // ---- Read values ----------------------------------------------------------
+    input logic [               31:0] scrub_status,
+    input logic [               31:0] walk_status,
+    input logic [               31:0] walk_progress,
+    input logic [               31:0] walk_recalls,
+    input logic [               31:0] fence_seq,
+    input logic [NUM_ERR_CLASSES-1:0] err_status,
+    input logic [NUM_ERR_CLASSES-1:0] err_enable,
+    input logic [               31:0] err_queue,
+    input logic [               31:0] err_head     [              4],
+    input logic [      ERR_CNT_W-1:0] err_count    [NUM_ERR_CLASSES]
+);
+
+  // ---- Register addresses -----------------------------------------------------
+  localparam int WORD_ADDR_W = 10;
+
+  typedef logic [WORD_ADDR_W-1:0] word_addr_t;
+
+  localparam word_addr_t A_ID = word_addr_t'('h000 >> 2);
+  localparam word_addr_t A_CONFIG = word_addr_t'('h004 >> 2);
+  localparam word_addr_t A_SCRUB_CTRL = word_addr_t'('h010 >> 2);
+  localparam word_addr_t A_SCRUB_INTERVAL = word_addr_t'('h014 >> 2);
+  localparam word_addr_t A_SCRUB_STATUS = word_addr_t'('h018 >> 2);
+  localparam word_addr_t A_WALK_START_LO = word_addr_t'('h020 >> 2);
+  localparam word_addr_t A_WALK_START_HI = word_addr_t'('h024 >> 2);
+  localparam word_addr_t A_WALK_END_LO = word_addr_t'('h028 >> 2);
+  localparam word_addr_t A_WALK_END_HI = word_addr_t'('h02C >> 2);
+  localparam word_addr_t A_WALK_CMD = word_addr_t'('h030 >> 2);
+  localparam word_addr_t A_WALK_STATUS = word_addr_t'('h034 >> 2);
+  localparam word_addr_t A_WALK_PROGRESS = word_addr_t'('h038 >> 2);
+  localparam word_addr_t A_WALK_RECALLS = word_addr_t'('h03C >> 2);
+  localparam word_addr_t A_FENCE_SEQ = word_addr_t'('h040 >> 2);
+  localparam word_addr_t A_FLUSH_DONE = word_addr_t'('h044 >> 2);
+  localparam word_addr_t A_ERR_STATUS = word_addr_t'('h080 >> 2);
+  localparam word_addr_t A_ERR_ENABLE = word_addr_t'('h084 >> 2);
+  localparam word_addr_t A_ERR_QUEUE = word_addr_t'('h088 >> 2);
+  localparam word_addr_t A_ERR_POP = word_addr_t'('h08C >> 2);
+  localparam word_addr_t A_ERR_CLEAR = word_addr_t'('h090 >> 2);
+  localparam word_addr_t A_ERR_HEAD = word_addr_t'('h0A0 >> 2);
+  localparam word_addr_t A_ERR_COUNT = word_addr_t'('h0C0 >> 2);
+
+  // ---- Identification -------------------------------------------------------------
+  localparam logic [15:0] ID_MAGIC = 16'h484E;
+  localparam logic [7:0] ID_VERSION = 8'h01;
+  localparam logic [31:0] ID_VALUE = {ID_MAGIC, ID_VERSION, 7'd0, LP64};
+  localparam logic [31:0] CONFIG_VALUE = {
+    4'(ERR_LOG_DEPTH), 4'(NUM_RECALL_TRK), 8'(NUM_TRK), 4'(SET_W), 4'(WAYS), 8'(NUM_AGENTS)
+  };
+
+  localparam int ADDR_HI_W = ADDR_W - 32;
+
+  // ---- Decode -----------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    ACC_NONE = 3'd0,
+    ACC_RO   = 3'd1,
+    ACC_RW   = 3'd2,
+    ACC_WO   = 3'd3,
+    ACC_W1C  = 3'd4
+  } access_e;
+
+  word_addr_t word;
+  access_e    access;
+  logic       aligned;
+  logic       access_phase;
+  logic       write_now;
+  logic       write_error;
+  logic       read_error;
+
+  assign word         = paddr[11:2];
+  assign aligned      = paddr[1:0] == 2'b00;
+  assign access_phase = psel && penable;
+
+  always_comb begin
+    access = ACC_NONE;
+    if (aligned) begin
+      unique case (word)
+        A_ID, A_CONFIG, A_SCRUB_STATUS, A_WALK_STATUS, A_WALK_PROGRESS, A_WALK_RECALLS,
+        A_FENCE_SEQ, A_ERR_QUEUE:
+        access = ACC_RO;
+        A_SCRUB_CTRL, A_SCRUB_INTERVAL, A_WALK_START_LO, A_WALK_START_HI, A_WALK_END_LO,
+        A_WALK_END_HI, A_ERR_ENABLE:
+        access = ACC_RW;
+        A_WALK_CMD, A_FLUSH_DONE, A_ERR_POP, A_ERR_CLEAR: access = ACC_WO;
+        A_ERR_STATUS: access = ACC_W1C;
+        default: begin
+          if (word >= A_ERR_HEAD && word < A_ERR_HEAD + word_addr_t'(4)) access = ACC_RO;
+          if (word >= A_ERR_COUNT && word < A_ERR_COUNT + word_addr_t'(NUM_ERR_CLASSES))
+            access = ACC_RO;
+        end
+      endcase
+    end
+  end
+
+  // A walk command is refused while a walk runs or when it names both walks.
+  logic cmd_refused;
+
+  assign cmd_refused      = (word == A_WALK_CMD) && (walk_status[0] || (pwdata[0] && pwdata[1]));
+  assign write_error      = (access == ACC_NONE) || (access == ACC_RO) || cmd_refused;
+  assign read_error       = access == ACC_NONE;
+  assign write_now        = rst_n && access_phase && pwrite && !write_error;
+
+  // ---- Strobes ------------------------------------------------------------------------
+  assign walk_cmd         = write_now && word == A_WALK_CMD && (pwdata[0] || pwdata[1]);
+  assign walk_range       = pwdata[0];
+  assign walk_sweep       = pwdata[1];
+  assign walk_clear       = pwdata[2];
+  assign flush_done       = write_now && word == A_FLUSH_DONE;
+  assign err_status_clear = write_now && word == A_ERR_STATUS;
+  assign err_enable_write = write_now && word == A_ERR_ENABLE;
+  assign err_pop          = write_now && word == A_ERR_POP;
+  assign err_clear        = write_now && word == A_ERR_CLEAR;
+  assign write_data       = pwdata;
+
+  // ---- Configuration registers ----------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_enable   <= 1'b0;
+      scrub_interval <= 24'h010000;
+      walk_start     <= '0;
+      walk_end       <= '0;
+    end else if (write_now) begin
+      unique case (word)
+        A_SCRUB_CTRL:     scrub_enable <= pwdata[0];
+        A_SCRUB_INTERVAL: scrub_interval <= pwdata[23:0];
+        A_WALK_START_LO:  walk_start[31:LINE_OFS_W] <= pwdata[31:LINE_OFS_W];
+        A_WALK_START_HI:  walk_start[ADDR_W-1:32] <= pwdata[ADDR_HI_W-1:0];
+        A_WALK_END_LO:    walk_end[31:LINE_OFS_W] <= pwdata[31:LINE_OFS_W];
+        A_WALK_END_HI:    walk_end[ADDR_W-1:32] <= pwdata[ADDR_HI_W-1:0];
+        default:          ;
+      endcase
+    end
+  end
+
+  // ---- Read data --------------------------------------------------------------------------
+  // Every read takes one wait state: the data is registered in the first access
+  // cycle and returned in the second.
+  logic [31:0] read_value;
+  logic [31:0] read_data_q;
+  logic        read_error_q;
+  logic        read_done_q;
+
+  always_comb begin
+    read_value = '0;
+    unique case (word)
+      A_ID:             read_value = ID_VALUE;
+      A_CONFIG:         read_value = CONFIG_VALUE;
+      A_SCRUB_CTRL:     read_value = {31'd0, scrub_enable};
+      A_SCRUB_INTERVAL: read_value = {8'd0, scrub_interval};
+      A_SCRUB_STATUS:   read_value = scrub_status;
+      A_WALK_START_LO:  read_value = {walk_start[31:LINE_OFS_W], {LINE_OFS_W{1'b0}}};
+      A_WALK_START_HI:  read_value = {{(32 - ADDR_HI_W) {1'b0}}, walk_start[ADDR_W-1:32]};
+      A_WALK_END_LO:    read_value = {walk_end[31:LINE_OFS_W], {LINE_OFS_W{1'b0}}};
+      A_WALK_END_HI:    read_value = {{(32 - ADDR_HI_W) {1'b0}}, walk_end[ADDR_W-1:32]};
+      A_WALK_STATUS:    read_value = walk_status;
+      A_WALK_PROGRESS:  read_value = walk_progress;
+      A_WALK_RECALLS:   read_value = walk_recalls;
+      A_FENCE_SEQ:      read_value = fence_seq;
+      A_ERR_STATUS:     read_value = 32'(err_status);
+      A_ERR_ENABLE:     read_value = 32'(err_enable);
+      A_ERR_QUEUE:      read_value = err_queue;
+      default: begin
+        for (int k = 0; k < 4; k++) begin
+          if (word == A_ERR_HEAD + word_addr_t'(k)) read_value = err_head[k];
+        end
+        for (int c = 0; c < NUM_ERR_CLASSES; c++) begin
+          if (word == A_ERR_COUNT + word_addr_t'(c)) read_value = 32'(err_count[c]);
+        end
+      end
+    endcase
+    if (!aligned) read_value = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_done_q  <= 1'b0;
+      read_data_q  <= '0;
+      read_error_q <= 1'b0;
+    end else begin
+      read_done_q  <= access_phase && !pwrite && !read_done_q;
+      read_data_q  <= read_error ? '0 : read_value;
+      read_error_q <= read_error;
+    end
+  end
+
+  // ---- Response ---------------------------------------------------------------------------
+  // PREADY is held low in reset, so no transfer completes while the unit is
+  // reset. Writes complete in their first access cycle.
+  assign pready  = rst_n && access_phase && (pwrite || read_done_q);
+  assign pslverr = pready && (pwrite ? write_error : read_error_q);
+  assign prdata  = (pready && !pwrite) ? read_data_q : '0;
+
+  logic unused_addr;
+  assign unused_addr = ^{walk_start[LINE_OFS_W-1:0], walk_end[LINE_OFS_W-1:0]};
+
+endmodule

@@ -65,7 +65,7 @@ module hk_top
     input  logic                 mem_ruser,
 
     // ---- I/O slave, AXI4 ----------------------------------------------------
-    // The I/O and maintenance units are not built, so their inputs are unread.
+    // The I/O unit is not built, so its inputs are unread.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 io_awvalid,
     output logic                 io_awready,
@@ -138,6 +138,14 @@ module hk_top
   hk_dbuf_rd_if dbuf_rd_out_bus ();
   hk_dbuf_rd_if dbuf_rd_mem_bus ();
   hk_dbuf_rd_if dbuf_rd_atom_bus ();
+  hk_maint_if maint_bus ();
+  hk_drain_if drain_bus ();
+  hk_err_if err_corr_bus ();
+  hk_err_if err_fence_bus ();
+  hk_err_if err_mem_bus ();
+  hk_err_if err_in_bus ();
+  hk_err_if err_owner_bus ();
+  hk_err_if err_stray_bus ();
 
   logic init_done;
   logic alloc_valid;
@@ -156,7 +164,8 @@ module hk_top
       .in_crd_rtn(lnk_in_crd_rtn),
       .req       (req_bus.src),
       .evt       (evt_bus.src),
-      .dbuf_wr   (dbuf_wr_in_bus.src)
+      .dbuf_wr   (dbuf_wr_in_bus.src),
+      .err       (err_in_bus.src)
   );
 
   // ---- Trackers and Retry -----------------------------------------------------
@@ -182,6 +191,9 @@ module hk_top
       .decide   (decide_bus.pipe),
       .commit   (commit_bus.pipe),
       .mem      (mem_bus.pipe),
+      .maint    (maint_bus.pipe),
+      .err_corr (err_corr_bus.src),
+      .err_fence(err_fence_bus.src),
       .init_done(init_done)
   );
 
@@ -198,7 +210,9 @@ module hk_top
       .rsp_out    (rsp_race_bus.src),
       .dat_out    (dat_race_bus.src),
       .mem        (mem_bus.race),
-      .atom       (atom_bus.race)
+      .atom       (atom_bus.race),
+      .maint      (maint_bus.race),
+      .err_owner  (err_owner_bus.src)
   );
 
   // ---- Snoops -------------------------------------------------------------------
@@ -216,6 +230,8 @@ module hk_top
       .cmd    (mem_bus.mem),
       .dbuf_wr(dbuf_wr_mem_bus.src),
       .dbuf_rd(dbuf_rd_mem_bus.src),
+      .err    (err_mem_bus.src),
+      .drain  (drain_bus.src),
       .awvalid(mem_awvalid),
       .awready(mem_awready),
       .awid   (mem_awid),
@@ -296,23 +312,47 @@ module hk_top
       .out_crd_rtn(lnk_out_crd_rtn)
   );
 
-  // ---- I/O slave and maintenance port ----------------------------------------------
-  // The I/O and maintenance units are not built yet: the slave accepts nothing
-  // and every APB access completes with PSLVERR.
-  assign io_awready  = 1'b0;
-  assign io_wready   = 1'b0;
-  assign io_bvalid   = 1'b0;
-  assign io_bid      = '0;
-  assign io_bresp    = 2'b00;
-  assign io_arready  = 1'b0;
-  assign io_rvalid   = 1'b0;
-  assign io_rid      = '0;
-  assign io_rdata    = '0;
-  assign io_rresp    = 2'b00;
-  assign io_rlast    = 1'b0;
-  assign apb_prdata  = '0;
-  assign apb_pready  = 1'b1;
-  assign apb_pslverr = 1'b1;
-  assign irq         = 1'b0;
+  // ---- Maintenance port -------------------------------------------------------------
+  // Stray and wrong-sender responses are reported by hk_race once it has the
+  // check, through err_stray_bus. Until then that source stays quiet.
+  assign err_stray_bus.valid = 1'b0;
+  assign err_stray_bus.rec   = '0;
+
+  hk_maint u_maint (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slice_id (slice_id),
+      .psel     (apb_psel),
+      .penable  (apb_penable),
+      .pwrite   (apb_pwrite),
+      .paddr    (apb_paddr),
+      .pwdata   (apb_pwdata),
+      .prdata   (apb_prdata),
+      .pready   (apb_pready),
+      .pslverr  (apb_pslverr),
+      .irq      (irq),
+      .walk     (maint_bus.maint),
+      .drain    (drain_bus.dst),
+      .err_corr (err_corr_bus.dst),
+      .err_fence(err_fence_bus.dst),
+      .err_mem  (err_mem_bus.dst),
+      .err_in   (err_in_bus.dst),
+      .err_owner(err_owner_bus.dst),
+      .err_stray(err_stray_bus.dst)
+  );
+
+  // ---- I/O slave ---------------------------------------------------------------------
+  // The I/O unit is not built yet: the slave accepts nothing.
+  assign io_awready = 1'b0;
+  assign io_wready  = 1'b0;
+  assign io_bvalid  = 1'b0;
+  assign io_bid     = '0;
+  assign io_bresp   = 2'b00;
+  assign io_arready = 1'b0;
+  assign io_rvalid  = 1'b0;
+  assign io_rid     = '0;
+  assign io_rdata   = '0;
+  assign io_rresp   = 2'b00;
+  assign io_rlast   = 1'b0;
 
 endmodule

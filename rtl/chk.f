@@ -8,4 +8,5 @@ rtl/chk/hk_dir_pipe_chk.sv
 rtl/chk/hk_tracker_chk.sv
 rtl/chk/hk_retry_chk.sv
 rtl/chk/hk_race_chk.sv
+rtl/chk/hk_maint_chk.sv
 rtl/chk/hk_bind.sv

@@ -91,3 +91,20 @@ bind hk_tracker hk_tracker_chk u_chk (
 bind hk_retry hk_retry_chk u_chk (.*);
 
 bind hk_race hk_race_chk u_chk (.*);
+
+bind hk_maint hk_maint_chk u_chk (
+    .*,
+    .pass_valid (walk.valid),
+    .pass_take  (walk.take),
+    .walk_busy  (walk_status[0]),
+    .walk_done  (walk_status[1]),
+    .walk_offer (u_walk.state == u_walk.WS_OFFER || scrub_valid),
+    .walk_result(u_walk.state == u_walk.WS_RESULT),
+    .walk_idle  (u_walk.state == u_walk.WS_IDLE),
+    .walk_drain (u_walk.state == u_walk.WS_DRAIN),
+    .res_q      (u_walk.res_q),
+    .walk_trk   (u_walk.walk_trk),
+    .drain_wait (u_walk.drain_wait),
+    .wb_pending (drain.pending),
+    .skip       (u_walk.skip)
+);

@@ -23,6 +23,7 @@ module hk_mem_rd
     output logic  rd_poison,
     output logic  rd_err,
     output line_t rd_err_line,
+    output logic [4:0] rd_err_id,
 
     // ---- Write buffer lookups -------------------------------------------------
     output line_t probe_line,
@@ -598,7 +599,10 @@ module hk_mem_rd
       rd_done_tid <= finish_tid;
       rd_poison   <= st_fin_poison[st_head];
     end
-    if (mem_free) rd_err_line <= slot_line[head_slot];
+    if (mem_free) begin
+      rd_err_line <= slot_line[head_slot];
+      rd_err_id   <= 5'(head_slot);
+    end
   end
 
 endmodule

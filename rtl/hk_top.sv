@@ -65,9 +65,6 @@ module hk_top
     input  logic                 mem_ruser,
 
     // ---- I/O slave, AXI4 ----------------------------------------------------
-    // The maintenance unit is not built, and the I/O slave ignores AxLOCK,
-    // AxCACHE and AxPROT, so those inputs are unread.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 io_awvalid,
     output logic                 io_awready,
     input  logic  [ IO_ID_W-1:0] io_awid,
@@ -75,9 +72,13 @@ module hk_top
     input  logic  [         7:0] io_awlen,
     input  logic  [         2:0] io_awsize,
     input  logic  [         1:0] io_awburst,
+    // Exclusives are served as normal accesses, cache and protection are
+    // ignored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 io_awlock,
     input  logic  [         3:0] io_awcache,
     input  logic  [         2:0] io_awprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 io_wvalid,
     output logic                 io_wready,
     input  beat_t                io_wdata,
@@ -94,9 +95,13 @@ module hk_top
     input  logic  [         7:0] io_arlen,
     input  logic  [         2:0] io_arsize,
     input  logic  [         1:0] io_arburst,
+    // Exclusives are served as normal accesses, cache and protection are
+    // ignored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 io_arlock,
     input  logic  [         3:0] io_arcache,
     input  logic  [         2:0] io_arprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                 io_rvalid,
     input  logic                 io_rready,
     output logic  [ IO_ID_W-1:0] io_rid,
@@ -114,7 +119,6 @@ module hk_top
     output logic        apb_pready,
     output logic        apb_pslverr,
     output logic        irq
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ---- Unit connections -----------------------------------------------------
@@ -143,6 +147,14 @@ module hk_top
   hk_ioev_if io_race_bus ();
   hk_dbuf_wr_if dbuf_wr_io_bus ();
   hk_dbuf_rd_if dbuf_rd_io_bus ();
+  hk_maint_if maint_bus ();
+  hk_drain_if drain_bus ();
+  hk_err_if err_corr_bus ();
+  hk_err_if err_fence_bus ();
+  hk_err_if err_mem_bus ();
+  hk_err_if err_in_bus ();
+  hk_err_if err_owner_bus ();
+  hk_err_if err_stray_bus ();
 
   logic init_done;
   logic alloc_valid;
@@ -161,7 +173,8 @@ module hk_top
       .in_crd_rtn(lnk_in_crd_rtn),
       .req       (req_bus.src),
       .evt       (evt_bus.src),
-      .dbuf_wr   (dbuf_wr_in_bus.src)
+      .dbuf_wr   (dbuf_wr_in_bus.src),
+      .err       (err_in_bus.src)
   );
 
   // ---- Trackers and Retry -----------------------------------------------------
@@ -188,6 +201,9 @@ module hk_top
       .decide   (decide_bus.pipe),
       .commit   (commit_bus.pipe),
       .mem      (mem_bus.pipe),
+      .maint    (maint_bus.pipe),
+      .err_corr (err_corr_bus.src),
+      .err_fence(err_fence_bus.src),
       .init_done(init_done)
   );
 
@@ -205,7 +221,9 @@ module hk_top
       .dat_out    (dat_race_bus.src),
       .mem        (mem_bus.race),
       .atom       (atom_bus.race),
-      .io         (io_race_bus.race)
+      .io         (io_race_bus.race),
+      .maint      (maint_bus.race),
+      .err_owner  (err_owner_bus.src)
   );
 
   // ---- Snoops -------------------------------------------------------------------
@@ -224,6 +242,8 @@ module hk_top
       .trk    (trk_bus.mem),
       .dbuf_wr(dbuf_wr_mem_bus.src),
       .dbuf_rd(dbuf_rd_mem_bus.src),
+      .err    (err_mem_bus.src),
+      .drain  (drain_bus.src),
       .awvalid(mem_awvalid),
       .awready(mem_awready),
       .awid   (mem_awid),
@@ -349,12 +369,34 @@ module hk_top
       .rlast    (io_rlast)
   );
 
-  // ---- Maintenance port ------------------------------------------------------------
-  // The maintenance unit is not built yet: every APB access completes with
-  // PSLVERR.
-  assign apb_prdata  = '0;
-  assign apb_pready  = 1'b1;
-  assign apb_pslverr = 1'b1;
-  assign irq         = 1'b0;
+  // ---- Maintenance port -------------------------------------------------------------
+  // Stray and wrong-sender responses are reported by hk_race once it has the
+  // check, through err_stray_bus. Until then that source stays quiet.
+  assign err_stray_bus.valid = 1'b0;
+  assign err_stray_bus.rec   = '0;
+
+  hk_maint u_maint (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slice_id (slice_id),
+      .psel     (apb_psel),
+      .penable  (apb_penable),
+      .pwrite   (apb_pwrite),
+      .paddr    (apb_paddr),
+      .pwdata   (apb_pwdata),
+      .prdata   (apb_prdata),
+      .pready   (apb_pready),
+      .pslverr  (apb_pslverr),
+      .irq      (irq),
+      .walk     (maint_bus.maint),
+      .drain    (drain_bus.dst),
+      .err_corr (err_corr_bus.dst),
+      .err_fence(err_fence_bus.dst),
+      .err_mem  (err_mem_bus.dst),
+      .err_in   (err_in_bus.dst),
+      .err_owner(err_owner_bus.dst),
+      .err_stray(err_stray_bus.dst)
+  );
+
 
 endmodule

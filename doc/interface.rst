@@ -600,13 +600,56 @@ the interrupt is not built in this release.
    Bad request opcode or wrong slice bits      Comp with err set, no tracker, no state change
    ReadShared, ReadUnique or CleanUnique       Comp with err set, no state change, no CompAck expected
    from the recorded E owner
-   Response or data no tracker expects         Dropped, its credit returned
+   Response or data no tracker expects, or     Dropped, its credit returned, reported as a protocol error
+   from a sender its tracker does not expect   (section 13.1)
    ==========================================  ==============================================================
 
 A fenced way cannot be cleared safely while any agent may hold a line it
 tracked, because the lost tag leaves no way to snoop those copies. Misses in a
 fenced set are therefore never installed, so no later request is served stale
 data as good.
+
+Sender checks
+-------------
+
+A response or data message is taken only when the tracker named by its
+``htid`` waits for that message and its ``src`` is an agent the tracker
+expects it from. The table below gives the expected senders.
+
+.. table:: Expected senders
+
+   ===============================  ==========================================================
+   Message                          Taken from
+   ===============================  ==========================================================
+   CompAck, WriteData               The tracker's requester
+   FwdAck, FwdAckData               The owner that the tracker's forwarding snoop went to
+   SnpResp, SnpRespData             An agent that the tracker's SnpInv went to, while the
+                                    tracker's ack count is not zero
+   ===============================  ==========================================================
+
+Any other response or data message is dropped before it changes any state or
+data, its credit is returned, and it is reported to the error log as a
+protocol error with its line and ``src``. The report says *stray* when the
+tracker waits for no such message and *sender* when it waits for one from
+another agent. A data message is reported once, by its beat 0.
+
+The home does not keep, for every tracker, the set of agents it snooped and
+that have not answered, which would take one bit per tracker and agent. Each
+tracker keeps the agent of a snoop that went to one agent only, and for an
+invalidation of several agents the groups of four agents (eight in LP64) that
+it went to. Answers are counted against the ack count. A forward, an owner's
+recall and an invalidation of a single sharer are therefore checked exactly,
+and a second answer from their agent is dropped once the count is zero. An
+invalidation of several sharers has these limits:
+
+* A SnpResp or SnpRespData from an agent that was not snooped but shares a
+  group with one that was is taken.
+* A second answer from a snooped agent is taken while other answers are still
+  owed.
+
+Each such message takes the place of an answer still owed, so the tracker can
+end its wait before that answer arrives. Only an agent that breaks the agent
+rules of section 8 sends one.
 
 LP64 variant
 ============

@@ -101,8 +101,7 @@ gives what each one covers and its result on this release.
                      undriven or multiply driven net
    ``make test``     The unit testbenches of hk_tracker with hk_retry and of hk_dir_pipe, and the
                      top-level testbench against the C reference model, on fixed seeds under Verilator,
-                     with a subset also under the second simulator. One test fails and is listed
-                     below
+                     with a subset also under the second simulator. Every listed test passes
    ``make mutants``  30 one-line deliberate faults applied to copies of the RTL
                      (``dv/mutants/mutants.tsv``): 25 killed, 2 waived as equivalent,
                      3 open and listed below
@@ -148,9 +147,10 @@ a weakness found by review, with its reason.
    5    The maintenance unit is not built: no APB registers, error log, interrupt, range
         clean-and-invalidate, sweep or scrub. A double-bit filter error gives the poisoned
         response that the requirements ask for, but no log entry.
-   6    A response or data message whose htid names a live tracker is taken as that
-        tracker's own, whatever its sender (``top/stray_live``, failing). Only an agent
-        that breaks the protocol sends one.
+   6    The sender checks on responses and data keep the target groups of an invalidation
+        of several sharers, not each agent. A stray answer from an agent in a snooped group,
+        or a second answer from a snooped agent, is taken and can end the wait early. Only an
+        agent that breaks the protocol sends one.
    7    The formal proofs, the coverage measurement and the layout (``make pnr``) are not
         done in this release.
    8    The snoop job store (64 jobs, 5,696 bits) is kept in flip-flops outside the RAM

@@ -118,7 +118,8 @@ module hk_ingress
   assign evt.rsp_hdr   = rsp_hdr_q;
 
   // ---- Data buffer ---------------------------------------------------------
-  // Beats for a tracker that expects no data are dropped at the head. Kept
+  // Beats that no tracker expects from their sender are dropped at the head,
+  // which hk_race judges and may hold off while it reports a drop. Kept
   // beats pass through a two-entry stage in front of hk_dbuf, so a buffer slot
   // and its credit are freed whatever the data buffer's arbitration does.
   localparam int STAGE_W = DATA_W + HDR_W;
@@ -154,17 +155,13 @@ module hk_ingress
       .full     (dat_full)
   );
 
-  // Only the tracker index of the head is read here; the stage takes the rest
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_head;
-  assign unused_head   = ^dat_head_hdr;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign dat_head_hdr  = flit_hdr_t'(dat_head[HDR_W-1:0]);
+  assign dat_head_hdr = flit_hdr_t'(dat_head[HDR_W-1:0]);
   assign dat_head_keep = dat_head[DAT_W-1];
-  assign dat_keep      = dat_head_keep && evt.dat_ok[dat_head_hdr.htid];
-  assign dat_pop       = !dat_empty && (!dat_keep || !stage_full);
-  assign stage_push    = dat_pop && dat_keep;
+  assign evt.probe_valid = !dat_empty && dat_head_keep;
+  assign evt.probe_hdr = dat_head_hdr;
+  assign dat_keep = dat_head_keep && evt.dat_keep;
+  assign dat_pop = !dat_empty && (dat_keep ? !stage_full : !(dat_head_keep && evt.dat_hold));
+  assign stage_push = dat_pop && dat_keep;
 
   hk_fifo #(
       .WIDTH(STAGE_W),

@@ -16,7 +16,8 @@ module hk_race
           hk_msg_if.src     rsp_out,
           hk_msg_if.src     dat_out,
           hk_mem_if.race    mem,
-          hk_atom_if.race   atom
+          hk_atom_if.race   atom,
+          hk_err_if.src     err_out
 );
 
   function automatic tid_mask_t tid_bit(logic valid, tid_t tid);
@@ -121,11 +122,12 @@ module hk_race
   logic      unused_tracker;
   tid_mask_t busy;
   tid_mask_t sending;
+  tid_mask_t dat_ok;
   tid_mask_t snp_done;
   tid_mask_t drop_grant;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_lookup = ^{decide.op.claim_way, decide.alloc_entry.tag, evt.rsp_hdr, evt.dat_hdr};
+  assign unused_lookup = ^{decide.op.claim_way, decide.alloc_entry.tag, evt.dat_hdr};
   assign unused_memory = ^{mem.rd_poison, mem.rd_err, mem.wr_err, mem.err_line};
   assign unused_tracker = ^{trk.ent_valid, rsp_out.done, rsp_out.done_tid};
   assign snp_done = snpjob.done;
@@ -496,6 +498,7 @@ module hk_race
   tid_mask_t sent_hit;
   tid_mask_t atom_done_hit;
   tid_mask_t loading_hit;
+  logic      rsp_ok;
   logic      rsp_moved;
   logic      rsp_valid;
   tid_t      rsp_tid;
@@ -506,8 +509,8 @@ module hk_race
   assign read_reset_hit = setup_read_reset ? setup_req_hot : '0;
   assign keep_read_hit  = setup_keep_read ? setup_req_hot : '0;
   assign late_read_hit  = rd1_valid ? setup_req_hot : '0;
-  assign fwd_ack_hit    = tid_bit(rsp_valid_in && rsp_opcode == OP_FWD_ACK, rsp_htid);
-  assign comp_ack_hit   = tid_bit(rsp_valid_in && rsp_opcode == OP_COMP_ACK, rsp_htid);
+  assign fwd_ack_hit    = tid_bit(rsp_ok && rsp_opcode == OP_FWD_ACK, rsp_htid);
+  assign comp_ack_hit   = tid_bit(rsp_ok && rsp_opcode == OP_COMP_ACK, rsp_htid);
   assign dat_hit        = tid_bit(dat_valid_in, dat_htid);
   assign rd_done_hit    = tid_bit(rd_done, rd_done_tid);
   assign drop_hit       = tid_bit(drop_valid, drop_tid);
@@ -523,7 +526,10 @@ module hk_race
   tid_mask_t want_post;
   tid_mask_t want_exec;
   tid_mask_t want_rel;
-  tid_mask_t dat_ok;
+  tid_mask_t comp_wait;
+  tid_mask_t fwd_ack_ok;
+  tid_mask_t fwd_dat_ok;
+  tid_mask_t wd_wait;
   tid_mask_t snp_data_done;
   tid_mask_t take_send;
   tid_mask_t take_post;
@@ -588,6 +594,10 @@ module hk_race
         .want_rel       (want_rel[t]),
         .dat_ok         (dat_ok[t]),
         .ack_wait       (ack_wait[t]),
+        .comp_wait      (comp_wait[t]),
+        .fwd_ack_ok     (fwd_ack_ok[t]),
+        .fwd_dat_ok     (fwd_dat_ok[t]),
+        .wd_wait        (wd_wait[t]),
         .snp_data_done  (snp_data_done[t]),
         .mem_in         (mem_in[t]),
         .rd_live        (rd_live[t]),
@@ -600,12 +610,38 @@ module hk_race
     );
   end
 
-  assign evt.dat_ok = dat_ok;
+  // ---- Sender checks -------------------------------------------------------
+  // A response or data beat is taken only from a sender its tracker expects.
+  // Everything else is dropped and reported as a protocol error.
+  hk_race_check u_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_valid  (snp_valid && snp_ready),
+      .job_tid    (snp_tid),
+      .job_targets(snp_targets),
+      .ent_src    (trk.ent_src),
+      .ack_wait   (ack_wait),
+      .ack_zero   (trk.ack_zero),
+      .ack_loading(loading_hit),
+      .comp_wait  (comp_wait),
+      .fwd_ack_ok (fwd_ack_ok),
+      .fwd_dat_ok (fwd_dat_ok),
+      .wd_wait    (wd_wait),
+      .rsp_valid  (rsp_valid_in),
+      .rsp_hdr    (evt.rsp_hdr),
+      .rsp_ok     (rsp_ok),
+      .probe_valid(evt.probe_valid),
+      .probe_hdr  (evt.probe_hdr),
+      .dat_keep   (evt.dat_keep),
+      .dat_hold   (evt.dat_hold),
+      .err_valid  (err_out.valid),
+      .err_rec    (err_out.rec)
+  );
 
   // ---- Ack counting --------------------------------------------------------
   // SnpResp counts on arrival, SnpRespData on its second beat.
-  assign trk.ack_dec_valid[0] = rsp_valid_in && rsp_opcode == OP_SNP_RESP && ack_wait[rsp_htid];
-  assign trk.ack_dec_tid[0] = rsp_htid;
+  assign trk.ack_dec_valid[0] = rsp_ok && rsp_opcode == OP_SNP_RESP;
+  assign trk.ack_dec_tid[0]   = rsp_htid;
   // The data ack is counted a cycle late, which keeps the beat bookkeeping of
   // the slots off the counters. The wait it ends only gets longer.
   logic ack_data_q;

@@ -64,6 +64,10 @@ module hk_race_slot
     output logic    want_rel,
     output logic    dat_ok,
     output logic    ack_wait,
+    output logic    comp_wait,
+    output logic    fwd_ack_ok,
+    output logic    fwd_dat_ok,
+    output logic    wd_wait,
     output logic    snp_data_done,
     output logic    mem_in,
     output logic    rd_live,
@@ -137,7 +141,12 @@ module hk_race_slot
     end
   end
 
-  assign dat_ok = write_data || ack_wait || (fwd_wait && fwd_data);
+  // What the tracker expects from the agents, for the sender checks
+  assign comp_wait  = comp_ack_wait;
+  assign fwd_ack_ok = fwd_wait && seen == '0;
+  assign fwd_dat_ok = fwd_wait && fwd_data;
+  assign wd_wait    = write_data;
+  assign dat_ok     = write_data || ack_wait || fwd_dat_ok;
 
   // ---- Data beats ----------------------------------------------------------
   logic snp_beat;

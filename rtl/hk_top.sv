@@ -138,6 +138,8 @@ module hk_top
   hk_dbuf_rd_if dbuf_rd_out_bus ();
   hk_dbuf_rd_if dbuf_rd_mem_bus ();
   hk_dbuf_rd_if dbuf_rd_atom_bus ();
+  // Protocol error reports, read by the error log once it is built
+  hk_err_if race_err_bus ();
 
   logic init_done;
   logic alloc_valid;
@@ -198,7 +200,8 @@ module hk_top
       .rsp_out    (rsp_race_bus.src),
       .dat_out    (dat_race_bus.src),
       .mem        (mem_bus.race),
-      .atom       (atom_bus.race)
+      .atom       (atom_bus.race),
+      .err_out    (race_err_bus.src)
   );
 
   // ---- Snoops -------------------------------------------------------------------
@@ -296,6 +299,13 @@ module hk_top
       .out_data   (lnk_out_data),
       .out_crd_rtn(lnk_out_crd_rtn)
   );
+
+  // ---- Error reports -----------------------------------------------------------
+  // Left unread until the maintenance unit's error log takes them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_err;
+  assign unused_err  = ^{race_err_bus.valid, race_err_bus.rec};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---- I/O slave and maintenance port ----------------------------------------------
   // The I/O and maintenance units are not built yet: the slave accepts nothing

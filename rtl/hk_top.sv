@@ -223,7 +223,8 @@ module hk_top
       .atom       (atom_bus.race),
       .io         (io_race_bus.race),
       .maint      (maint_bus.race),
-      .err_owner  (err_owner_bus.src)
+      .err_owner  (err_owner_bus.src),
+      .err_out    (err_stray_bus.src)
   );
 
   // ---- Snoops -------------------------------------------------------------------
@@ -370,11 +371,6 @@ module hk_top
   );
 
   // ---- Maintenance port -------------------------------------------------------------
-  // Stray and wrong-sender responses are reported by hk_race once it has the
-  // check, through err_stray_bus. Until then that source stays quiet.
-  assign err_stray_bus.valid = 1'b0;
-  assign err_stray_bus.rec   = '0;
-
   hk_maint u_maint (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -5,14 +5,14 @@
 BUILD      ?= build
 VERILATOR  ?= verilator
 SLANG      ?= slang
-JOBS       ?= 4
+JOBS       ?= $(shell nproc 2>/dev/null || echo 4)
 
 RAM_MODELS = rtl/sim/fakeram7_256x256.sv rtl/sim/fakeram7_64x256.sv
 
 include tools/tools.mk
 -include model/model.mk
 
-.PHONY: all lint test elab synth model mutants clean
+.PHONY: all lint test model-test elab synth model mutants clean
 
 all: lint test elab
 
@@ -24,9 +24,22 @@ lint:
 	$(SLANG) -q -f rtl/hk.f $(RAM_MODELS) -f rtl/chk.f --top hk_top
 
 # ---- Tests -----------------------------------------------------------------------
-test:
+# The reference model's self-test runs first, then the test list on both builds.
+MODEL_SRC = dv/model/hk_model.c dv/model/hk_model_agent.c dv/model/hk_model_home.c
+
+test: model-test
 	ALT_SIM="$(ALT_SIM)" ALT_SIM_RAND="$(ALT_SIM_RAND)" VERILATOR="$(VERILATOR)" JOBS=$(JOBS) \
 	  bash dv/run_tests.sh dv/tests.list $(BUILD)/test
+
+model-test:
+	mkdir -p $(BUILD)/model_test
+	$(CC) -O1 -Wall -Werror -DHKM_NO_SVDPI -Idv/model -o $(BUILD)/model_test/hk_model_test \
+	  $(MODEL_SRC) dv/model/hk_model_test.c
+	$(BUILD)/model_test/hk_model_test > $(BUILD)/model_test/self_test.log 2>&1 || \
+	  { tail -n 20 $(BUILD)/model_test/self_test.log; exit 1; }
+	$(BUILD)/model_test/hk_model_test seeds=20 > $(BUILD)/model_test/sweep.log 2>&1 || \
+	  { tail -n 20 $(BUILD)/model_test/sweep.log; exit 1; }
+	tail -n 1 $(BUILD)/model_test/self_test.log $(BUILD)/model_test/sweep.log
 
 # ---- Mutants --------------------------------------------------------------------
 # Each row of dv/mutants/mutants.tsv is a deliberate test bug, applied to a copy.

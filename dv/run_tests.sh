@@ -5,19 +5,33 @@
 # Each line of the list: <tb> <test> <seed> [sims] [known: reason]
 # tb names dv/<area>/tb_<tb>.sv with its file list tb_<tb>.f; sims is v (the
 # default), a (the second simulator) or va, with r added for a random initial
-# state of the design. A test marked known is a listed known issue: its
-# failure is reported but does not fail the run. A test passes when its
-# simulator exits with 0 and it printed TEST PASSED.
+# state of the design. A tb name ending in 64 is the LP64 build of the
+# testbench without that suffix: its file list tb_<tb>.f adds the variant's
+# define, and the top module and C sources are those of the base testbench.
+# A test marked known is a listed known issue: its failure is reported but
+# does not fail the run. A test passes when its simulator exits with 0 and it
+# printed TEST PASSED.
+#
+# Up to JOBS tests run at once, and each testbench is built once, before its
+# first test. Results are printed in list order.
 set -u
 list=$1
 out=$2
 mkdir -p "$out"
 verilator=${VERILATOR:-verilator}
 jobs=${JOBS:-4}
-pass=0
-fail=0
-known=0
-declare -A built
+[ "$jobs" -ge 1 ] 2>/dev/null || jobs=1
+results="$out/results"
+rm -rf "$results"
+mkdir -p "$results"
+
+# ---- Testbenches ---------------------------------------------------------------
+tb_base() {
+  case "$1" in
+    *64) echo "${1%64}" ;;
+    *) echo "$1" ;;
+  esac
+}
 
 tb_dir() {
   local f
@@ -25,19 +39,41 @@ tb_dir() {
   [ -n "$f" ] && dirname "$f"
 }
 
+c_sources() {
+  local dir base
+  base=$(tb_base "$1")
+  dir=$(tb_dir "$base") || return 0
+  [ -f "$dir/tb_$base.c.f" ] && cat "$dir/tb_$base.c.f"
+  return 0
+}
+
 build_verilator() {
-  local tb=$1 dir
+  local tb=$1 dir extra
   dir=$(tb_dir "$tb") || return 1
   [ -n "$dir" ] || return 1
-  local extra=""
-  [ -f "$dir/tb_$tb.c.f" ] && extra=$(cat "$dir/tb_$tb.c.f")
+  extra=$(c_sources "$tb")
   # shellcheck disable=SC2086
   "$verilator" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
     --x-assign unique --x-initial unique \
-    ${VERILATOR_OPT:--O2 -CFLAGS -O1} -f "$dir/tb_$tb.f" $extra --top-module "tb_$tb" \
+    ${VERILATOR_OPT:--O2 -CFLAGS -O1} -f "$dir/tb_$tb.f" $extra --top-module "tb_$(tb_base "$tb")" \
     -Mdir "$out/v_$tb" -o "tb_$tb" >"$out/v_$tb.build.log" 2>&1
 }
 
+# The build leaves v_<tb>.ok or v_<tb>.bad, which the tests of that tb wait for
+start_build() {
+  local tb=$1
+  rm -f "$out/v_$tb.ok" "$out/v_$tb.bad"
+  (
+    if build_verilator "$tb"; then touch "$out/v_$tb.ok"; else touch "$out/v_$tb.bad"; fi
+  ) &
+}
+
+wait_build() {
+  while [ ! -e "$out/v_$1.ok" ] && [ ! -e "$out/v_$1.bad" ]; do sleep 1; done
+  [ -e "$out/v_$1.ok" ]
+}
+
+# ---- One test ------------------------------------------------------------------
 run_one() {
   local sim=$1 tb=$2 test=$3 seed=$4 log=$5 rand=$6 dir extra status
   if [ "$sim" = v ]; then
@@ -47,19 +83,64 @@ run_one() {
     timeout 600 "$out/v_$tb/tb_$tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" $init >"$log" 2>&1
     status=$?
   else
+    if [ -z "${ALT_SIM:-}" ]; then
+      echo "ALT_SIM is not set, so the second simulator cannot run" >"$log"
+      return 1
+    fi
     dir=$(tb_dir "$tb")
-    extra=""
-    [ -f "$dir/tb_$tb.c.f" ] && extra=$(cat "$dir/tb_$tb.c.f")
-    # shellcheck disable=SC2086
+    extra=$(c_sources "$tb")
     local init=""
-    [ "$rand" = r ] && init="$ALT_SIM_RAND"
+    [ "$rand" = r ] && init="${ALT_SIM_RAND:-}"
     # shellcheck disable=SC2086
-    timeout 900 $ALT_SIM -f "$dir/tb_$tb.f" $extra --top "tb_$tb" --seed "$seed" $init \
+    timeout 900 $ALT_SIM -f "$dir/tb_$tb.f" $extra --top "tb_$(tb_base "$tb")" --seed "$seed" $init \
       +test="$test" +seed="$seed" >"$log" 2>&1
     status=$?
   fi
   [ $status = 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -q "^TEST FAILED" "$log"
 }
+
+# Runs one listed test and writes its verdict and report lines to a result file:
+# the first word is PASS, KNOWN or FAIL.
+job() {
+  local index=$1 sim=$2 tb=$3 test=$4 seed=$5 rand=$6 reason=$7
+  local name="$sim:$tb/$test/$seed" log="$out/${sim}_${tb}_${test}_${seed}.log" ok res
+  res="$results/$index"
+  if [ "$sim" = v ] && ! wait_build "$tb"; then
+    echo "build failed: $out/v_$tb.build.log" >"$log"
+    ok=1
+  elif run_one "$sim" "$tb" "$test" "$seed" "$log" "$rand"; then
+    ok=0
+  else
+    ok=1
+  fi
+  {
+    if [ $ok = 0 ]; then
+      if [ -n "$reason" ]; then
+        echo "PASS  $name (listed as known: $reason)"
+      else
+        echo "PASS  $name"
+      fi
+    elif [ -n "$reason" ]; then
+      echo "KNOWN $name ($reason)"
+    else
+      echo "FAIL  $name, log $log"
+      grep -m 5 -E "Error|ERROR|FAILED|error" "$log" | sed 's/^/      /'
+    fi
+    grep -h "^TARGET" "$log" | sed 's/^/      /'
+  } >"$res.tmp"
+  mv "$res.tmp" "$res"
+}
+
+# ---- Schedule ---------------------------------------------------------------------
+# Every testbench of the list starts building at once, so no test slot waits
+# on a build that has not begun.
+declare -A built
+count=0
+printed=0
+pass=0
+fail=0
+known=0
+tests=()
 
 while read -r tb test seed rest; do
   case "$tb" in ''|'#'*) continue ;; esac
@@ -75,37 +156,58 @@ while read -r tb test seed rest; do
   case "$sims" in *r*) rand=r; sims=${sims//r/} ;; esac
   [ -n "$sims" ] || sims=v
   for sim in $(echo "$sims" | grep -o .); do
-    name="$sim:$tb/$test/$seed"
     if [ "$sim" = v ] && [ -z "${built[$tb]:-}" ]; then
-      if build_verilator "$tb"; then built[$tb]=ok; else built[$tb]=bad; fi
+      start_build "$tb"
+      built[$tb]=1
     fi
-    log="$out/${sim}_${tb}_${test}_${seed}.log"
-    if [ "$sim" = v ] && [ "${built[$tb]}" = bad ]; then
-      echo "build failed: $out/v_$tb.build.log" >"$log"
-      ok=1
-    elif run_one "$sim" "$tb" "$test" "$seed" "$log" "$rand"; then
-      ok=0
-    else
-      ok=1
-    fi
-    if [ $ok = 0 ]; then
-      pass=$((pass + 1))
-      if [ -n "$reason" ]; then
-        echo "PASS  $name (listed as known: $reason)"
-      else
-        echo "PASS  $name"
-      fi
-    elif [ -n "$reason" ]; then
-      known=$((known + 1))
-      echo "KNOWN $name ($reason)"
-    else
-      fail=$((fail + 1))
-      echo "FAIL  $name, log $log"
-      grep -m 5 -E "Error|ERROR|FAILED|error" "$log" | sed 's/^/      /'
-    fi
-    grep -h "^TARGET" "$log" | sed 's/^/      /'
+    tests+=("$sim|$tb|$test|$seed|$rand|$reason")
   done
 done <"$list"
+
+# With the argument final, a test that left no result (its job died) fails.
+print_ready() {
+  local word sim tb test seed rest
+  while [ $printed -lt $count ]; do
+    if [ ! -e "$results/$printed" ]; then
+      [ "${1:-}" = final ] || break
+      IFS='|' read -r sim tb test seed rest <<<"${tests[$printed]}"
+      echo "FAIL  $sim:$tb/$test/$seed, the test left no result" >"$results/$printed"
+    fi
+    cat "$results/$printed"
+    word=$(head -c 5 "$results/$printed")
+    case "$word" in
+      "PASS ") pass=$((pass + 1)) ;;
+      "KNOWN") known=$((known + 1)) ;;
+      *) fail=$((fail + 1)) ;;
+    esac
+    printed=$((printed + 1))
+  done
+}
+
+running_tests() {
+  local n=0 pid
+  for pid in "${pids[@]}"; do kill -0 "$pid" 2>/dev/null && n=$((n + 1)); done
+  echo $n
+}
+
+pids=()
+for entry in "${tests[@]}"; do
+  IFS='|' read -r sim tb test seed rand reason <<<"$entry"
+  while [ "$(running_tests)" -ge "$jobs" ]; do
+    wait -n 2>/dev/null || sleep 1
+    print_ready
+  done
+  job "$count" "$sim" "$tb" "$test" "$seed" "$rand" "$reason" &
+  pids+=($!)
+  count=$((count + 1))
+done
+
+while [ "$(running_tests)" -gt 0 ]; do
+  wait -n 2>/dev/null || sleep 1
+  print_ready
+done
+wait
+print_ready final
 
 echo "known issues failing: $known"
 echo "$pass passed, $fail failed"

@@ -57,6 +57,16 @@ static const char *const stat_names[HKM_STAT_COUNT] = {
   "flits",
   "max_rules_per_cycle",
   "max_in_flight",
+  "coarse_conversions",
+  "pointer_returns",
+  "coarse_invalidations",
+  "coarse_atomics",
+  "coarse_recalls",
+  "cleanunique_coarse",
+  "evict_coarse",
+  "writeback_coarse",
+  "coarse_acks_before_data",
+  "max_acks",
   "errors"
 };
 
@@ -638,13 +648,16 @@ int hkm_store(int cycle, int agent, long long line, const svBitVecVal *value) {
 
 int hkm_commit(int cycle, long long line, int state, const svBitVecVal *sharers, int owner,
                int tid) {
+  long long before = hkm.errors;
   hkm_event *e = ev_push(EV_COMMIT, cycle);
   e->line = (uint64_t)line;
   e->state = state;
   vec_words(sharers, &e->sh, 1);
   e->owner = owner;
   e->tid = tid;
-  return 0;
+  hkm.cycle = cycle;
+  hkm_commit_check(e);
+  return (int)(hkm.errors - before);
 }
 
 int hkm_victim(int cycle, long long line, int tid) {

@@ -34,7 +34,9 @@ extern "C" {
 
 // ---- Testbench calls ---------------------------------------------------------
 // Every int result is the number of errors found by that call. Events are
-// queued and checked by hkm_cycle, so most event calls return 0.
+// queued and checked by hkm_cycle, so most event calls return 0. The sharers
+// of hkm_commit are the entry's raw sharer field, which the model decodes for
+// the variant that num_agents selects (FM32 up to 32 agents, LP64 above).
 void hkm_init(int num_agents, int seed, int verbose);
 int  hkm_flit(int cycle, int where, int src_node, int dst_node,
               const svBitVecVal *hdr, const svBitVecVal *data);
@@ -101,6 +103,16 @@ enum {
   HKM_STAT_FLITS,
   HKM_STAT_MAX_RULES_PER_CYCLE,
   HKM_STAT_MAX_IN_FLIGHT,
+  HKM_STAT_COARSE_CONVERSIONS,
+  HKM_STAT_POINTER_RETURNS,
+  HKM_STAT_COARSE_INVALIDATIONS,
+  HKM_STAT_COARSE_ATOMICS,
+  HKM_STAT_COARSE_RECALLS,
+  HKM_STAT_CU_COARSE,
+  HKM_STAT_EVICT_COARSE,
+  HKM_STAT_WB_COARSE,
+  HKM_STAT_COARSE_ACKS_BEFORE_DATA,
+  HKM_STAT_MAX_ACKS,
   HKM_STAT_ERRORS,
   HKM_STAT_COUNT
 };
@@ -196,11 +208,17 @@ typedef struct {
   unsigned err;
 } hkm_hdr;
 
+// sh holds the agents the entry names (every agent of a set group in coarse
+// mode). LP64 pointer mode also keeps the slot of each sharer, agent + 1 or 0
+// for a free slot.
+#define HKM_SLOTS 4
+
 typedef struct {
   int      st;
   uint64_t sh;
   int      owner;
   int      coarse;
+  uint8_t  slot[HKM_SLOTS];
 } hkm_entry;
 
 // ---- Agents ----------------------------------------------------------------------
@@ -353,6 +371,7 @@ typedef struct {
   uint64_t  at_old;
   int       at_poison;
   int       at_known;
+  int       mem_read_seen;
 } hkm_htxn;
 
 // ---- Lines ----------------------------------------------------------------------
@@ -523,6 +542,7 @@ void        hkm_agent_final(void);
 int         hkm_home_accept(hkm_event *e);
 int         hkm_home_send(hkm_event *e);
 int         hkm_home_commit(hkm_event *e);
+void        hkm_commit_check(const hkm_event *e);
 int         hkm_home_victim(hkm_event *e);
 int         hkm_home_mem_read(hkm_event *e);
 int         hkm_home_mem_write(hkm_event *e);

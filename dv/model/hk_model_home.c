@@ -147,30 +147,47 @@ static void entry_owner(hkm_entry *e, int a) {
   e->owner = a;
 }
 
+// A new LP64 sharer takes the lowest free slot. With every slot in use the
+// entry turns coarse, with the groups of the recorded agents and the new one.
 static void sharer_add(hkm_entry *e, int a) {
-  uint64_t sh = e->sh | bit(a);
   e->st = DIR_S;
   e->owner = 0;
   if (e->coarse) {
     e->sh |= group_mask(a);
-  } else if (lp64() && hkm_popcount(sh) > 4) {
-    e->coarse = 1;
-    e->sh = groups_of(sh);
-  } else {
-    e->sh = sh;
+    return;
   }
+  if ((e->sh >> a) & 1u) return;
+  if (!lp64()) {
+    e->sh |= bit(a);
+    return;
+  }
+  for (int k = 0; k < HKM_SLOTS; k++) {
+    if (e->slot[k] == 0) {
+      e->slot[k] = (uint8_t)(a + 1);
+      e->sh |= bit(a);
+      return;
+    }
+  }
+  e->sh = groups_of(e->sh | bit(a));
+  e->coarse = 1;
+  memset(e->slot, 0, sizeof e->slot);
 }
 
-// A coarse entry cannot drop one agent, so it stays as it is.
+// A coarse entry cannot drop one agent, so it stays as it is. Other slots
+// keep their places.
 static void sharer_remove(hkm_entry *e, int a) {
   if (e->coarse) return;
   e->sh &= ~bit(a);
+  for (int k = 0; k < HKM_SLOTS; k++) {
+    if (e->slot[k] == a + 1) e->slot[k] = 0;
+  }
   if (e->sh == 0) entry_clear(e);
 }
 
 static int entry_eq(const hkm_entry *a, const hkm_entry *b) {
   if (a->st != b->st) return 0;
-  if (a->st == DIR_S) return a->sh == b->sh;
+  if (a->st == DIR_S)
+    return a->sh == b->sh && a->coarse == b->coarse && memcmp(a->slot, b->slot, sizeof a->slot) == 0;
   if (a->st == DIR_E) return a->owner == b->owner;
   return 1;
 }
@@ -178,8 +195,11 @@ static int entry_eq(const hkm_entry *a, const hkm_entry *b) {
 static void entry_str(const hkm_entry *e, char *buf, size_t len) {
   if (e->st == DIR_E) {
     snprintf(buf, len, "E owner=%d", e->owner);
+  } else if (e->st == DIR_S && lp64() && !e->coarse) {
+    snprintf(buf, len, "S slots=%d,%d,%d,%d", e->slot[0] - 1, e->slot[1] - 1, e->slot[2] - 1,
+             e->slot[3] - 1);
   } else if (e->st == DIR_S) {
-    snprintf(buf, len, "S sharers=%llx%s", (unsigned long long)e->sh, e->coarse ? " coarse" : "");
+    snprintf(buf, len, "S %s=%llx", e->coarse ? "coarse agents" : "sharers", (unsigned long long)e->sh);
   } else {
     snprintf(buf, len, "I");
   }
@@ -235,8 +255,8 @@ static void decide_on(const hkm_htxn *t, const hkm_entry *e, hkm_dec *d) {
       } else {
         d->dec = D_RS_FWD;
         entry_clear(&d->entry);
-        d->entry.st = DIR_S;
-        d->entry.sh = bit(e->owner) | bit(r);
+        sharer_add(&d->entry, e->owner);
+        sharer_add(&d->entry, r);
         d->snp_op = OP_SNP_FWD_SHARED;
         d->snp_to = bit(e->owner);
         d->compack = 1;
@@ -364,6 +384,21 @@ static void count_dec(const hkm_dec *d) {
   if (d->cu_as_ru) hkm.stat[HKM_STAT_CU_AS_RU]++;
 }
 
+// LP64 mode changes and the requests that meet a coarse entry
+static void count_coarse(const hkm_entry *pre, const hkm_dec *d) {
+  int acks = hkm_popcount(d->snp_to);
+  if (acks > hkm.stat[HKM_STAT_MAX_ACKS]) hkm.stat[HKM_STAT_MAX_ACKS] = acks;
+  if (!pre->coarse && d->entry.coarse) hkm.stat[HKM_STAT_COARSE_CONVERSIONS]++;
+  if (!pre->coarse) return;
+  if (!d->entry.coarse) hkm.stat[HKM_STAT_POINTER_RETURNS]++;
+  if (d->snp_op == OP_SNP_INV) hkm.stat[HKM_STAT_COARSE_INVALIDATIONS]++;
+  if (d->dec == D_AT_HIT) hkm.stat[HKM_STAT_COARSE_ATOMICS]++;
+  if (d->dec == D_RECALL) hkm.stat[HKM_STAT_COARSE_RECALLS]++;
+  if (d->cu_as_ru) hkm.stat[HKM_STAT_CU_COARSE]++;
+  if (d->dec == D_EV_HOLDER) hkm.stat[HKM_STAT_EVICT_COARSE]++;
+  if (d->dec == D_WB_SHARER) hkm.stat[HKM_STAT_WB_COARSE]++;
+}
+
 // ---- Memory writes --------------------------------------------------------------------
 
 static void mem_post(int line, const hkm_val *v, int poison, int known) {
@@ -478,6 +513,7 @@ static void lookup(int ti, const hkm_dec *d, int tid, int silent) {
     }
   }
   count_dec(d);
+  count_coarse(&t->pre, d);
   if (silent) {
     hkm.stat[HKM_STAT_SILENT_LOOKUPS]++;
   } else {
@@ -555,6 +591,7 @@ static void rebind(int ta, int tw, const hkm_dec *d2) {
   }
   w->at_poison = a->at_poison;
   w->at_known = a->at_known;
+  w->mem_read_seen = a->mem_read_seen;
   w->resp_sent = 0;
   w->resp_beats = 0;
   w->compack_wait = d2->compack;
@@ -677,6 +714,9 @@ static void home_snoop_answer(int a, const hkm_hdr *h, const hkm_val *v, int lin
   }
   t = &hkm.tx[ti];
   t->ack_wait &= ~bit(a);
+  if (!t->ack_wait && !t->snp_todo && t->pre.coarse && t->d.resp_op == OP_COMP_DATA &&
+      !t->mem_read_seen)
+    hkm.stat[HKM_STAT_COARSE_ACKS_BEFORE_DATA]++;
   if (h->op == OP_SNP_RESP_DATA) {
     hkm.stat[HKM_STAT_DIRTY_SNOOP_DATA]++;
     if (t->kind == K_RECALL) {
@@ -1271,6 +1311,67 @@ int hkm_home_send(hkm_event *e) {
 
 // ---- Commits and victims ----------------------------------------------------------------------
 
+// ---- LP64 sharer field ------------------------------------------------------------
+// Pointer mode: mode bit 0, slot k's agent in bits 7k+5:7k and its valid bit
+// at 7k+6. Coarse mode: mode bit 1, group g in bit g, agents 8g to 8g+7.
+enum {
+  LP_FIELD_W  = 29,
+  LP_MODE     = 28,
+  LP_SLOT_W   = 7,
+  LP_VALID    = 6,
+  LP_GROUPS   = 8
+};
+
+static void field_error(int report, const char *expected, uint64_t raw, int state) {
+  char seen[96];
+  if (!report) return;
+  snprintf(seen, sizeof seen, "state=%d sharers=%llx", state, (unsigned long long)raw);
+  hkm_error("commit sharer field", expected, seen);
+}
+
+// The entry a commit shows. FM32 gives the sharer vector itself. Field errors
+// are reported once, when the commit is seen.
+static void entry_decode(const hkm_event *ev, hkm_entry *e, int report) {
+  uint64_t raw = ev->sh;
+  memset(e, 0, sizeof *e);
+  e->st = ev->state;
+  e->owner = ev->owner;
+  if (!lp64()) {
+    e->sh = raw & hkm_all_agents();
+    return;
+  }
+  if (raw >> LP_FIELD_W) field_error(report, "a 29-bit field", raw, ev->state);
+  if (ev->state == DIR_I && (raw || ev->owner)) field_error(report, "an I entry zero throughout", raw, ev->state);
+  if (ev->state == DIR_E && raw) field_error(report, "a zero sharer field in an E entry", raw, ev->state);
+  if (ev->state == DIR_S && ev->owner) field_error(report, "a zero owner in an S entry", raw, ev->state);
+  if (ev->state != DIR_S) return;
+  if ((raw >> LP_MODE) & 1u) {
+    e->coarse = 1;
+    for (int g = 0; g < LP_GROUPS; g++) {
+      if ((raw >> g) & 1u) e->sh |= UINT64_C(0xff) << (8 * g);
+    }
+    if (raw & ~(UINT64_C(1) << LP_MODE) & ~UINT64_C(0xff))
+      field_error(report, "bits 27:8 zero in coarse mode", raw, ev->state);
+    return;
+  }
+  for (int k = 0; k < HKM_SLOTS; k++) {
+    uint64_t word = (raw >> (LP_SLOT_W * k)) & ((UINT64_C(1) << LP_SLOT_W) - 1);
+    int agent = (int)(word & 0x3f);
+    if (!((word >> LP_VALID) & 1u)) {
+      if (word) field_error(report, "an invalid slot all zero", raw, ev->state);
+      continue;
+    }
+    if ((e->sh >> agent) & 1u) field_error(report, "each agent in one slot", raw, ev->state);
+    e->sh |= bit(agent);
+    e->slot[k] = (uint8_t)(agent + 1);
+  }
+}
+
+void hkm_commit_check(const hkm_event *ev) {
+  hkm_entry e;
+  entry_decode(ev, &e, 1);
+}
+
 int hkm_home_commit(hkm_event *e) {
   int line = hkm_line_get(e->line);
   hkm_line *ln = &hkm.lines[line];
@@ -1281,15 +1382,12 @@ int hkm_home_commit(hkm_event *e) {
   char seen[64];
 
   if (hkm.slice < 0) hkm.slice = (int)(e->line & 0xf);
-  memset(&seen_e, 0, sizeof seen_e);
-  seen_e.st = e->state;
-  seen_e.sh = e->sh & hkm_all_agents();
-  seen_e.owner = e->owner;
   if (e->state < DIR_I || e->state > DIR_E) {
     snprintf(seen, sizeof seen, "state=%d", e->state);
     hkm_error("commit entry", "state I, S or E", seen);
     return 1;
   }
+  entry_decode(e, &seen_e, 0);
 
   // The same entry again counts once. A lookup that changed nothing is
   // recognized by its response instead.
@@ -1388,6 +1486,9 @@ int hkm_home_victim(hkm_event *e) {
   t->d.snp_op = OP_SNP_INV;
   t->d.snp_to = holders(&ln->dir);
   t->snp_todo = t->d.snp_to;
+  t->pre = ln->dir;
+  t->d.entry.st = DIR_I;
+  count_coarse(&t->pre, &t->d);
   claim_tid(ti, e->tid);
   ln->active = ti;
   entry_clear(&empty);
@@ -1405,6 +1506,7 @@ int hkm_home_victim(hkm_event *e) {
 int hkm_home_mem_read(hkm_event *e) {
   int line = hkm_line_get(e->line);
   hkm_line *ln = &hkm.lines[line];
+  if (ln->active >= 0) hkm.tx[ln->active].mem_read_seen = 1;
   if (e->poison && !ln->mem_poison) {
     ln->rd_err_credit++;
     hkm.stat[HKM_STAT_MEM_READ_ERRORS]++;

@@ -119,9 +119,32 @@ static void msg(int s, int d, hdr_t h, const uint64_t *data) {
   tick();
 }
 
+// The raw sharer field of an entry naming agents sh: the vector itself on
+// FM32, and on LP64 whole groups past four sharers, or the sharers in slots
+// in agent order, which the scenarios keep equal to their arrival order
+static uint64_t sharer_field(uint64_t sh) {
+  uint64_t raw = 0;
+  int k = 0;
+  if (home <= 32) return sh;
+  if (__builtin_popcountll(sh) > 4) {
+    raw = 1ull << 28;
+    for (int g = 0; g < 8; g++) {
+      if ((sh >> (8 * g)) & 0xffu) raw |= 1ull << g;
+    }
+    return raw;
+  }
+  for (int a = 0; a < 64; a++) {
+    if (!((sh >> a) & 1u)) continue;
+    raw |= ((uint64_t)a | 0x40u) << (7 * k);
+    k++;
+  }
+  return raw;
+}
+
 static void commit(unsigned long long line, int st, uint64_t sh, int owner, int tid) {
   svBitVecVal v[2];
-  words(&sh, 1, v);
+  uint64_t raw = sharer_field(sh);
+  words(&raw, 1, v);
   errs += hkm_commit(cyc, (long long)line, st, v, owner, tid);
 }
 

@@ -18,13 +18,14 @@ module hk_tb_commit_mon
     input dir_entry_t vic_entry
 );
 
+  // The model decodes the raw sharer field of either variant
   bit [63:0] sharers;
 
   always @(posedge clk) begin
     if (rst_n && model_on) begin
       if (vic_valid) model_add(hkm_victim(cycle, longint'(vic_line), int'(vic_tid)));
       if (valid) begin
-        sharers = 64'(sh_expand(entry.sharers));
+        sharers = 64'(entry.sharers);
         model_add(hkm_commit(
                   cycle, longint'(line), int'(entry.state), sharers, int'(entry.owner), int'(tid)));
       end

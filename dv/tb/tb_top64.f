@@ -1,0 +1,2 @@
++define+HK_LP64
+-f dv/tb/tb_top.f

@@ -306,6 +306,7 @@ module hk_dir_pipe
   way_t               alloc_way;
   logic               fenced;
   dir_entry_t         alloc_entry;
+  line_t              p4_alloc_line;
 
   always_ff @(posedge clk) begin
     if (!rst_n) p4_valid <= 1'b0;
@@ -355,7 +356,9 @@ module hk_dir_pipe
       .fenced       (fenced)
   );
 
-  assign alloc_entry = select_entry(p4_fixed, alloc_select);
+  assign alloc_entry   = select_entry(p4_fixed, alloc_select);
+  assign p4_alloc_line = make_line(alloc_entry.tag, line_set(p4_op.line), line_slice(p4_op.line));
+  assign busy.vic_line = p4_alloc_line;
 
   // ---- P5 decision ---------------------------------------------------------
   logic race_wr_en;
@@ -375,7 +378,7 @@ module hk_dir_pipe
     p5_alloc_kind    <= alloc_kind;
     p5_alloc_way     <= alloc_way;
     p5_alloc_entry   <= alloc_entry;
-    p5_alloc_line    <= make_line(alloc_entry.tag, line_set(p4_op.line), line_slice(p4_op.line));
+    p5_alloc_line    <= p4_alloc_line;
     p5_fenced        <= fenced;
     p5_fixed         <= p4_fixed;
     p5_corrected     <= p4_corrected;

@@ -77,6 +77,7 @@ module hk_tracker
   // The install flag of a recall is written a cycle after its allocation,
   // which keeps the recall CAM off its enables. Nothing reads it earlier.
   tid_mask_t       rec_late_m;
+  tid_mask_t       new_late_m;
   logic            rec_inst_q;
 
   trk_cnt_t        gen_free;
@@ -208,34 +209,72 @@ module hk_tracker
 
   assign cam_line = trk.rc_valid ? trk.rc_line : trk.cl_line;
 
+  // The line is searched in P4, from the pipeline's victim choice, and the
+  // result is registered so the P5 decisions start at flops. The lines
+  // written into a request and a recall tracker in the search cycle are
+  // compared as well, and replace those trackers' results.
+  tid_mask_t vic_match_q;
+  logic      new_same;
+  logic      rec_same;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vic_match_q <= '0;
+      new_same    <= 1'b0;
+      rec_same    <= 1'b0;
+    end else begin
+      for (int i = 0; i < NUM_TRK; i++) vic_match_q[i] <= line_q[i] == busy.vic_line;
+      new_same <= req_line == busy.vic_line;
+      rec_same <= cam_line == busy.vic_line;
+    end
+  end
+
+  tid_mask_t old_match;
+  tid_mask_t fresh_new;
+  tid_mask_t fresh_rec;
+  logic      head_any;
+  logic      head_rel;
+
+  assign old_match = ent_v & vic_match_q & ~new_late_m & ~rec_late_m;
+  assign fresh_new = ent_v & new_late_m;
+  assign fresh_rec = ent_v & rec_late_m;
+
   always_comb begin
     head_next = '0;
     for (int i = 0; i < NUM_TRK; i++) begin
-      cam_match[i] = ent_v[i] & (line_q[i] == cam_line);
+      cam_match[i] = old_match[i] | (fresh_new[i] & new_same) | (fresh_rec[i] & rec_same);
       head_m[i]    = cam_match[i] & ~wait_m[i];
       if (head_m[i]) head_next = head_next | next_q[i];
     end
   end
 
-  assign head_tail      = |(head_m & tail_q);
-  assign rc_hit         = |cam_match | (req_alloc & (req_line == trk.rc_line));
-  assign cl_head        = |head_m & ~|(head_m & rel_m);
+  // The refusals are formed from the three kinds of match apart, so the two
+  // late compares do not fan out to every tracker on the way to them.
+  assign head_any = |(old_match & ~wait_m) | (new_same & |(fresh_new & ~wait_m))
+      | (rec_same & |(fresh_rec & ~wait_m));
+  assign head_rel = |(old_match & ~wait_m & rel_m) | (new_same & |(fresh_new & ~wait_m & rel_m))
+      | (rec_same & |(fresh_rec & ~wait_m & rel_m));
+
+  assign head_tail = |(head_m & tail_q);
+  assign rc_hit         = |old_match | (new_same & |fresh_new) | (rec_same & |fresh_rec)
+      | (req_alloc & (req_line == trk.rc_line));
+  assign cl_head = head_any & ~head_rel;
 
   // A pending request pulse owns the allocation port, so recalls wait a cycle
-  assign rec_avail      = ~pend_v & (rsv_any | rty.gen_ok);
-  assign rec_tid        = rsv_any ? rsv_lo : gen_hi;
-  assign rc_ok          = trk.rc_valid & ~rc_hit & rec_avail;
-  assign cl_valid       = trk.cl_valid;
-  assign cl_ok          = cl_valid & ~trk.rc_valid & cl_head & rec_avail;
-  assign rec_alloc      = rc_ok | cl_ok;
+  assign rec_avail = ~pend_v & (rsv_any | rty.gen_ok);
+  assign rec_tid = rsv_any ? rsv_lo : gen_hi;
+  assign rc_ok = trk.rc_valid & ~rc_hit & rec_avail;
+  assign cl_valid = trk.cl_valid;
+  assign cl_ok = cl_valid & ~trk.rc_valid & cl_head & rec_avail;
+  assign rec_alloc = rc_ok | cl_ok;
 
   // A request on the claimed line whose head is also its tail links behind the
   // new recall instead of the head.
   assign link_to_recall = req_alloc & cl_ok & |(head_m & req_tail);
 
-  assign trk.rc_ok      = rc_ok;
-  assign trk.rc_tid     = rec_tid;
-  assign trk.cl_ok      = cl_ok;
+  assign trk.rc_ok = rc_ok;
+  assign trk.rc_tid = rec_tid;
+  assign trk.cl_ok = cl_ok;
 
   // ---- Allocation pulse -----------------------------------------------------
   // A recall allocated with a request in one cycle pulses first, and the
@@ -270,9 +309,9 @@ module hk_tracker
   tid_mask_t inst_m;
   tid_mask_t aux_m;
   tid_mask_t wake_m;
+  tid_mask_t wake_set_m;
   logic      q_valid;
   logic      q_fire;
-  logic      park_wake;
   logic      cand_valid;
   tid_t      cand_tid;
 
@@ -291,11 +330,11 @@ module hk_tracker
   // cycle is woken at once, so no wake-up is lost.
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
-      wake_m[i] = wake_v & parked_m[i] & (line_set(line_q[i]) == wake_set);
+      wake_set_m[i] = wake_v & (line_set(line_q[i]) == wake_set);
+      wake_m[i]     = wake_set_m[i] & parked_m[i];
     end
   end
 
-  assign park_wake = wake_v & (line_set(line_q[trk.park_tid]) == wake_set);
 
   // ---- Entry control --------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -348,7 +387,7 @@ module hk_tracker
         end else if (replay_m[i]) begin
           phase_q[i] <= PH_READY;
         end else if (park_m[i]) begin
-          phase_q[i] <= park_wake ? PH_READY : PH_PARKED;
+          phase_q[i] <= wake_set_m[i] ? PH_READY : PH_PARKED;
         end else if (claim_m[i]) begin
           phase_q[i] <= PH_INSTALL;
         end else if (inst_m[i] || aux_m[i] || hold_m[i]) begin
@@ -408,8 +447,13 @@ module hk_tracker
 
   // ---- Counters and pending events ------------------------------------------
   always_ff @(posedge clk) begin
-    if (!rst_n) rec_late_m <= '0;
-    else rec_late_m <= rec_m;
+    if (!rst_n) begin
+      rec_late_m <= '0;
+      new_late_m <= '0;
+    end else begin
+      rec_late_m <= rec_m;
+      new_late_m <= new_m;
+    end
   end
 
   always_ff @(posedge clk) begin

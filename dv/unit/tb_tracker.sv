@@ -178,6 +178,11 @@ module tb_tracker;
   bit               pipe_v        [         5];
   bit               pipe_n        [         5];
   bit               pipe_kill     [         5];
+  // The way and line a miss in P4 would take, chosen in P4 as the pipeline
+  // does, or -1
+  int               pipe_vway     [         5];
+  int               pipe_vic      [         5];
+  int               race_line;
 
   bit               bq_pending;
   way_mask_t        bq_busy;
@@ -548,6 +553,16 @@ module tb_tracker;
   bit     rel_mask    [NUM_TRK];
 
 
+  // The way chosen in P4 still holds its line and is still a candidate: not
+  // held for a victim, not claimed for a claim.
+  function automatic bit vic_fits(int six, bit claim);
+    way_mask_t held;
+    if (pipe_vway[4] < 0) return 1'b0;
+    if (!dir_v[six][pipe_vway[4]] || dir_l[six][pipe_vway[4]] != pipe_vic[4]) return 1'b0;
+    held = claim ? model_claimed(six) : (model_busy(six) | model_claimed(six));
+    return !held[pipe_vway[4]];
+  endfunction
+
   // ---- One cycle: drives ----------------------------------------------------
   function automatic void drive_cycle();
     cyc++;
@@ -691,26 +706,35 @@ module tb_tracker;
             hold_do  = 1'b1;
             hold_way = cands[below(cands.size())];
           end else begin
+            // The way was chosen in P4. A choice that no longer fits replays.
             for (int w = 0; w < WAYS; w++) if (!busy_m[w]) cands.push_back(w);
             if (cands.size() > 0) begin
-              plan             = 2;
-              plan_way         = cands[below(cands.size())];
-              plan_victim      = dir_l[six][plan_way];
-              trk_bus.rc_valid = 1'b1;
-              trk_bus.rc_line  = lines[plan_victim];
+              if (vic_fits(six, 1'b0)) begin
+                plan             = 2;
+                plan_way         = pipe_vway[4];
+                plan_victim      = pipe_vic[4];
+                trk_bus.rc_valid = 1'b1;
+                trk_bus.rc_line  = lines[plan_victim];
+              end else begin
+                replay_do = 1'b1;
+              end
             end else begin
               way_mask_t claimed_m;
               claimed_m = model_claimed(six);
               for (int w = 0; w < WAYS; w++) if (!claimed_m[w]) cands.push_back(w);
               if (cands.size() > 0) begin
-                plan             = 3;
-                plan_way         = cands[below(cands.size())];
-                plan_victim      = dir_l[six][plan_way];
-                trk_bus.cl_valid = 1'b1;
-                trk_bus.cl_tid   = tid_t'(p5_t);
-                trk_bus.cl_set   = set_vals[six];
-                trk_bus.cl_way   = way_t'(plan_way);
-                trk_bus.cl_line  = lines[plan_victim];
+                if (vic_fits(six, 1'b1)) begin
+                  plan             = 3;
+                  plan_way         = pipe_vway[4];
+                  plan_victim      = pipe_vic[4];
+                  trk_bus.cl_valid = 1'b1;
+                  trk_bus.cl_tid   = tid_t'(p5_t);
+                  trk_bus.cl_set   = set_vals[six];
+                  trk_bus.cl_way   = way_t'(plan_way);
+                  trk_bus.cl_line  = lines[plan_victim];
+                end else begin
+                  replay_do = 1'b1;
+                end
               end else begin
                 park_do = 1'b1;
               end
@@ -724,6 +748,29 @@ module tb_tracker;
       end
       plan_six = six;
     end
+    // ---- Victim choice for the lookup in P4
+    pipe_vway[3]      = -1;
+    pipe_vic[3]       = -1;
+    busy_bus.vic_line = '0;
+    if (pipe_v[3] && !pipe_kill[3] && pipe_op[3].kind == LK_REQ) begin
+      int        six4;
+      way_mask_t busy4;
+      way_mask_t claimed4;
+      int        cands4   [$];
+      six4     = line_set_ix[m_lidx[int'(pipe_op[3].tid)]];
+      claimed4 = model_claimed(six4);
+      busy4    = model_busy(six4) | claimed4;
+      for (int w = 0; w < WAYS; w++) if (dir_v[six4][w] && !busy4[w]) cands4.push_back(w);
+      if (cands4.size() == 0) begin
+        for (int w = 0; w < WAYS; w++) if (dir_v[six4][w] && !claimed4[w]) cands4.push_back(w);
+      end
+      if (cands4.size() > 0) begin
+        pipe_vway[3]      = cands4[below(cands4.size())];
+        pipe_vic[3]       = dir_l[six4][pipe_vway[3]];
+        busy_bus.vic_line = lines[pipe_vic[3]];
+      end
+    end
+
     if (replay_do) begin
       trk_bus.replay_valid = 1'b1;
       trk_bus.replay_tid   = tid_t'(p5_t);
@@ -740,10 +787,14 @@ module tb_tracker;
 
     // ---- Ingress
     // Requests arrive in any order, so a request on the line being recalled or
-    // claimed in this cycle is sometimes moved to the front, or sent just now.
-    if (!req_stalled && (plan == 2 || plan == 3) && chance(50)) begin
+    // claimed in this cycle, or on the line chosen in P4 for the next cycle, is
+    // sometimes moved to the front, or sent just now.
+    race_line = -1;
+    if ((plan == 2 || plan == 3) && chance(50)) race_line = plan_victim;
+    else if (pipe_vic[3] >= 0 && chance(30)) race_line = pipe_vic[3];
+    if (!req_stalled && race_line >= 0) begin
       for (int k = 1; k < ing_q.size(); k++) begin
-        if (rq_lidx[ing_q[k]] == plan_victim) begin
+        if (rq_lidx[ing_q[k]] == race_line) begin
           int moved;
           moved = ing_q[k];
           ing_q.delete(k);
@@ -751,11 +802,11 @@ module tb_tracker;
           break;
         end
       end
-      if (ing_q.size() == 0 || rq_lidx[ing_q[0]] != plan_victim) begin
+      if (ing_q.size() == 0 || rq_lidx[ing_q[0]] != race_line) begin
         int a;
         a = below(n_agents);
-        if (cyc <= gen_cycles && ag_out[a] < MAX_AGENT_REQ && !ag_line[a][plan_victim]) begin
-          new_request(a, plan_victim, 1'b1);
+        if (cyc <= gen_cycles && ag_out[a] < MAX_AGENT_REQ && !ag_line[a][race_line]) begin
+          new_request(a, race_line, 1'b1);
         end
       end
     end
@@ -1078,6 +1129,8 @@ module tb_tracker;
       pipe_v[k]    = pipe_v[k-1];
       pipe_n[k]    = pipe_n[k-1];
       pipe_kill[k] = pipe_kill[k-1];
+      pipe_vway[k] = pipe_vway[k-1];
+      pipe_vic[k]  = pipe_vic[k-1];
     end
     pipe_v[1] = 1'b0;
     if (q_take) begin
@@ -1214,6 +1267,8 @@ module tb_tracker;
       pipe_v[k]    = 1'b0;
       pipe_n[k]    = 1'b0;
       pipe_kill[k] = 1'b0;
+      pipe_vway[k] = -1;
+      pipe_vic[k]  = -1;
     end
     m_gen_free               = NUM_GEN_TRK;
     m_resv                   = 0;
@@ -1238,6 +1293,7 @@ module tb_tracker;
     lookup_bus.n_take        = 1'b0;
     busy_bus.q_valid         = 1'b0;
     busy_bus.q_set           = '0;
+    busy_bus.vic_line        = '0;
     trk_bus.hold_valid       = 1'b0;
     trk_bus.rc_valid         = 1'b0;
     trk_bus.cl_valid         = 1'b0;

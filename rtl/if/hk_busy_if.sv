@@ -4,7 +4,9 @@
 
 // The pipeline presents a set in P2; busy and claimed return registered in
 // P3. busy[w]: a tracker holds the line recorded in way w of the set.
-// claimed[w]: a waiting miss has claimed way w.
+// claimed[w]: a waiting miss has claimed way w. vic_line: in P4, the line in
+// the way a miss would take, which is the recall or claim line of P5. The
+// trackers search for it a cycle ahead.
 interface hk_busy_if;
   import hk_pkg::*;
 
@@ -12,8 +14,9 @@ interface hk_busy_if;
   set_t      q_set;
   way_mask_t busy;
   way_mask_t claimed;
+  line_t     vic_line;
 
-  modport pipe(output q_valid, output q_set, input busy, input claimed);
-  modport trk(input q_valid, input q_set, output busy, output claimed);
-  modport mon(input q_valid, input q_set, input busy, input claimed);
+  modport pipe(output q_valid, output q_set, input busy, input claimed, output vic_line);
+  modport trk(input q_valid, input q_set, output busy, output claimed, input vic_line);
+  modport mon(input q_valid, input q_set, input busy, input claimed, input vic_line);
 endinterface

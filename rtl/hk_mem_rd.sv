@@ -108,13 +108,15 @@ module hk_mem_rd
 
   // ---- Wait queue ----------------------------------------------------------------------
   // The head entry and its line are kept in registers, so the write buffer
-  // compare starts from a flop rather than from two table selects.
+  // compare starts from a flop rather than from two table selects. The head
+  // is also kept one-hot, so its live and revive tests start at flops.
   tid_t       queue_tid   [NUM_TRK];
   queue_ptr_t queue_head;
   queue_ptr_t queue_tail;
   queue_cnt_t queue_count;
   logic       queue_empty;
   tid_t       head_tid;
+  tid_mask_t  head_hot;
   line_t      head_line_q;
 
   assign queue_empty = queue_count == '0;
@@ -179,8 +181,8 @@ module hk_mem_rd
 
   assign ar_free      = !ar_valid || arready;
   assign bypass_free  = !bypass_pending && !bypass_valid;
-  assign head_live    = !queue_empty && live[head_tid];
-  assign head_stale   = !queue_empty && !live[head_tid];
+  assign head_live    = !queue_empty && ((live & head_hot) != '0);
+  assign head_stale   = !queue_empty && ((live & head_hot) == '0);
   assign head_bypass  = head_live && head_hit && head_filled && bypass_free && bypass_ok;
   assign head_mem     = head_live && !head_hit && ar_free && slot_any;
   assign pop          = head_stale || head_bypass || head_mem;
@@ -197,7 +199,7 @@ module hk_mem_rd
   // holds two entries for one tracker and 64 places are enough. An accepted
   // tracker has no live read, so its entry at the head is stale and popped.
   assign revive0      = queued[rd0_tid] && !(head_stale && head_tid == rd0_tid);
-  assign revive1      = ((queued & late_hot) != '0) && !(head_stale && head_tid == late_tid);
+  assign revive1      = ((queued & late_hot) != '0) && !(head_stale && (head_hot & late_hot) != '0);
   assign push0        = accept0 && !direct && !revive0;
   assign push1        = accept1 && !revive1;
 
@@ -220,24 +222,29 @@ module hk_mem_rd
     end
   end
 
-  // A late read is queued ahead of a pipeline read of the same cycle. Both
-  // are written into the free places past the tail whether or not they are
-  // pushed, so only the tail pointer waits for the pipeline read's decision.
-  // A full queue takes no new entry (a push then always revives).
+  // A late read is queued ahead of a pipeline read of the same cycle. The
+  // two free places past the tail are written whether or not anything is
+  // pushed: the first with the late read when it is pushed, else with the
+  // pipeline read, and the second with the pipeline read. The places and
+  // their room come from registers, so only the first place's data waits for
+  // the push decisions. A full queue takes no new entry (a push then always
+  // revives).
   tid_mask_t tail_at;
   tid_mask_t tail_next_at;
-  logic      room0;
   logic      room1;
+  logic      room2;
+  tid_t      tail_tid;
 
   assign tail_at      = tid_mask_t'(1) << queue_tail;
   assign tail_next_at = tid_mask_t'(1) << (queue_tail + queue_ptr_t'(1));
-  assign room1        = queue_count != queue_cnt_t'(NUM_TRK);
-  assign room0        = queue_count + queue_cnt_t'(push1) != queue_cnt_t'(NUM_TRK);
+  assign room1        = queue_count < queue_cnt_t'(NUM_TRK);
+  assign room2        = queue_count < queue_cnt_t'(NUM_TRK - 1);
+  assign tail_tid     = push1 ? late_tid : rd0_tid;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_TRK; i++) begin
-      if (room1 && tail_at[i]) queue_tid[i] <= late_tid;
-      if (room0 && (push1 ? tail_next_at[i] : tail_at[i])) queue_tid[i] <= rd0_tid;
+      if (room1 && tail_at[i]) queue_tid[i] <= tail_tid;
+      if (room2 && tail_next_at[i]) queue_tid[i] <= rd0_tid;
     end
   end
 
@@ -270,9 +277,11 @@ module hk_mem_rd
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_tid    <= '0;
+      head_hot    <= tid_mask_t'(1);
       head_line_q <= '0;
     end else begin
       head_tid    <= head_tid_next;
+      head_hot    <= tid_mask_t'(1) << head_tid_next;
       head_line_q <= head_line_next;
     end
   end

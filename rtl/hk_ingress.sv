@@ -99,6 +99,7 @@ module hk_ingress
   logic      rsp_seen_q;
   logic      rsp_valid_q;
   flit_hdr_t rsp_hdr_q;
+  tid_mask_t rsp_hot_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -110,19 +111,26 @@ module hk_ingress
     end
   end
 
+  // The tracker index is also kept one-hot, for the sender check's selects
   always_ff @(posedge clk) begin
-    if (in_valid && (in_ch == CH_RSP)) rsp_hdr_q <= in_flit;
+    if (in_valid && (in_ch == CH_RSP)) begin
+      rsp_hdr_q <= in_flit;
+      rsp_hot_q <= tid_mask_t'(1) << in_flit.htid;
+    end
   end
 
   assign evt.rsp_valid = rsp_valid_q;
   assign evt.rsp_hdr   = rsp_hdr_q;
+  assign evt.rsp_hot   = rsp_hot_q;
 
   // ---- Data buffer ---------------------------------------------------------
-  // Beats that no tracker expects from their sender are dropped at the head,
-  // which hk_race judges and may hold off while it reports a drop. Kept
-  // beats pass through a two-entry stage in front of hk_dbuf, so a buffer slot
-  // and its credit are freed whatever the data buffer's arbitration does.
-  localparam int STAGE_W = DATA_W + HDR_W;
+  // Beats with a data opcode pass through a two-entry stage in front of
+  // hk_dbuf, so a buffer slot and its credit are freed whatever the data
+  // buffer's arbitration does. hk_race judges each beat as it enters the
+  // stage, and its verdict travels with it: a beat that no tracker expects
+  // from its sender leaves the stage without a write. hk_race may hold beats
+  // in the buffer while it reports a drop.
+  localparam int STAGE_W = 1 + DATA_W + HDR_W;
 
   logic                    dat_push;
   logic                    dat_pop;
@@ -131,13 +139,14 @@ module hk_ingress
   logic      [  DAT_W-1:0] dat_head;
   flit_hdr_t               dat_head_hdr;
   logic                    dat_head_keep;
-  logic                    dat_keep;
   logic                    stage_push;
   logic                    stage_pop;
   logic                    stage_empty;
   logic                    stage_full;
   logic      [STAGE_W-1:0] stage_head;
   flit_hdr_t               stage_hdr;
+  logic                    stage_keep;
+  logic                    stage_write;
 
   assign dat_push = in_valid && (in_ch == CH_DAT) && !dat_full;
 
@@ -155,13 +164,12 @@ module hk_ingress
       .full     (dat_full)
   );
 
-  assign dat_head_hdr = flit_hdr_t'(dat_head[HDR_W-1:0]);
-  assign dat_head_keep = dat_head[DAT_W-1];
-  assign evt.probe_valid = !dat_empty && dat_head_keep;
-  assign evt.probe_hdr = dat_head_hdr;
-  assign dat_keep = dat_head_keep && evt.dat_keep;
-  assign dat_pop = !dat_empty && (dat_keep ? !stage_full : !(dat_head_keep && evt.dat_hold));
-  assign stage_push = dat_pop && dat_keep;
+  assign dat_head_hdr    = flit_hdr_t'(dat_head[HDR_W-1:0]);
+  assign dat_head_keep   = dat_head[DAT_W-1];
+  assign dat_pop         = !dat_empty && (!dat_head_keep || (!stage_full && !evt.dat_hold));
+  assign stage_push      = dat_pop && dat_head_keep;
+  assign evt.probe_valid = stage_push;
+  assign evt.probe_hdr   = dat_head_hdr;
 
   hk_fifo #(
       .WIDTH(STAGE_W),
@@ -170,7 +178,7 @@ module hk_ingress
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (stage_push),
-      .push_data(dat_head[STAGE_W-1:0]),
+      .push_data({evt.dat_keep, dat_head[DATA_W+HDR_W-1:0]}),
       .pop      (stage_pop),
       .head     (stage_head),
       .empty    (stage_empty),
@@ -178,9 +186,11 @@ module hk_ingress
   );
 
   assign stage_hdr      = flit_hdr_t'(stage_head[HDR_W-1:0]);
-  assign stage_pop      = dbuf_wr.valid && dbuf_wr.ready;
+  assign stage_keep     = stage_head[STAGE_W-1];
+  assign stage_write    = dbuf_wr.valid && dbuf_wr.ready;
+  assign stage_pop      = stage_write || (!stage_empty && !stage_keep);
 
-  assign dbuf_wr.valid  = !stage_empty;
+  assign dbuf_wr.valid  = !stage_empty && stage_keep;
   assign dbuf_wr.tid    = stage_hdr.htid;
   assign dbuf_wr.beat   = stage_hdr.beat;
   assign dbuf_wr.data   = stage_head[HDR_W+:DATA_W];
@@ -195,11 +205,11 @@ module hk_ingress
 
   always_ff @(posedge clk) begin
     if (!rst_n) dat_evt_q <= 1'b0;
-    else dat_evt_q <= stage_pop;
+    else dat_evt_q <= stage_write;
   end
 
   always_ff @(posedge clk) begin
-    if (stage_pop) dat_evt_hdr_q <= stage_hdr;
+    if (stage_write) dat_evt_hdr_q <= stage_hdr;
   end
 
   assign evt.dat_valid = dat_evt_q;

@@ -53,8 +53,6 @@ module hk_race
   logic        dec_fenced;
   logic        snp_ready;
   logic        rsp_valid_in;
-  opcode_e     rsp_opcode;
-  tid_t        rsp_htid;
   logic        dat_valid_in;
   opcode_e     dat_opcode;
   tid_t        dat_htid;
@@ -93,8 +91,6 @@ module hk_race
   assign dec_fenced        = decide.fenced;
   assign snp_ready         = snpjob.ready;
   assign rsp_valid_in      = evt.rsp_valid;
-  assign rsp_opcode        = evt.rsp_hdr.opcode;
-  assign rsp_htid          = evt.rsp_hdr.htid;
   assign dat_valid_in      = evt.dat_valid;
   assign dat_opcode        = evt.dat_hdr.opcode;
   assign dat_htid          = evt.dat_hdr.htid;
@@ -498,7 +494,9 @@ module hk_race
   tid_mask_t sent_hit;
   tid_mask_t atom_done_hit;
   tid_mask_t loading_hit;
-  logic      rsp_ok;
+  logic      rsp_take;
+  opcode_e   rsp_take_op;
+  tid_t      rsp_take_tid;
   logic      rsp_moved;
   logic      rsp_valid;
   tid_t      rsp_tid;
@@ -509,8 +507,8 @@ module hk_race
   assign read_reset_hit = setup_read_reset ? setup_req_hot : '0;
   assign keep_read_hit  = setup_keep_read ? setup_req_hot : '0;
   assign late_read_hit  = rd1_valid ? setup_req_hot : '0;
-  assign fwd_ack_hit    = tid_bit(rsp_ok && rsp_opcode == OP_FWD_ACK, rsp_htid);
-  assign comp_ack_hit   = tid_bit(rsp_ok && rsp_opcode == OP_COMP_ACK, rsp_htid);
+  assign fwd_ack_hit    = tid_bit(rsp_take && rsp_take_op == OP_FWD_ACK, rsp_take_tid);
+  assign comp_ack_hit   = tid_bit(rsp_take && rsp_take_op == OP_COMP_ACK, rsp_take_tid);
   assign dat_hit        = tid_bit(dat_valid_in, dat_htid);
   assign rd_done_hit    = tid_bit(rd_done, rd_done_tid);
   assign drop_hit       = tid_bit(drop_valid, drop_tid);
@@ -614,34 +612,37 @@ module hk_race
   // A response or data beat is taken only from a sender its tracker expects.
   // Everything else is dropped and reported as a protocol error.
   hk_race_check u_check (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .job_valid  (snp_valid && snp_ready),
-      .job_tid    (snp_tid),
-      .job_targets(snp_targets),
-      .ent_src    (trk.ent_src),
-      .ack_wait   (ack_wait),
-      .ack_zero   (trk.ack_zero),
-      .ack_loading(loading_hit),
-      .comp_wait  (comp_wait),
-      .fwd_ack_ok (fwd_ack_ok),
-      .fwd_dat_ok (fwd_dat_ok),
-      .wd_wait    (wd_wait),
-      .rsp_valid  (rsp_valid_in),
-      .rsp_hdr    (evt.rsp_hdr),
-      .rsp_ok     (rsp_ok),
-      .probe_valid(evt.probe_valid),
-      .probe_hdr  (evt.probe_hdr),
-      .dat_keep   (evt.dat_keep),
-      .dat_hold   (evt.dat_hold),
-      .err_valid  (err_out.valid),
-      .err_rec    (err_out.rec)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_valid   (snp_valid && snp_ready),
+      .job_tid     (snp_tid),
+      .job_targets (snp_targets),
+      .ent_src     (trk.ent_src),
+      .ack_wait    (ack_wait),
+      .ack_zero    (trk.ack_zero),
+      .ack_loading (loading_hit),
+      .comp_wait   (comp_wait),
+      .fwd_ack_ok  (fwd_ack_ok),
+      .fwd_dat_ok  (fwd_dat_ok),
+      .wd_wait     (wd_wait),
+      .rsp_valid   (rsp_valid_in),
+      .rsp_hdr     (evt.rsp_hdr),
+      .rsp_hot     (evt.rsp_hot),
+      .rsp_take    (rsp_take),
+      .rsp_take_op (rsp_take_op),
+      .rsp_take_tid(rsp_take_tid),
+      .probe_valid (evt.probe_valid),
+      .probe_hdr   (evt.probe_hdr),
+      .dat_keep    (evt.dat_keep),
+      .dat_hold    (evt.dat_hold),
+      .err_valid   (err_out.valid),
+      .err_rec     (err_out.rec)
   );
 
   // ---- Ack counting --------------------------------------------------------
-  // SnpResp counts on arrival, SnpRespData on its second beat.
-  assign trk.ack_dec_valid[0] = rsp_ok && rsp_opcode == OP_SNP_RESP;
-  assign trk.ack_dec_tid[0]   = rsp_htid;
+  // SnpResp counts once it is checked, SnpRespData on its second beat.
+  assign trk.ack_dec_valid[0] = rsp_take && rsp_take_op == OP_SNP_RESP;
+  assign trk.ack_dec_tid[0]   = rsp_take_tid;
   // The data ack is counted a cycle late, which keeps the beat bookkeeping of
   // the slots off the counters. The wait it ends only gets longer.
   logic ack_data_q;

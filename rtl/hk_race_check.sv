@@ -26,7 +26,10 @@ module hk_race_check
     // ---- Messages --------------------------------------------------------------
     input  logic      rsp_valid,
     input  flit_hdr_t rsp_hdr,
-    output logic      rsp_ok,
+    input  tid_mask_t rsp_hot,
+    output logic      rsp_take,
+    output opcode_e   rsp_take_op,
+    output tid_t      rsp_take_tid,
     input  logic      probe_valid,
     input  flit_hdr_t probe_hdr,
     output logic      dat_keep,
@@ -48,12 +51,6 @@ module hk_race_check
   if (AGENT_W > CODE_W || NUM_GROUPS > CODE_W) begin : g_bad_code
     $error("hk_race_check: an agent or a group mask does not fit the target code");
   end
-
-  // Header fields that take no part in the checks
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_fields;
-  assign unused_fields = ^{rsp_hdr, probe_hdr};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---- Snoop targets -------------------------------------------------------
   // Each tracker keeps the agent of a job with one target, or the groups of
@@ -102,6 +99,44 @@ module hk_race_check
     end
   end
 
+  // ---- Tracker view ----------------------------------------------------------
+  // What a message's tracker expects, selected one-hot, so an index bit does
+  // not drive a whole select tree. An invalidation expects acks while its
+  // count is not zero. The zero flag trails a load by a cycle, so it is not
+  // trusted while the count loads.
+  typedef struct packed {
+    logic   comp;
+    logic   fwd_ack;
+    logic   fwd_dat;
+    logic   wd;
+    logic   owed;
+    logic   single;
+    code_t  code;
+    agent_t src;
+  } view_t;
+
+  tid_mask_t owed;
+
+  assign owed = ack_wait & (ack_loading | ~ack_zero);
+
+  function automatic view_t select_view(tid_mask_t hot);
+    view_t v;
+    v = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (hot[t]) begin
+        v.comp    = v.comp | comp_wait[t];
+        v.fwd_ack = v.fwd_ack | fwd_ack_ok[t];
+        v.fwd_dat = v.fwd_dat | fwd_dat_ok[t];
+        v.wd      = v.wd | wd_wait[t];
+        v.owed    = v.owed | owed[t];
+        v.single  = v.single | tgt_single[t];
+        v.code    = v.code | tgt_code[t];
+        v.src     = v.src | ent_src[t];
+      end
+    end
+    return v;
+  endfunction
+
   function automatic logic target_ok(logic single, code_t code, agent_t src);
     group_mask_t groups;
     groups = group_mask_t'(code);
@@ -109,67 +144,82 @@ module hk_race_check
     return groups[GROUP_IDX_W'(src>>GROUP_SHIFT)];
   endfunction
 
-  // An invalidation expects acks while its count is not zero. The zero flag
-  // trails a load by a cycle, so it is not trusted while the count loads.
-  function automatic logic acks_owed(tid_t t);
-    return ack_wait[t] && (ack_loading[t] || !ack_zero[t]);
-  endfunction
-
   // ---- Responses -----------------------------------------------------------
-  tid_t rsp_tid;
-  logic rsp_expect;
-  logic rsp_sender;
+  tid_t  rsp_tid;
+  view_t rsp_view;
+  logic  rsp_expect;
+  logic  rsp_sender;
 
-  assign rsp_tid = rsp_hdr.htid;
+  assign rsp_tid  = rsp_hdr.htid;
+  assign rsp_view = select_view(rsp_hot);
 
   always_comb begin
     rsp_expect = 1'b0;
     rsp_sender = 1'b0;
     case (rsp_hdr.opcode)
       OP_COMP_ACK: begin
-        rsp_expect = comp_wait[rsp_tid];
-        rsp_sender = rsp_hdr.src == ent_src[rsp_tid];
+        rsp_expect = rsp_view.comp;
+        rsp_sender = rsp_hdr.src == rsp_view.src;
       end
       OP_FWD_ACK: begin
-        rsp_expect = fwd_ack_ok[rsp_tid];
-        rsp_sender = tgt_single[rsp_tid] && rsp_hdr.src == agent_t'(tgt_code[rsp_tid]);
+        rsp_expect = rsp_view.fwd_ack;
+        rsp_sender = rsp_view.single && rsp_hdr.src == agent_t'(rsp_view.code);
       end
       OP_SNP_RESP: begin
-        rsp_expect = acks_owed(rsp_tid);
-        rsp_sender = target_ok(tgt_single[rsp_tid], tgt_code[rsp_tid], rsp_hdr.src);
+        rsp_expect = rsp_view.owed;
+        rsp_sender = target_ok(rsp_view.single, rsp_view.code, rsp_hdr.src);
       end
       default: ;
     endcase
   end
 
+  // A response is taken the cycle after it is checked, which keeps the
+  // tracker selects off the progress state and the ack counters.
+  logic rsp_ok;
+
   assign rsp_ok = rsp_valid && rsp_expect && rsp_sender;
 
-  // ---- Data at the inbound buffer head ---------------------------------------
-  // Data is judged before it is written into hk_dbuf. A dropped beat waits
-  // while an earlier data report is still held, so no report is lost.
-  tid_t probe_tid;
-  logic dat_expect;
-  logic dat_sender;
-  logic dat_drop;
-  logic dat_rep_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_take     <= 1'b0;
+      rsp_take_op  <= OP_NONE;
+      rsp_take_tid <= '0;
+    end else begin
+      rsp_take     <= rsp_ok;
+      rsp_take_op  <= rsp_hdr.opcode;
+      rsp_take_tid <= rsp_tid;
+    end
+  end
 
-  assign probe_tid = probe_hdr.htid;
+  // ---- Data at the inbound buffer head ---------------------------------------
+  // A beat is judged as it leaves the inbound buffer, and the verdict travels
+  // with it to the hk_dbuf write. Beats are held in the buffer while a data
+  // report is still held, so no report is lost.
+  tid_t  probe_tid;
+  view_t probe_view;
+  logic  dat_expect;
+  logic  dat_sender;
+  logic  dat_drop;
+  logic  dat_rep_q;
+
+  assign probe_tid  = probe_hdr.htid;
+  assign probe_view = select_view(tid_mask_t'(1) << probe_tid);
 
   always_comb begin
     dat_expect = 1'b0;
     dat_sender = 1'b0;
     case (probe_hdr.opcode)
       OP_WRITE_DATA: begin
-        dat_expect = wd_wait[probe_tid];
-        dat_sender = probe_hdr.src == ent_src[probe_tid];
+        dat_expect = probe_view.wd;
+        dat_sender = probe_hdr.src == probe_view.src;
       end
       OP_FWD_ACK_DATA: begin
-        dat_expect = fwd_dat_ok[probe_tid];
-        dat_sender = tgt_single[probe_tid] && probe_hdr.src == agent_t'(tgt_code[probe_tid]);
+        dat_expect = probe_view.fwd_dat;
+        dat_sender = probe_view.single && probe_hdr.src == agent_t'(probe_view.code);
       end
       OP_SNP_RESP_DATA: begin
-        dat_expect = acks_owed(probe_tid);
-        dat_sender = target_ok(tgt_single[probe_tid], tgt_code[probe_tid], probe_hdr.src);
+        dat_expect = probe_view.owed;
+        dat_sender = target_ok(probe_view.single, probe_view.code, probe_hdr.src);
       end
       default: ;
     endcase
@@ -177,7 +227,7 @@ module hk_race_check
 
   assign dat_keep = dat_expect && dat_sender;
   assign dat_hold = dat_rep_q;
-  assign dat_drop = probe_valid && !dat_keep && !dat_hold;
+  assign dat_drop = probe_valid && !dat_keep;
 
   // ---- Error reports -------------------------------------------------------
   // A response report leaves the next cycle. A data message is reported once,
@@ -206,16 +256,21 @@ module hk_race_check
     end else begin
       rsp_rep_q <= rsp_valid && !rsp_ok;
       rsp_rec_q <= stray_rec(rsp_hdr.addr, rsp_hdr.src, rsp_expect);
-      if (dat_drop && !probe_hdr.beat) begin
-        dat_rep_q <= 1'b1;
-        dat_rec_q <= stray_rec(probe_hdr.addr, probe_hdr.src, dat_expect);
-      end else if (!rsp_rep_q) begin
-        dat_rep_q <= 1'b0;
-      end
+      if (!dat_rep_q) dat_rec_q <= stray_rec(probe_hdr.addr, probe_hdr.src, dat_expect);
+      if (dat_drop && !probe_hdr.beat) dat_rep_q <= 1'b1;
+      else if (!rsp_rep_q) dat_rep_q <= 1'b0;
     end
   end
 
   assign err_valid = rsp_rep_q || dat_rep_q;
   assign err_rec   = rsp_rep_q ? rsp_rec_q : dat_rec_q;
+
+  // Header and view fields that take no part in the checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_fields;
+  assign unused_fields = ^{
+    rsp_hdr, probe_hdr, rsp_view.fwd_dat, rsp_view.wd, probe_view.comp, probe_view.fwd_ack
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

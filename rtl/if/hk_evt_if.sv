@@ -2,16 +2,18 @@
 // hk_evt_if.sv  Inbound response and data events
 // ============================================================================
 
-// Ingress to hk_race. rsp: one RSP-channel message (SnpResp, FwdAck, CompAck).
+// Ingress to hk_race. rsp: one RSP-channel message (SnpResp, FwdAck, CompAck),
+// with its htid also one-hot in rsp_hot.
 // dat: one data beat that has just been written into hk_dbuf. Both always
-// accepted. probe: the data beat at the head of the inbound buffer, with a
-// data opcode. hk_race answers in the same cycle: dat_keep to write it into
-// hk_dbuf, else it is dropped unwritten, but not while dat_hold is set.
+// accepted. probe: a beat with a data opcode that leaves the inbound buffer
+// in this cycle. hk_race answers in the same cycle with dat_keep, and a beat
+// without it is dropped unwritten. dat_hold keeps beats in the buffer.
 interface hk_evt_if;
   import hk_pkg::*;
 
   logic      rsp_valid;
   flit_hdr_t rsp_hdr;
+  tid_mask_t rsp_hot;
   logic      dat_valid;
   flit_hdr_t dat_hdr;
   logic      probe_valid;
@@ -22,6 +24,7 @@ interface hk_evt_if;
   modport src(
       output rsp_valid,
       output rsp_hdr,
+      output rsp_hot,
       output dat_valid,
       output dat_hdr,
       output probe_valid,
@@ -32,6 +35,7 @@ interface hk_evt_if;
   modport dst(
       input rsp_valid,
       input rsp_hdr,
+      input rsp_hot,
       input dat_valid,
       input dat_hdr,
       input probe_valid,
@@ -42,6 +46,7 @@ interface hk_evt_if;
   modport mon(
       input rsp_valid,
       input rsp_hdr,
+      input rsp_hot,
       input dat_valid,
       input dat_hdr,
       input probe_valid,

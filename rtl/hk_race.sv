@@ -255,16 +255,53 @@ module hk_race
   );
 
   // ---- Directory write and tracker operations ------------------------------
-  assign decide.wr_en     = wr_en;
-  assign decide.wr_way    = wr_way;
-  assign decide.wr_entry  = wr_entry;
-  assign decide.replay    = replay;
-  assign decide.vic_tid   = vic_tid;
+  assign decide.wr_en    = wr_en;
+  assign decide.wr_way   = wr_way;
+  assign decide.wr_entry = wr_entry;
+  assign decide.replay   = replay;
+  assign decide.vic_tid  = vic_tid;
 
-  assign trk.hold_valid   = hold_valid;
-  assign trk.hold_tid     = req_tid;
-  assign trk.hold_set     = hold_set;
-  assign trk.hold_way     = wr_way;
+  // Holds, replays, parks and install ends reach the tracker a cycle after
+  // P5, which keeps the decision off the tracker's phase registers. Recalls
+  // and claims allocate in P5, because their answers feed the decision.
+  logic op_hold_q;
+  logic op_park_q;
+  logic op_replay_q;
+  logic op_inst_q;
+  tid_t op_tid_q;
+  tid_t op_req_tid_q;
+  tid_t op_aux_q;
+  set_t op_set_q;
+  way_t op_way_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_hold_q    <= 1'b0;
+      op_park_q    <= 1'b0;
+      op_replay_q  <= 1'b0;
+      op_inst_q    <= 1'b0;
+      op_tid_q     <= '0;
+      op_req_tid_q <= '0;
+      op_aux_q     <= '0;
+      op_set_q     <= '0;
+      op_way_q     <= '0;
+    end else begin
+      op_hold_q    <= hold_valid;
+      op_park_q    <= park_valid;
+      op_replay_q  <= retry_valid;
+      op_inst_q    <= inst_valid;
+      op_tid_q     <= dec_tid;
+      op_req_tid_q <= req_tid;
+      op_aux_q     <= dec_aux_tid;
+      op_set_q     <= hold_set;
+      op_way_q     <= wr_way;
+    end
+  end
+
+  assign trk.hold_valid   = op_hold_q;
+  assign trk.hold_tid     = op_req_tid_q;
+  assign trk.hold_set     = op_set_q;
+  assign trk.hold_way     = op_way_q;
   assign trk.rc_valid     = rc_valid;
   assign trk.rc_line      = dec_alloc_line;
   assign trk.cl_valid     = cl_valid;
@@ -272,13 +309,13 @@ module hk_race
   assign trk.cl_set       = line_set(dec_line);
   assign trk.cl_way       = dec_alloc_way;
   assign trk.cl_line      = dec_alloc_line;
-  assign trk.park_valid   = park_valid;
-  assign trk.park_tid     = dec_tid;
-  assign trk.replay_valid = retry_valid;
-  assign trk.replay_tid   = dec_tid;
-  assign trk.inst_valid   = inst_valid;
-  assign trk.inst_tid     = dec_tid;
-  assign trk.inst_aux     = dec_aux_tid;
+  assign trk.park_valid   = op_park_q;
+  assign trk.park_tid     = op_tid_q;
+  assign trk.replay_valid = op_replay_q;
+  assign trk.replay_tid   = op_tid_q;
+  assign trk.inst_valid   = op_inst_q;
+  assign trk.inst_tid     = op_tid_q;
+  assign trk.inst_aux     = op_aux_q;
 
   // ---- Snoop job -----------------------------------------------------------
   assign snpjob.valid     = snp_valid;

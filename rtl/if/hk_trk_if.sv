@@ -4,11 +4,13 @@
 
 // Entry view (tracker to race): the request fields of every tracker entry.
 // hk_mem reads the lines of trackers with a queued read.
-// Operations (race to tracker), each at most one per cycle unless noted:
-//   hold     record that tid holds way hold_way of set hold_set (P5)
+// Operations (race to tracker), each at most one per cycle unless noted.
+// hold, park, replay and install arrive a cycle after the P5 decision:
+//   hold     record that tid holds way hold_way of set hold_set
 //   recall   allocate a recall tracker for rc_line in the same cycle; the
-//            tracker searches its CAM for rc_line and answers rc_ok with
-//            rc_tid, or rc_ok = 0 (CAM hit or no tracker), which means replay
+//            tracker has searched its CAM for rc_line, given a cycle earlier
+//            as the pipeline's vic_line, and answers rc_ok with rc_tid, or
+//            rc_ok = 0 (CAM hit or no tracker), which means replay
 //   claim    tid claims way cl_way of set cl_set, held by line cl_line: queue
 //            a recall tracker on cl_line directly behind its active
 //            transaction, with an install pass for tid; cl_ok = 0 means replay

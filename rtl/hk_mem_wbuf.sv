@@ -434,8 +434,8 @@ module hk_mem_wbuf
       end
       w_list_count <= w_list_count + w_list_cnt_t'(issue_go) - w_list_cnt_t'(w_read && w_beat);
       w_pending    <= w_read;
+      if (w_pending) w_fifo_tail <= !w_fifo_tail;
       if (w_pending) begin
-        w_fifo_tail                <= !w_fifo_tail;
         w_fifo_last[w_fifo_tail]   <= w_pending_beat;
         w_fifo_poison[w_fifo_tail] <= w_pending_poison;
       end

@@ -331,7 +331,7 @@ module hk_tracker
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       wake_set_m[i] = wake_v & (line_set(line_q[i]) == wake_set);
-      wake_m[i]     = wake_set_m[i] & parked_m[i];
+      wake_m[i] = wake_v & parked_m[i] & (line_set(line_q[i]) == wake_set);
     end
   end
 

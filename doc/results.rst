@@ -40,49 +40,59 @@ Synthesis
 The full FM32 design is synthesized by ``make synth`` for the ASAP7 slow
 corner (RVT cells, the fakeram7 macros as black boxes) at 425 MHz (2,353 ps),
 with the constraints of ``syn/hk_top.sdc``. The table below gives the figures
-of that run.
+of that run, beside those of the previous release.
 
 .. table:: Synthesis, FM32, slow corner
 
-   ==================================================  =====================================
-   Figure                                              Value
-   ==================================================  =====================================
-   Cells                                               223,475
-   Registers                                           55,996
-   Area                                                126,140 square micrometres, of which
-                                                       95,647 are macros
-   Macros                                              32 fakeram7_256x256 (filter),
-                                                       4 fakeram7_64x256 (data buffer),
-                                                       1 fakeram7_64x256 (atomic operands)
-   Clock at the layout estimate                        Met, 7 ps to spare after trading
-                                                       spare time for area
-   Spare time of a build for speed (estimate)          734 ps
-   Worst endpoint before repair (ideal clock,          -412 ps
+   ==================================================  ======================  ======================
+   Figure                                              This release            Previous release
+   ==================================================  ======================  ======================
+   Cells                                               219,863                 223,475
+   Registers                                           54,668                  55,996
+   Area, square micrometres                            125,493, of which       126,140, of which
+                                                       95,647 are macros       95,647 are macros
+   Clock at the layout estimate                        Met, 8 ps to spare      Met, 7 ps to spare
+   Spare time of a build for speed (estimate)          734 ps                  734 ps
+   Worst endpoint before repair (ideal clock,          -426 ps                 -412 ps
    wires by fan-out)
-   ==================================================  =====================================
+   ==================================================  ======================  ======================
 
-Synthesis trades any spare time for area, so the slack at the layout estimate
-is always near zero when the clock is met. The speed-build figure is the
-better measure of margin. Before the timing changes of this release it was
-477 ps, and the worst endpoints before repair were at -894 ps.
+The macros are 32 fakeram7_256x256 (filter), 4 fakeram7_64x256 (data buffer)
+and 1 fakeram7_64x256 (atomic operands). Synthesis trades any spare time for
+area, so the slack at the layout estimate is always near zero when the clock
+is met. The speed-build figure is the better measure of margin.
 
-The worst paths before repair are the table below. None has been through
-placement, so the release's layout run (``make pnr``, not run yet) decides
-whether they close.
+The previous release's worst paths before repair were the round-robin picks of
+the hk_race send queues (-412 ps) and the P5 recall search into the tracker
+phase registers (-396 ps). In this release each send queue keeps a registered
+winner for every group of eight trackers and picks among the winners, which
+adds a cycle to every Comp, CompData, memory post and atomic start. The
+trackers search the victim line in P4, as the pipeline chooses it, and
+register the result, and holds, replays, parks and install ends reach the
+trackers a cycle after P5. Neither path is among the ten worst endpoints of
+this run. All ten are the tracker's wait-list links, reached from a release
+through the request allocation, as the table below gives.
 
 .. table:: Worst paths before repair
 
    ==============================================================  ==========
    Path                                                            Slack (ps)
    ==============================================================  ==========
-   hk_race data send pick, round-robin pointer to itself           -412
-   hk_race execute pick, round-robin pointer to itself             -399
-   hk_race send set-up to hk_tracker phase registers               -396
+   hk_race release to hk_tracker wait-list links (``next_q``)      -426
    ==============================================================  ==========
 
-At the layout estimate the latest paths run from the memory read queue head
-to the write buffer RAM, through the atomic adder, and from the P5 decision
-into the tracker's wait-list pointers.
+The endpoints before repair depend on which cells the area trade shrinks.
+Runs of intermediate versions of this release, made with the same synthesis
+commands, gave worst endpoints between -348 and -786 ps on other paths: the
+tracker phase and hold registers from the P5 decision, hk_snoop's job store
+pick, the memory read queue and the filter RAM address. Their speed-build
+figures stayed between 734 and 745 ps. The margin of each
+path before layout is therefore not shown by these figures. None has been
+through placement, so the release's layout run (``make pnr``, not run yet)
+decides whether they close.
+
+At the layout estimate the latest path runs from the memory read queue head
+to the write buffer RAM.
 
 Verification
 ============
@@ -155,9 +165,10 @@ a weakness found by review, with its reason.
         done in this release.
    8    The snoop job store (64 jobs, 5,696 bits) is kept in flip-flops outside the RAM
         wrapper, above the 4,096-bit size at which the wrapper uses macros.
-   9    Before repair, the worst endpoints of ``make synth`` are at -412 ps: the round-robin
-        picks of the hk_race send queues, and the P5 recall CAM into the tracker phase
-        registers. The second needs the victim line a stage earlier, an interface change.
+   9    Before repair, the worst endpoint of ``make synth`` is at -426 ps, in the tracker's
+        wait-list links after a release, and runs of intermediate versions moved it between
+        -348 and -786 ps on other paths (section 2). No path has been shown to have margin
+        before layout.
    10   The reference model matches a memory write with the oldest queued poisoned write of its
         line. When the write buffer merges two poisoned writes, it can report a write that
         never reached memory. ``top/mem_errors`` passes on its listed seeds, but other seeds

@@ -638,14 +638,15 @@ that have not answered, which would take one bit per tracker and agent. Each
 tracker keeps the agent of a snoop that went to one agent only, and for an
 invalidation of several agents the groups of four agents (eight in LP64) that
 it went to. Answers are counted against the ack count. A forward, an owner's
-recall and an invalidation of a single sharer are therefore checked exactly,
-and a second answer from their agent is dropped once the count is zero. An
-invalidation of several sharers has these limits:
+recall and an invalidation of a single sharer are therefore checked against
+their one agent, and a second answer from it is dropped once the first has
+been counted. The checks have these limits:
 
-* A SnpResp or SnpRespData from an agent that was not snooped but shares a
-  group with one that was is taken.
+* A SnpResp or SnpRespData from an agent that was not snooped, but shares a
+  group with one that was, is taken by an invalidation of several sharers.
 * A second answer from a snooped agent is taken while other answers are still
-  owed.
+  owed, or in the few cycles after its first answer arrives, before that
+  answer is counted.
 
 Each such message takes the place of an answer still owed, so the tracker can
 end its wait before that answer arrives. Only an agent that breaks the agent

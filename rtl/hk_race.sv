@@ -56,8 +56,6 @@ module hk_race
   logic        dec_fenced;
   logic        snp_ready;
   logic        rsp_valid_in;
-  opcode_e     rsp_opcode;
-  tid_t        rsp_htid;
   logic        dat_valid_in;
   opcode_e     dat_opcode;
   tid_t        dat_htid;
@@ -96,8 +94,6 @@ module hk_race
   assign dec_fenced        = decide.fenced;
   assign snp_ready         = snpjob.ready;
   assign rsp_valid_in      = evt.rsp_valid;
-  assign rsp_opcode        = evt.rsp_hdr.opcode;
-  assign rsp_htid          = evt.rsp_hdr.htid;
   assign dat_valid_in      = evt.dat_valid;
   assign dat_opcode        = evt.dat_hdr.opcode;
   assign dat_htid          = evt.dat_hdr.htid;
@@ -279,16 +275,53 @@ module hk_race
   );
 
   // ---- Directory write and tracker operations ------------------------------
-  assign decide.wr_en     = wr_en;
-  assign decide.wr_way    = wr_way;
-  assign decide.wr_entry  = wr_entry;
-  assign decide.replay    = replay;
-  assign decide.vic_tid   = vic_tid;
+  assign decide.wr_en    = wr_en;
+  assign decide.wr_way   = wr_way;
+  assign decide.wr_entry = wr_entry;
+  assign decide.replay   = replay;
+  assign decide.vic_tid  = vic_tid;
 
-  assign trk.hold_valid   = hold_valid;
-  assign trk.hold_tid     = req_tid;
-  assign trk.hold_set     = hold_set;
-  assign trk.hold_way     = wr_way;
+  // Holds, replays, parks and install ends reach the tracker a cycle after
+  // P5, which keeps the decision off the tracker's phase registers. Recalls
+  // and claims allocate in P5, because their answers feed the decision.
+  logic op_hold_q;
+  logic op_park_q;
+  logic op_replay_q;
+  logic op_inst_q;
+  tid_t op_tid_q;
+  tid_t op_req_tid_q;
+  tid_t op_aux_q;
+  set_t op_set_q;
+  way_t op_way_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_hold_q    <= 1'b0;
+      op_park_q    <= 1'b0;
+      op_replay_q  <= 1'b0;
+      op_inst_q    <= 1'b0;
+      op_tid_q     <= '0;
+      op_req_tid_q <= '0;
+      op_aux_q     <= '0;
+      op_set_q     <= '0;
+      op_way_q     <= '0;
+    end else begin
+      op_hold_q    <= hold_valid;
+      op_park_q    <= park_valid;
+      op_replay_q  <= retry_valid;
+      op_inst_q    <= inst_valid;
+      op_tid_q     <= dec_tid;
+      op_req_tid_q <= req_tid;
+      op_aux_q     <= dec_aux_tid;
+      op_set_q     <= hold_set;
+      op_way_q     <= wr_way;
+    end
+  end
+
+  assign trk.hold_valid   = op_hold_q;
+  assign trk.hold_tid     = op_req_tid_q;
+  assign trk.hold_set     = op_set_q;
+  assign trk.hold_way     = op_way_q;
   assign trk.rc_valid     = rc_valid;
   assign trk.rc_line      = dec_alloc_line;
   assign trk.cl_valid     = cl_valid;
@@ -296,15 +329,15 @@ module hk_race
   assign trk.cl_set       = line_set(dec_line);
   assign trk.cl_way       = dec_alloc_way;
   assign trk.cl_line      = dec_alloc_line;
-  assign trk.park_valid   = park_valid;
-  assign trk.park_tid     = dec_tid;
-  assign trk.replay_valid = retry_valid;
-  assign trk.replay_tid   = dec_tid;
+  assign trk.park_valid   = op_park_q;
+  assign trk.park_tid     = op_tid_q;
+  assign trk.replay_valid = op_replay_q;
+  assign trk.replay_tid   = op_tid_q;
   assign trk.wk_valid     = wk_valid;
   assign trk.wk_line      = dec_alloc_line;
-  assign trk.inst_valid   = inst_valid;
-  assign trk.inst_tid     = dec_tid;
-  assign trk.inst_aux     = dec_aux_tid;
+  assign trk.inst_valid   = op_inst_q;
+  assign trk.inst_tid     = op_tid_q;
+  assign trk.inst_aux     = op_aux_q;
 
   // ---- Snoop job -----------------------------------------------------------
   assign snpjob.valid     = snp_valid;
@@ -532,7 +565,9 @@ module hk_race
   tid_mask_t atom_done_hit;
   tid_mask_t io_merged_hit;
   tid_mask_t loading_hit;
-  logic      rsp_ok;
+  logic      rsp_take;
+  opcode_e   rsp_take_op;
+  tid_t      rsp_take_tid;
   logic      rsp_moved;
   logic      rsp_valid;
   tid_t      rsp_tid;
@@ -543,8 +578,8 @@ module hk_race
   assign read_reset_hit = setup_read_reset ? setup_req_hot : '0;
   assign keep_read_hit  = setup_keep_read ? setup_req_hot : '0;
   assign late_read_hit  = rd1_valid ? setup_req_hot : '0;
-  assign fwd_ack_hit    = tid_bit(rsp_ok && rsp_opcode == OP_FWD_ACK, rsp_htid);
-  assign comp_ack_hit   = tid_bit(rsp_ok && rsp_opcode == OP_COMP_ACK, rsp_htid);
+  assign fwd_ack_hit    = tid_bit(rsp_take && rsp_take_op == OP_FWD_ACK, rsp_take_tid);
+  assign comp_ack_hit   = tid_bit(rsp_take && rsp_take_op == OP_COMP_ACK, rsp_take_tid);
   assign dat_hit        = tid_bit(dat_valid_in, dat_htid);
   assign rd_done_hit    = tid_bit(rd_done, rd_done_tid);
   assign drop_hit       = tid_bit(drop_valid, drop_tid);
@@ -659,34 +694,37 @@ module hk_race
   // A response or data beat is taken only from a sender its tracker expects.
   // Everything else is dropped and reported as a protocol error.
   hk_race_check u_check (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .job_valid  (snp_valid && snp_ready),
-      .job_tid    (snp_tid),
-      .job_targets(snp_targets),
-      .ent_src    (trk.ent_src),
-      .ack_wait   (ack_wait),
-      .ack_zero   (trk.ack_zero),
-      .ack_loading(loading_hit),
-      .comp_wait  (comp_wait),
-      .fwd_ack_ok (fwd_ack_ok),
-      .fwd_dat_ok (fwd_dat_ok),
-      .wd_wait    (wd_wait),
-      .rsp_valid  (rsp_valid_in),
-      .rsp_hdr    (evt.rsp_hdr),
-      .rsp_ok     (rsp_ok),
-      .probe_valid(evt.probe_valid),
-      .probe_hdr  (evt.probe_hdr),
-      .dat_keep   (evt.dat_keep),
-      .dat_hold   (evt.dat_hold),
-      .err_valid  (err_out.valid),
-      .err_rec    (err_out.rec)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_valid   (snp_valid && snp_ready),
+      .job_tid     (snp_tid),
+      .job_targets (snp_targets),
+      .ent_src     (trk.ent_src),
+      .ack_wait    (ack_wait),
+      .ack_zero    (trk.ack_zero),
+      .ack_loading (loading_hit),
+      .comp_wait   (comp_wait),
+      .fwd_ack_ok  (fwd_ack_ok),
+      .fwd_dat_ok  (fwd_dat_ok),
+      .wd_wait     (wd_wait),
+      .rsp_valid   (rsp_valid_in),
+      .rsp_hdr     (evt.rsp_hdr),
+      .rsp_hot     (evt.rsp_hot),
+      .rsp_take    (rsp_take),
+      .rsp_take_op (rsp_take_op),
+      .rsp_take_tid(rsp_take_tid),
+      .probe_valid (evt.probe_valid),
+      .probe_hdr   (evt.probe_hdr),
+      .dat_keep    (evt.dat_keep),
+      .dat_hold    (evt.dat_hold),
+      .err_valid   (err_out.valid),
+      .err_rec     (err_out.rec)
   );
 
   // ---- Ack counting --------------------------------------------------------
-  // SnpResp counts on arrival, SnpRespData on its second beat.
-  assign trk.ack_dec_valid[0] = rsp_ok && rsp_opcode == OP_SNP_RESP;
-  assign trk.ack_dec_tid[0]   = rsp_htid;
+  // SnpResp counts once it is checked, SnpRespData on its second beat.
+  assign trk.ack_dec_valid[0] = rsp_take && rsp_take_op == OP_SNP_RESP;
+  assign trk.ack_dec_tid[0]   = rsp_take_tid;
   // The data ack is counted a cycle late, which keeps the beat bookkeeping of
   // the slots off the counters. The wait it ends only gets longer.
   logic ack_data_q;

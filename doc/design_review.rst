@@ -89,3 +89,37 @@ the plan.
    6    A stalled I/O read channel takes every          Unbounded   I/O holds at most 16 general trackers, with AR     Not built (I/O unit)
         general tracker                                 wait        and AW held off at the limit
    ===  ==============================================  ==========  =================================================  ==============================
+
+Review of the I/O, maintenance and LP64 work
+============================================
+
+A further review took the requirements, the plan and the specification as they
+stood once the FM32 path was built, before the I/O port, the maintenance unit
+and the LP64 encoding were designed. It showed the five faults in the table
+below, and each fix is part of that work.
+
+.. table:: Review of the I/O, maintenance and LP64 work
+
+   ===  ==============================================  ==========  =================================================  ==============================
+   No.  Failing case                                    Severity    Fix                                                Covered by
+   ===  ==============================================  ==========  =================================================  ==============================
+   16   An LP64 invalidation of a coarse entry can      Coherence   The LP64 ack count holds 0 to 64. Only
+        need 64 acks, which a counter sized for 63                  ReadUnique and CleanUnique leave out the
+        loads as 0                                                  requester; Atomics, I/O writes, victim recalls
+                                                                    and walk recalls snoop every agent of every
+                                                                    set group
+   17   I/O reads, I/O writes and range cleans in a     Stale data  An I/O read or write that misses in such a set     top/maint_range_fenced
+        set with a fenced way treat memory as           or lost     gets SLVERR, changes nothing and writes no
+        current                                         write       memory; range and sweep status report that a
+                                                                    fenced way was met, and it is logged
+   18   A maintenance walk cannot finish a full set     Incomplete  The walk stays on a set until every entry to       top/maint_sweep_full,
+        in one pass, and a held line replays its        clean or    recall is recalled or has a recall queued          top/maint_range_hot
+        recall forever                                  unbounded   behind its active transaction; done waits for
+                                                        walk        every queued recall and its memory write
+   19   A double-bit upset after the flush write and    Coherence   Fences carry a sequence number; the flush          top/maint_fence_flush
+        before the sweep reaches its set is cleared                 write captures it, and the sweep clears only
+        by that sweep                                               ways fenced before it
+   20   LP64: WriteBack from a coarse sharer clears     Coherence   In coarse mode a WriteBack or Evict from a
+        a group bit with live copies in the group                   recorded sharer leaves the group bits
+                                                                    unchanged
+   ===  ==============================================  ==========  =================================================  ==============================

@@ -57,6 +57,15 @@ int  hkm_fence(int cycle, long long line);
 // no tracker expects. The home must drop it without a change of state.
 int  hkm_expect_agent_fault(int cycle, int agent);
 
+// ---- Maintenance walks ----------------------------------------------------------
+// A range clean (kind 1, lines first to last) or sweep (kind 2) was started in
+// this cycle; done checks it at WALK_STATUS.DONE with the status bits seen.
+int       hkm_maint_walk(int cycle, int kind, long long first, long long last, int clear);
+int       hkm_maint_walk_done(int cycle, int fence_met, int cleared);
+int       hkm_maint_flush(int cycle);
+long long hkm_maint_count(int id);
+int       hkm_maint_regs_check(void);
+
 // ---- Statistics ----------------------------------------------------------------
 enum {
   HKM_STAT_COMMITS,
@@ -530,6 +539,18 @@ int         hkm_home_fence(hkm_event *e);
 void        hkm_home_final(void);
 void        hkm_home_end_cycle(void);
 int         hkm_set_of(int line);
+
+// Walk hooks (hk_model_maint.c)
+void        hkm_maint_reset(void);
+int         hkm_maint_recall_allowed(int line);
+void        hkm_maint_recall_taken(int line);
+void        hkm_maint_recall_released(int line);
+void        hkm_maint_left(int line);
+void        hkm_maint_posted(int line);
+void        hkm_maint_written(int line, int count);
+void        hkm_maint_fenced(int line);
+int         hkm_maint_walk_commit(hkm_event *e);
+int         hkm_maint_snoop_fix(const hkm_event *e);
 
 #endif  // HKM_INTERNAL
 

@@ -592,6 +592,7 @@ void hkm_init(int num_agents, int seed, int verbose) {
   hkm.gq_cap = num_agents * HKM_MAX_AGENT_REQ;
   hkm.gq = (int *)calloc((size_t)hkm.gq_cap, sizeof *hkm.gq);
   hash_grow();
+  hkm_maint_reset();
 }
 
 void hkm_slice(int slice_id) {

@@ -189,7 +189,10 @@ static void entry_set(int line, const hkm_entry *e) {
   hkm_line *ln = &hkm.lines[line];
   int set = hkm_set_of(line);
   if (ln->dir.st == DIR_I && e->st != DIR_I) hkm.set_count[set]++;
-  if (ln->dir.st != DIR_I && e->st == DIR_I) hkm.set_count[set]--;
+  if (ln->dir.st != DIR_I && e->st == DIR_I) {
+    hkm.set_count[set]--;
+    hkm_maint_left(line);
+  }
   ln->dir = *e;
   if (e->st == DIR_I) entry_clear(&ln->dir);
   touch_set(set);
@@ -380,6 +383,7 @@ static void mem_post(int line, const hkm_val *v, int poison, int known) {
   ln->mem = *v;
   ln->mem_poison = poison;
   ln->mem_known = known;
+  hkm_maint_posted(line);
 }
 
 // ---- Transaction progress -----------------------------------------------------------------
@@ -393,6 +397,7 @@ static void try_release(int ti) {
   ln = &hkm.lines[t->line];
   if (ln->active == ti) ln->active = -1;
   if (t->tid >= 0 && hkm.tid_map[t->tid] == ti) hkm.tid_map[t->tid] = -1;
+  if (t->kind == K_RECALL) hkm_maint_recall_released(t->line);
   if (t->kind == K_REQ) {
     q_remove(t->line, ti);
     if (hkm.home_req[t->agent][t->txn] == ti) hkm.home_req[t->agent][t->txn] = -1;
@@ -1174,6 +1179,7 @@ static int home_snoop(hkm_event *e) {
     }
   }
   if (ti < 0 || !((hkm.tx[ti].snp_todo >> a) & 1u)) {
+    if (hkm_maint_snoop_fix(e)) return home_snoop(e);
     hkm_why("a transaction with tid %u on line %llx that snoops agent %d", h->htid,
             (unsigned long long)(h->addr >> 6), a);
     return 0;
@@ -1314,6 +1320,7 @@ int hkm_home_commit(hkm_event *e) {
     }
     if (hkm.tx[c].credit) break;
   }
+  if (found < 0 && hkm_maint_walk_commit(e)) return 1;
   if (found < 0) {
     int c = ln->qhead;
     while (c >= 0 && !waiting(&hkm.tx[c])) c = hkm.tx[c].qnext;
@@ -1361,11 +1368,14 @@ int hkm_home_victim(hkm_event *e) {
             hkm.tx[ln->active].tid);
     return 0;
   }
-  if (hkm.installs[set] <= 0) {
+  if (hkm.installs[set] > 0) {
+    hkm.installs[set]--;
+  } else if (hkm_maint_recall_allowed(line)) {
+    hkm_maint_recall_taken(line);
+  } else {
     hkm_why("a line installed in set %d in the same write", set);
     return 0;
   }
-  hkm.installs[set]--;
 
   // An install pass run by the recall may show the recall tracker on both
   // lines: the request then takes its tracker from its first message.
@@ -1480,6 +1490,7 @@ int hkm_home_mem_write(hkm_event *e) {
 
   // Older queued writes to the line were replaced in the write buffer.
   hkm.stat[HKM_STAT_COALESCED_WRITES] += i;
+  hkm_maint_written(line, i + 1);
   ln->phys = e->val;
   ln->phys_poison = e->poison;
   ln->phys_written = 1;
@@ -1497,6 +1508,7 @@ int hkm_home_fence(hkm_event *e) {
   hkm_line *ln = &hkm.lines[line];
   int set = hkm_set_of(line);
   hkm.fenced[set]++;
+  hkm_maint_fenced(line);
   if (ln->dir.st != DIR_I) {
     hkm_entry empty;
     entry_clear(&empty);

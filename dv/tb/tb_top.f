@@ -3,6 +3,7 @@
 -f rtl/chk.f
 +incdir+dv/tb
 dv/tb/hk_tb_pkg.sv
+dv/tb/hk_tb_regs_pkg.sv
 dv/tb/hk_tb_mem.sv
 dv/tb/hk_tb_commit_mon.sv
 dv/tb/hk_tb_port_chk.sv

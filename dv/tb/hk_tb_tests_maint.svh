@@ -1,0 +1,903 @@
+// ============================================================================
+// hk_tb_tests_maint.svh  Maintenance register, log and walk tests
+// ============================================================================
+
+import hk_tb_regs_pkg::*;
+
+import "DPI-C" function int hkm_maint_walk(
+  input int cycle,
+  input int kind,
+  input longint first,
+  input longint last,
+  input int clear
+);
+import "DPI-C" function int hkm_maint_walk_done(
+  input int cycle,
+  input int fence_met,
+  input int cleared
+);
+import "DPI-C" function int hkm_maint_flush(input int cycle);
+import "DPI-C" function longint hkm_maint_count(input int id);
+import "DPI-C" function int hkm_maint_regs_check();
+
+// ---- Port watches ----------------------------------------------------------------------
+// IDs of the latest memory error responses, and the tracker of the latest
+// SnpInv for one watched line
+int     mem_rd_err_id;
+int     mem_wr_err_id;
+longint snp_watch_line;
+int     snp_watch_htid;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (mem_rvalid && mem_rready && mem_rresp[1]) mem_rd_err_id = int'(mem_rid);
+    if (mem_bvalid && mem_bready && mem_bresp[1]) mem_wr_err_id = int'(mem_bid);
+    if (lnk_out_valid && lnk_out_ch == CH_SNP) begin
+      flit_hdr_t h;
+      h = flit_hdr_t'(lnk_out_hdr);
+      if (h.opcode == OP_SNP_INV && longint'(addr_line(h.addr)) == snp_watch_line)
+        snp_watch_htid = int'(h.htid);
+    end
+  end
+end
+
+function automatic bit maint_test(string name);
+  return name.len() > 6 && name.substr(0, 5) == "maint_";
+endfunction
+
+// ---- Register access ----------------------------------------------------------------------
+task automatic reg_read(int addr, output bit [31:0] value);
+  apb_read(addr, value);
+endtask
+
+task automatic reg_expect(int addr, bit [31:0] mask, bit [31:0] want, string what);
+  bit [31:0] value;
+  apb_read(addr, value);
+  if ((value & mask) != (want & mask))
+    fail($sformatf(
+         "%s: register 0x%03h reads %08h, expected %08h under mask %08h",
+         what,
+         addr,
+         value,
+         want,
+         mask
+         ));
+endtask
+
+// ---- Walks -----------------------------------------------------------------------------------
+// Lines first to last, both included, by their line addresses
+task automatic walk_range_regs(longint first, longint last);
+  addr_t lo;
+  addr_t hi;
+  lo = line_addr(line_t'(first));
+  hi = line_addr(line_t'(last));
+  apb_write(R_WALK_START_LO, lo[31:0]);
+  apb_write(R_WALK_START_HI, 32'(lo[47:32]));
+  apb_write(R_WALK_END_LO, hi[31:0]);
+  apb_write(R_WALK_END_HI, 32'(hi[47:32]));
+endtask
+
+// The model takes its snapshot from the events of the cycle in which the
+// command was written
+task automatic walk_start(bit [31:0] cmd, longint first, longint last);
+  int kind;
+  kind = cmd[0] ? WALK_OP_RANGE : WALK_OP_SWEEP;
+  if (cmd[0]) walk_range_regs(first, last);
+  apb_write(R_WALK_CMD, cmd);
+  model_add(hkm_maint_walk(cycle - 1, kind, first, last, int'(cmd[2])));
+endtask
+
+task automatic walk_finish(int limit, output bit [31:0] status);
+  int started;
+  started = cycle;
+  forever begin
+    apb_read(R_WALK_STATUS, status);
+    if (status[1]) break;
+    if (!status[0]) fail($sformatf("walk neither busy nor done, status %08h", status));
+    if (cycle - started > limit) fail($sformatf("walk not done after %0d cycles", limit));
+    repeat (20) @(negedge clk);
+  end
+  if (status[0]) fail($sformatf("walk status %08h has BUSY and DONE", status));
+  model_add(hkm_maint_walk_done(cycle - 1, int'(status[2]), int'(status[3])));
+  $display("tb_top: walk op %0d done in %0d cycles, status %08h, %0d walk recalls", status[5:4],
+           cycle - started, status, hkm_maint_count(1));
+endtask
+
+// ---- Error log ---------------------------------------------------------------------------------
+task automatic log_pop(output err_head_t r);
+  bit [31:0] info;
+  bit [31:0] lo;
+  bit [31:0] hi;
+  bit [31:0] code;
+  apb_read(R_ERR_HEAD_INFO, info);
+  apb_read(R_ERR_HEAD_ADDR_LO, lo);
+  apb_read(R_ERR_HEAD_ADDR_HI, hi);
+  apb_read(R_ERR_HEAD_CODE, code);
+  r = head_decode(info, lo, hi, code);
+  apb_write(R_ERR_POP, 32'h1);
+  $display("tb_top: log record class %0d detail %0d line %0h set %0d way %0d src %0d syndrome %02h",
+           r.cls, r.detail, r.line, r.set, r.way, r.src, r.syndrome);
+endtask
+
+task automatic log_count(output int count);
+  bit [31:0] value;
+  apb_read(R_ERR_QUEUE, value);
+  count = int'(value[3:0]);
+endtask
+
+// Waits for a record and pops every record in the queue. The first of class
+// cls is returned; records of other classes fail unless allowed.
+task automatic log_take(int cls, bit [ERR_CLASSES-1:0] allowed, int limit, output err_head_t found);
+  int        count;
+  int        started;
+  bit        have;
+  err_head_t r;
+  started = cycle;
+  have    = 1'b0;
+  while (!have) begin
+    log_count(count);
+    while (count > 0) begin
+      log_pop(r);
+      if (!r.valid) fail("head record read without VALID while the queue was not empty");
+      if (r.cls == cls && !have) begin
+        found = r;
+        have  = 1'b1;
+      end else if (r.cls != cls && !allowed[r.cls]) begin
+        fail($sformatf("log record of class %0d while waiting for class %0d", r.cls, cls));
+      end
+      count--;
+    end
+    if (!have) begin
+      if (cycle - started > limit)
+        fail($sformatf("no log record of class %0d in %0d cycles", cls, limit));
+      repeat (10) @(negedge clk);
+    end
+  end
+endtask
+
+task automatic expect_field(string what, longint seen, longint want);
+  if (seen != want) fail($sformatf("%s: expected %0h seen %0h", what, want, seen));
+endtask
+
+// The class bit is sticky and raises irq while enabled. Clearing it lowers
+// irq one cycle later unless the class is reported again.
+task automatic irq_check(int cls, string what);
+  bit [31:0] status;
+  apb_read(R_ERR_STATUS, status);
+  if (!status[cls]) fail($sformatf("%s: ERR_STATUS %08h lacks class %0d", what, status, cls));
+  if (!irq) fail($sformatf("%s: irq low with class %0d set and enabled", what, cls));
+  apb_write(R_ERR_STATUS, 32'(1) << cls);
+  apb_read(R_ERR_STATUS, status);
+  if (status[cls]) fail($sformatf("%s: ERR_STATUS %08h after its clear", what, status));
+  if (status == 0 && irq) fail($sformatf("%s: irq high with ERR_STATUS clear", what));
+endtask
+
+// ---- Filter rows --------------------------------------------------------------------------------
+// The way of a set that holds a line, -1 when none does
+task automatic find_way(int set, longint line, output int way);
+  entry_raw_t raw;
+  dir_entry_t e;
+  way = -1;
+  for (int group = 0; group < WAY_GROUPS; group++) begin
+    flip_row(set, group, '0);
+    for (int slot = 0; slot < WAYS_PER_GROUP; slot++) begin
+      raw = inject_seen[slot*ENTRY_RAW_W+:ENTRY_RAW_W];
+      e   = dir_entry_t'(raw[ENTRY_RAW_W-1:ECC_W]);
+      if (e.state != DIR_I && e.tag == line_tag(line_t'(line))) way = group * WAYS_PER_GROUP + slot;
+    end
+  end
+endtask
+
+task automatic read_set(int set, output logic [RAM_W-1:0] rows[WAY_GROUPS]);
+  for (int group = 0; group < WAY_GROUPS; group++) begin
+    flip_row(set, group, '0);
+    rows[group] = inject_seen;
+  end
+endtask
+
+function automatic longint set_line(int set);
+  return mk_line(0, set);
+endfunction
+
+// Background traffic from the lower half of the agents that never writes
+// memory, so every error record of a step comes from the step itself
+task automatic quiet_background(int first_set);
+  pool.delete();
+  for (int i = 0; i < 64; i++) pool.push_back(mk_line(3000 + i / 16, first_set + (i % 16) * 3));
+  weight[CORE_WB] = 0;
+  weight[CORE_AT] = 0;
+  weight[CORE_ST] = 0;
+  issue_pm        = 40;
+  active_agents   = DIRECTED;
+endtask
+
+// Random traffic runs on the lower half of the agents, and directed steps use
+// the upper half, whose agents then go idle between commands
+localparam int DIRECTED = NUM_AGENTS / 2;
+
+function automatic int dir_agent(int k);
+  return DIRECTED + k;
+endfunction
+
+// ---- Register test ----------------------------------------------------------------------------
+task automatic check_reset_values(string when, int skip = -1);
+  reg_t regs[$];
+  reg_table(regs);
+  foreach (regs[i]) begin
+    bit [31:0] want;
+    if (regs[i].addr == skip) continue;
+    want = regs[i].acc == ACC_WO ? 32'h0 : regs[i].reset;
+    reg_expect(regs[i].addr, 32'hFFFF_FFFF, want, $sformatf("%s %s", when, regs[i].name));
+  end
+endtask
+
+// Reset with an access held on the bus, which must not complete, and an access
+// whose setup phase is in the first cycle after reset
+task automatic reset_with_access(bit write, int addr, bit [31:0] data, output bit [31:0] rdata);
+  bit err;
+  @(negedge clk);
+  model_on    = 1'b0;
+  rst_n       = 1'b0;
+  apb_psel    = 1'b1;
+  apb_penable = 1'b0;
+  apb_pwrite  = 1'b0;
+  apb_paddr   = 12'(R_ID);
+  @(negedge clk);
+  apb_penable = 1'b1;
+  repeat (6) begin
+    @(posedge clk);
+    if (apb_pready) fail("PREADY high during reset");
+  end
+  @(negedge clk);
+  apb_idle();
+  repeat (2) @(negedge clk);
+  net.reset();
+  foreach (agents[a]) agents[a].reset();
+  outstanding     = 0;
+  out_depth_given = 1'b0;
+  last_progress   = cycle;
+  model_start();
+  model_on = 1'b1;
+  rst_n    = 1'b1;
+  apb_transfer(write, addr, data, 1'b1, rdata, err);
+  if (err)
+    fail($sformatf("access to 0x%03h in the first cycle after reset ended with PSLVERR", addr));
+  if (apb_last_wait != (write ? 0 : 1))
+    fail($sformatf("access in the first cycle after reset took %0d wait states", apb_last_wait));
+endtask
+
+task automatic t_maint_regs();
+  reg_t        regs   [$];
+  bit   [31:0] value;
+  bit          err;
+  int          holes  [$];
+  int          header;
+  start();
+  header = hkm_maint_regs_check();
+  if (header != 0)
+    fail($sformatf("software register header differs from the specification (%0d)", header));
+
+  // Reset values, read in the first cycles after reset and initialization
+  check_reset_values("after reset");
+  reg_table(regs);
+
+  // Access types, with the wait states of each kind of access
+  foreach (regs[i]) begin
+    bit [31:0] back;
+    case (regs[i].acc)
+      ACC_RO: begin
+        apb_write_err(regs[i].addr, ~regs[i].reset, err);
+        if (!err || apb_last_wait != 0)
+          fail($sformatf(
+               "write to read-only %s: PSLVERR %0d after %0d wait states",
+               regs[i].name,
+               err,
+               apb_last_wait
+               ));
+        reg_expect(regs[i].addr, 32'hFFFF_FFFF, regs[i].reset, {regs[i].name, " after a write"});
+        if (apb_last_wait != 1)
+          fail($sformatf("read of %s took %0d wait states", regs[i].name, apb_last_wait));
+      end
+      ACC_RW: begin
+        apb_write(regs[i].addr, 32'hFFFF_FFFF);
+        if (apb_last_wait != 0) fail($sformatf("write of %s waited", regs[i].name));
+        reg_expect(regs[i].addr, 32'hFFFF_FFFF, regs[i].mask, {regs[i].name, " all ones"});
+        apb_write(regs[i].addr, 32'h0);
+        reg_expect(regs[i].addr, 32'hFFFF_FFFF, 32'h0, {regs[i].name, " all zeros"});
+        apb_write(regs[i].addr, 32'h5A5A_A5A5);
+        reg_expect(regs[i].addr, 32'hFFFF_FFFF, 32'h5A5A_A5A5 & regs[i].mask, {
+                   regs[i].name, " pattern"});
+        apb_write(regs[i].addr, regs[i].reset);
+      end
+      ACC_W1C: begin
+        apb_write(regs[i].addr, 32'hFFFF_FFFF);
+        reg_expect(regs[i].addr, 32'hFFFF_FFFF, 32'h0, {regs[i].name, " after writing ones"});
+      end
+      default: begin
+        // Write-only registers read as 0; their writes are tried below
+        apb_read_err(regs[i].addr, back, err);
+        if (err || back != 0)
+          fail($sformatf("read of write-only %s: PSLVERR %0d data %08h", regs[i].name, err, back));
+      end
+    endcase
+  end
+
+  // Unmapped and unaligned addresses
+  holes = '{
+      'h008,
+      'h00C,
+      'h01C,
+      'h048,
+      'h07C,
+      'h094,
+      'h09C,
+      'h0B0,
+      'h0BC,
+      'h0C0 + 4 * ERR_CLASSES,
+      'h100,
+      'h800,
+      'hFFC,
+      'h001,
+      'h002,
+      'h003,
+      'h035,
+      'h0A2
+  };
+  foreach (holes[i]) begin
+    apb_read_err(holes[i], value, err);
+    if (!err || value != 0)
+      fail($sformatf("read of unmapped 0x%03h: PSLVERR %0d data %08h", holes[i], err, value));
+    apb_write_err(holes[i], 32'hFFFF_FFFF, err);
+    if (!err) fail($sformatf("write to unmapped 0x%03h completed without PSLVERR", holes[i]));
+  end
+  // SCRUB_CTRL.ENABLE was set for a few cycles, which may have moved the scrub
+  check_reset_values("after the access sweep", R_SCRUB_STATUS);
+
+  // Write-only registers and their effects
+  apb_write(R_ERR_POP, 32'h1);
+  apb_write(R_ERR_CLEAR, 32'h0001_007F);
+  apb_write(R_FLUSH_DONE, 32'h0);
+  model_add(hkm_maint_flush(cycle - 1));
+  reg_expect(R_FENCE_SEQ, 32'hFFFF_FFFF, 32'h0000_0001, "FENCE_SEQ after one FLUSH_DONE");
+  apb_write(R_FLUSH_DONE, 32'hFFFF_FFFF);
+  model_add(hkm_maint_flush(cycle - 1));
+  reg_expect(R_FENCE_SEQ, 32'hFFFF_FFFF, 32'h0001_0002, "FENCE_SEQ after two FLUSH_DONE");
+  apb_write(R_WALK_CMD, WALK_CMD_CLEAR);
+  reg_expect(R_WALK_STATUS, 32'hFFFF_FFFF, 32'h0, "WALK_STATUS after CLEAR alone");
+  apb_write_err(R_WALK_CMD, WALK_CMD_RANGE | WALK_CMD_SWEEP, err);
+  if (!err) fail("WALK_CMD with RANGE and SWEEP completed without PSLVERR");
+  reg_expect(R_WALK_STATUS, 32'hFFFF_FFFF, 32'h0, "WALK_STATUS after a refused command");
+
+  // An empty range ends at once; a busy walk refuses a second command
+  walk_start(WALK_CMD_RANGE, mk_line(5, 9), mk_line(5, 8));
+  walk_finish(200, value);
+  if (value[5:4] != 2'(WALK_OP_RANGE)) fail($sformatf("empty range status %08h", value));
+  walk_start(WALK_CMD_SWEEP, 0, 0);
+  apb_read(R_WALK_STATUS, value);
+  if (!value[0]) fail($sformatf("sweep not busy after its command, status %08h", value));
+  apb_write_err(R_WALK_CMD, WALK_CMD_RANGE, err);
+  if (!err) fail("WALK_CMD while BUSY completed without PSLVERR");
+  walk_finish(200000, value);
+  if (value[5:4] != 2'(WALK_OP_SWEEP) || value[6]) fail($sformatf("sweep status %08h", value));
+
+  // Reset in the middle of a range walk over every set
+  pool_large(512);
+  issue_pm  = 60;
+  random_on = 1'b1;
+  repeat (1500) @(negedge clk);
+  walk_start(WALK_CMD_RANGE, mk_line(1, 0), mk_line(3, 0));
+  repeat (200) @(negedge clk);
+  apb_read(R_WALK_STATUS, value);
+  if (!value[0] || value[6]) fail($sformatf("range over every set: status %08h", value));
+  random_on = 1'b0;
+  reset_with_access(1'b0, R_ID, 32'h0, value);
+  if (value != regs[0].reset)
+    fail($sformatf("HK_ID read %08h in the first cycle after reset", value));
+  check_reset_values("after a reset in mid-walk");
+  wait_ready();
+  reg_expect(R_WALK_STATUS, 32'hFFFF_FFFF, 32'h0, "WALK_STATUS once initialized");
+  random_on = 1'b1;
+  repeat (1500) @(negedge clk);
+  random_on = 1'b0;
+  walk_start(WALK_CMD_RANGE, mk_line(1, 0), mk_line(1, NUM_SETS - 1));
+  walk_finish(200000, value);
+
+  // A write in the first cycle after a second reset
+  wait_idle();
+  reset_with_access(1'b1, R_SCRUB_INTERVAL, 32'h0000_1234, value);
+  reg_expect(R_SCRUB_INTERVAL, 32'hFFFF_FFFF, 32'h0000_1234, "SCRUB_INTERVAL written at reset end");
+  wait_ready();
+  $display("tb_top: %0d APB reads, %0d writes, %0d PSLVERR", apb_reads, apb_writes, apb_errors);
+  finish_test();
+endtask
+
+// ---- Error classes under traffic ----------------------------------------------------------------
+task automatic t_maint_errors();
+  longint           line;
+  int               way;
+  err_head_t        r;
+  int               counts[ERR_CLASSES];
+  bit        [31:0] value;
+  longint           wrong;
+  quiet_background(1500);
+  net_delay_max = 6;
+  need("fenced_miss");
+  need("memory_read_errors");
+  need("dropped_strays");
+  need("owner_error");
+  start();
+  apb_write(R_ERR_ENABLE, 32'h7F);
+  if (irq) fail("irq high with nothing reported");
+  random_on = 1'b1;
+
+  // Corrected error in a held way
+  line = mk_line(10, 301);
+  run_cmd(dir_agent(0), OP_READ_SHARED, line);
+  find_way(301, line, way);
+  if (way < 0) fail("line of the correction step not found in its set");
+  inject(301, way, 1);
+  run_cmd(dir_agent(1), OP_READ_SHARED, line);
+  log_take(EC_CORR, '0, 2000, r);
+  expect_field("CORR set", r.set, 301);
+  expect_field("CORR way", r.way, way);
+  expect_field("CORR line", r.line, line);
+  expect_field("CORR location valid", r.loc_valid, 1);
+  if (r.syndrome == 0) fail("CORR record with syndrome 0");
+  irq_check(EC_CORR, "CORR");
+
+  // Uncorrectable error in a dirty way: poisoned answer, fence, no hang
+  line = mk_line(11, 302);
+  run_cmd(dir_agent(2), OP_READ_UNIQUE, line);
+  run_store(dir_agent(2), line);
+  find_way(302, line, way);
+  if (way < 0) fail("line of the double-bit step not found in its set");
+  inject(302, way, 2);
+  model_add(hkm_fence(cycle - 1, line));
+  run_cmd(dir_agent(3), OP_READ_SHARED, line);
+  log_take(EC_UNCORR, '0, 2000, r);
+  expect_field("UNCORR set", r.set, 302);
+  expect_field("UNCORR way", r.way, way);
+  expect_field("UNCORR line", r.line, set_line(302));
+  expect_field("UNCORR location valid", r.loc_valid, 1);
+  if (r.syndrome == 0) fail("UNCORR record with syndrome 0");
+  irq_check(EC_UNCORR, "UNCORR");
+  run_cmd(dir_agent(2), OP_WRITE_BACK, line);
+
+  // Memory read error
+  line = mk_line(12, 303);
+  mem_err_line[line] = MEM_ERR_SLVERR;
+  mem_rd_err_id = -1;
+  run_cmd(dir_agent(4), OP_READ_SHARED, line);
+  mem_err_line.delete(line);
+  log_take(EC_MEM_RD, '0, 2000, r);
+  expect_field("MEM_RD line", r.line, line);
+  expect_field("MEM_RD source valid", r.src_valid, 1);
+  expect_field("MEM_RD source", r.src, mem_rd_err_id);
+  irq_check(EC_MEM_RD, "MEM_RD");
+  run_cmd(dir_agent(4), OP_EVICT, line);
+
+  // Memory write error: the background traffic writes no memory
+  line = mk_line(13, 304);
+  run_cmd(dir_agent(5), OP_READ_UNIQUE, line);
+  run_store(dir_agent(5), line);
+  mem_bresp_err_pct = 100;
+  mem_wr_err_id     = -1;
+  run_cmd(dir_agent(5), OP_WRITE_BACK, line);
+  log_take(EC_MEM_WR, '0, 2000, r);
+  mem_bresp_err_pct = 0;
+  expect_field("MEM_WR line", r.line, line);
+  expect_field("MEM_WR source valid", r.src_valid, 1);
+  expect_field("MEM_WR source", r.src, mem_wr_err_id);
+  irq_check(EC_MEM_WR, "MEM_WR");
+
+  // Poisoned data from an agent: a poisoned line stored and written back
+  line = mk_line(14, 305);
+  mem_err_line[line] = MEM_ERR_POISON;
+  run_cmd(dir_agent(6), OP_READ_UNIQUE, line);
+  mem_err_line.delete(line);
+  run_store(dir_agent(6), line);
+  run_cmd(dir_agent(6), OP_WRITE_BACK, line);
+  log_take(EC_POISON, '0, 2000, r);
+  expect_field("POISON line", r.line, line);
+  expect_field("POISON source valid", r.src_valid, 1);
+  expect_field("POISON source", r.src, dir_agent(6));
+  irq_check(EC_POISON, "POISON");
+
+  // Protocol errors: bad opcode, wrong slice and a read from the owner
+  line = mk_line(15, 306);
+  run_cmd(dir_agent(7), opcode_e'(5'h07), line);
+  log_take(EC_PROTO, '0, 2000, r);
+  expect_field("PROTO OPCODE detail", r.detail, PK_OPCODE);
+  expect_field("PROTO OPCODE line", r.line, line);
+  expect_field("PROTO OPCODE source", r.src, dir_agent(7));
+  wrong = longint'(make_line(tag_t'(15), set_t'(307), slice_t'(slice + 1)));
+  run_cmd(dir_agent(7), OP_READ_SHARED, wrong);
+  log_take(EC_PROTO, '0, 2000, r);
+  expect_field("PROTO SLICE detail", r.detail, PK_SLICE);
+  expect_field("PROTO SLICE line", r.line, wrong);
+  expect_field("PROTO SLICE source", r.src, dir_agent(7));
+  run_cmd(dir_agent(8), OP_READ_UNIQUE, line);
+  run_cmd(dir_agent(8), OP_READ_SHARED, line);
+  log_take(EC_PROTO, '0, 2000, r);
+  expect_field("PROTO OWNER detail", r.detail, PK_OWNER);
+  expect_field("PROTO OWNER line", r.line, line);
+  expect_field("PROTO OWNER source", r.src, dir_agent(8));
+  expect_field("PROTO OWNER source valid", r.src_valid, 1);
+  run_cmd(dir_agent(8), OP_EVICT, line);
+
+  // A snoop answer from an agent the live tracker did not snoop
+  line = mk_line(16, 308);
+  run_cmd(dir_agent(10), OP_READ_SHARED, line);
+  run_cmd(dir_agent(11), OP_READ_SHARED, line);
+  snp_watch_line = line;
+  snp_watch_htid = -1;
+  net_extra[OP_SNP_RESP] = 300;
+  send_cmd(dir_agent(12), OP_READ_UNIQUE, line);
+  while (snp_watch_htid < 0) @(negedge clk);
+  repeat (5) @(negedge clk);
+  send_stray(dir_agent(13), OP_SNP_RESP, snp_watch_htid, 0, line, 64'h0);
+  log_take(EC_PROTO, '0, 2000, r);
+  net_extra[OP_SNP_RESP] = 0;
+  expect_field("PROTO SENDER detail", r.detail, PK_SENDER);
+  expect_field("PROTO SENDER line", r.line, line);
+  expect_field("PROTO SENDER source", r.src, dir_agent(13));
+  wait_agent(dir_agent(12));
+
+  // A stray answer while no tracker is live
+  random_on = 1'b0;
+  settle(5);
+  send_stray(dir_agent(9), OP_COMP_ACK, NUM_TRK - 1, 5, line, 64'h0);
+  log_take(EC_PROTO, '0, 2000, r);
+  expect_field("PROTO STRAY detail", r.detail, PK_STRAY);
+  expect_field("PROTO STRAY line", r.line, line);
+  expect_field("PROTO STRAY source", r.src, dir_agent(9));
+  irq_check(EC_PROTO, "PROTO");
+
+  // Counters: one report per step at least, none lost from the queue
+  for (int c = 0; c < ERR_CLASSES; c++) begin
+    apb_read(R_ERR_COUNT0 + 4 * c, value);
+    counts[c] = int'(value[15:0]);
+  end
+  $display("tb_top: error counts %p, %0d irq rises", counts, irq_rises);
+  for (int c = 0; c <= EC_PROTO; c++)
+    if (counts[c] == 0) fail($sformatf("ERR_COUNT%0d is 0 after its step", c));
+  if (counts[EC_PROTO] < 5)
+    fail($sformatf("ERR_COUNT5 is %0d after five protocol errors", counts[EC_PROTO]));
+  if (counts[EC_FENCE] != 0) fail("FENCE reported without a walk");
+  reg_expect(R_ERR_QUEUE, 32'hFFFF_000F, 32'h0, "ERR_QUEUE at the end");
+  apb_write(R_ERR_STATUS, 32'h7F);
+  repeat (2) @(negedge clk);
+  if (irq) fail("irq high after every status bit was cleared");
+  if (irq_rises < 6) fail($sformatf("irq rose %0d times over six classes", irq_rises));
+  apb_write(R_ERR_CLEAR, 32'h7F);
+  for (int c = 0; c < ERR_CLASSES; c++)
+    reg_expect(R_ERR_COUNT0 + 4 * c, 32'hFFFF, 0, "ERR_COUNT cleared");
+  finish_test();
+endtask
+
+// ---- Range clean and sweep under traffic ---------------------------------------------------------
+// Lines of tags tag - 1 to tag + 1 over sets first - 8 to last + 8, so the
+// range (tag, sets first to last) has neighbours on every side
+function automatic void pool_around(int tag, int first, int last);
+  pool.delete();
+  for (int t = tag - 1; t <= tag + 1; t++)
+  for (int s = first - 8; s <= last + 8; s++) pool.push_back(mk_line(t, s));
+endfunction
+
+task automatic t_maint_range();
+  bit [31:0] status;
+  pool_around(20, 100, 163);
+  net_delay_max = 20;
+  issue_pm      = 40;
+  start();
+  random_on = 1'b1;
+  repeat (3000) @(negedge clk);
+
+  // A range of 64 lines of this slice visits their sets only
+  walk_start(WALK_CMD_RANGE, mk_line(20, 100), mk_line(20, 163));
+  walk_finish(100000, status);
+  if (!status[6]) fail($sformatf("range of 64 lines not in line mode, status %08h", status));
+  if (hkm_maint_count(2) == 0) fail("the range walk recalled no line held at its command");
+  repeat (2000) @(negedge clk);
+
+  // A range of more than 2,048 lines of this slice visits every set
+  walk_start(WALK_CMD_RANGE, mk_line(19, 120), mk_line(20, 130));
+  walk_finish(200000, status);
+  if (status[6]) fail($sformatf("range over every set in line mode, status %08h", status));
+  repeat (2000) @(negedge clk);
+  finish_test();
+endtask
+
+task automatic t_maint_sweep();
+  bit [31:0] status;
+  pool_large(1536);
+  net_delay_max = 20;
+  issue_pm      = 60;
+  start();
+  random_on = 1'b1;
+  repeat (4000) @(negedge clk);
+  walk_start(WALK_CMD_SWEEP, 0, 0);
+  walk_finish(300000, status);
+  if (hkm_maint_count(2) == 0) fail("the sweep recalled no line held at its command");
+  repeat (2000) @(negedge clk);
+  finish_test();
+endtask
+
+// Full sets under traffic: every way held, many dirty, agents still asking
+task automatic t_maint_sweep_full();
+  bit     [31:0] status;
+  longint        lines  [WAYS];
+  int            sets   [   8];
+  net_delay_max = 6;
+  need("victims");
+  start();
+  pool.delete();
+  foreach (sets[i]) begin
+    sets[i] = 400 + i * 173;
+    fill_set(sets[i], 40, i % WAYS, lines);
+    foreach (lines[k]) pool.push_back(lines[k]);
+    for (int k = 0; k < 4; k++) pool.push_back(mk_line(60 + k, sets[i]));
+  end
+  foreach (agents[a]) begin
+    foreach (pool[k]) if (agents[a].state_of(pool[k]) == ST_E && k % 2 == 0) send_store(a, pool[k]);
+  end
+  settle(5);
+  issue_pm        = 150;
+  weight[CORE_ST] = 40;
+  random_on       = 1'b1;
+  repeat (500) @(negedge clk);
+  walk_start(WALK_CMD_SWEEP, 0, 0);
+  walk_finish(400000, status);
+  $display("tb_top: sweep over full sets: %0d held at the command, %0d recalled by the walk",
+           hkm_maint_count(0), hkm_maint_count(2));
+  if (hkm_maint_count(0) < 8 * WAYS / 2) fail("the sets were not full at the command");
+  finish_test();
+endtask
+
+// A range whose line every agent requests continuously
+task automatic t_maint_range_hot();
+  bit [31:0] status;
+  pool_around(30, 50, 57);
+  hot_line        = mk_line(30, 53);
+  hot_on          = 1'b1;
+  net_delay_max   = 10;
+  issue_pm        = 100;
+  weight[CORE_AT] = 0;
+  start();
+  random_on = 1'b1;
+  repeat (2000) @(negedge clk);
+  for (int round = 0; round < 3; round++) begin
+    walk_start(WALK_CMD_RANGE, mk_line(30, 50), mk_line(30, 57));
+    walk_finish(100000, status);
+    repeat (500) @(negedge clk);
+  end
+  hot_on = 1'b0;
+  finish_test();
+endtask
+
+// ---- Fences -------------------------------------------------------------------------------------
+// Every line the agents hold is dropped, as software does before FLUSH_DONE
+task automatic flush_agents();
+  random_on = 1'b0;
+  wait_idle();
+  foreach (agents[a]) begin
+    longint held[$];
+    foreach (agents[a].cache[l]) held.push_back(l);
+    foreach (held[k]) begin
+      cstate_e st;
+      st = agents[a].state_of(held[k]);
+      if (st == ST_M || st == ST_E) send_cmd(a, OP_WRITE_BACK, held[k]);
+      else if (st == ST_S) send_cmd(a, OP_EVICT, held[k]);
+    end
+  end
+  wait_idle();
+endtask
+
+// A fence made before FLUSH_DONE is cleared by the sweep; one made after it,
+// before the sweep reaches its set, stays
+task automatic t_maint_fence_flush();
+  bit        [31:0] status;
+  bit        [31:0] progress;
+  longint           line;
+  int               way;
+  int               old_set;
+  int               new_set;
+  int               fence_seen;
+  err_head_t        r;
+  int               count;
+  old_set = 64;
+  new_set = 1900;
+  pool_around(40, 1000, 1010);
+  active_agents = DIRECTED;
+  net_delay_max = 6;
+  issue_pm      = 40;
+  need("fenced_miss");
+  start();
+  random_on = 1'b1;
+  repeat (1500) @(negedge clk);
+  fence_empty_way(old_set, mk_line(900, old_set));
+  run_cmd(dir_agent(0), OP_READ_SHARED, mk_line(41, old_set));
+  log_take(EC_UNCORR, '0, 2000, r);
+  expect_field("old fence set", r.set, old_set);
+
+  flush_agents();
+  apb_write(R_FLUSH_DONE, 32'h1);
+  model_add(hkm_maint_flush(cycle - 1));
+  reg_expect(R_FENCE_SEQ, 32'hFFFF_FFFF, 32'h0000_0001, "FENCE_SEQ after the flush");
+
+  // Traffic again, a dirty line in the new set, then the sweep and the upset
+  random_on = 1'b1;
+  line = mk_line(42, new_set);
+  run_cmd(dir_agent(1), OP_READ_UNIQUE, line);
+  run_store(dir_agent(1), line);
+  find_way(new_set, line, way);
+  if (way < 0) fail("line of the new fence not found in its set");
+  walk_start(WALK_CMD_SWEEP | WALK_CMD_CLEAR, 0, 0);
+  apb_read(R_WALK_PROGRESS, progress);
+  if (int'(progress[10:0]) >= new_set) fail("the sweep reached the new set before the upset");
+  inject(new_set, way, 2);
+  model_add(hkm_fence(cycle - 1, line));
+  apb_read(R_WALK_PROGRESS, progress);
+  if (int'(progress[10:0]) >= new_set) fail("the sweep reached the new set during the upset");
+  walk_finish(400000, status);
+  if (!status[3])
+    fail($sformatf("clearing sweep did not clear the old fence, status %08h", status));
+  if (!status[2])
+    fail($sformatf("clearing sweep did not report the new fence, status %08h", status));
+
+  // Records: UNCORR of the new fence and FENCE for its set only
+  fence_seen = 0;
+  log_count(count);
+  while (count > 0) begin
+    log_pop(r);
+    if (r.cls == EC_FENCE) begin
+      if (r.set != new_set) fail($sformatf("FENCE record for set %0d", r.set));
+      expect_field("FENCE way", r.way, way);
+      expect_field("FENCE line", r.line, set_line(new_set));
+      fence_seen++;
+    end else if (r.cls != EC_UNCORR) begin
+      fail($sformatf("record of class %0d after the sweep", r.cls));
+    end
+    count--;
+  end
+  if (fence_seen != 1) fail($sformatf("%0d FENCE records for the new set, expected 1", fence_seen));
+  random_on = 1'b0;
+  wait_idle();
+
+  // The old set installs again, the new set still answers poisoned
+  run_cmd(dir_agent(2), OP_READ_SHARED, mk_line(43, old_set));
+  if (agents[dir_agent(2)].state_of(mk_line(43, old_set)) == ST_I)
+    fail("miss in the cleared set not installed");
+  run_cmd(dir_agent(3), OP_READ_SHARED, mk_line(43, new_set));
+  if (agents[dir_agent(3)].state_of(mk_line(43, new_set)) != ST_I)
+    fail("miss in the fenced set was installed");
+  run_cmd(dir_agent(1), OP_WRITE_BACK, line);
+  finish_test();
+endtask
+
+// A range walk over a fenced set reports the fence, one beside it does not
+task automatic t_maint_range_fenced();
+  bit        [31:0] status;
+  int               set;
+  int               way;
+  err_head_t        r;
+  set = 210;
+  pool_around(50, 200, 220);
+  active_agents = DIRECTED;
+  net_delay_max = 6;
+  issue_pm      = 40;
+  need("fenced_miss");
+  start();
+  random_on = 1'b1;
+  repeat (1500) @(negedge clk);
+  fence_empty_way(set, mk_line(900, set));
+  run_cmd(dir_agent(0), OP_READ_SHARED, mk_line(51, set));
+  log_take(EC_UNCORR, '0, 2000, r);
+  way = r.way;
+
+  walk_start(WALK_CMD_RANGE, mk_line(50, 200), mk_line(50, 209));
+  walk_finish(100000, status);
+  if (status[2])
+    fail($sformatf("range beside the fenced set reported a fence, status %08h", status));
+
+  walk_start(WALK_CMD_RANGE, mk_line(50, 205), mk_line(50, 215));
+  walk_finish(100000, status);
+  if (!status[2])
+    fail($sformatf("range over the fenced set did not report it, status %08h", status));
+  log_take(EC_FENCE, 7'b0000_010, 2000, r);
+  expect_field("FENCE set", r.set, set);
+  expect_field("FENCE way", r.way, way);
+  expect_field("FENCE line", r.line, set_line(set));
+  expect_field("FENCE location valid", r.loc_valid, 1);
+  random_on = 1'b0;
+  finish_test();
+endtask
+
+// ---- Scrub ----------------------------------------------------------------------------------------
+// Single-bit errors in held and empty ways of sets that traffic does not
+// touch are corrected and reported once each; traffic elsewhere goes on
+task automatic t_maint_scrub();
+  int                    sets        [         4];
+
+  logic      [RAM_W-1:0] now_rows    [WAY_GROUPS];
+  logic      [RAM_W-1:0] clean       [         4] [WAY_GROUPS];
+  bit        [     31:0] value;
+  int                    found       [         4];
+  err_head_t             r;
+  int                    count;
+  int                    done_before;
+  int                    started;
+  sets = '{3, 40, 77, 120};
+  pool_around(60, 600, 640);
+  active_agents = DIRECTED;
+  net_delay_max = 10;
+  issue_pm      = 60;
+  start();
+  foreach (sets[i]) begin
+    run_cmd(i, OP_READ_UNIQUE, mk_line(61, sets[i]));
+    run_store(i, mk_line(61, sets[i]));
+    run_cmd(i + 4, OP_READ_SHARED, mk_line(62, sets[i]));
+  end
+  settle(5);
+  foreach (sets[i]) read_set(sets[i], clean[i]);
+  foreach (sets[i]) inject(sets[i], (i * 5) % WAYS, 1);
+  foreach (sets[i]) inject(sets[i], (i * 5 + 7) % WAYS, 1);
+
+  random_on   = 1'b1;
+  done_before = total_done();
+  apb_write(R_SCRUB_INTERVAL, 32'd4);
+  reg_expect(R_SCRUB_INTERVAL, 32'hFFFF_FFFF, 32'd4, "SCRUB_INTERVAL");
+  apb_write(R_SCRUB_CTRL, 32'h1);
+  started = cycle;
+  do begin
+    repeat (50) @(negedge clk);
+    apb_read(R_SCRUB_STATUS, value);
+    if (cycle - started > 20000) fail("scrub did not reach set 130 in 20,000 cycles");
+  end while (int'(value[10:0]) <= 130 && value[31:16] == 0);
+  $display("tb_top: scrub at set %0d after %0d cycles", value[10:0], cycle - started);
+  if (cycle - started < 130 * 16) fail("scrub passes closer than 16 cycles apart");
+  apb_write(R_SCRUB_CTRL, 32'h0);
+  apb_read(R_SCRUB_STATUS, value);
+  repeat (200) @(negedge clk);
+  reg_expect(R_SCRUB_STATUS, 32'hFFFF_FFFF, value, "SCRUB_STATUS after ENABLE cleared");
+
+  // Rows are clean again and each set gave one CORR record
+  foreach (sets[i]) begin
+    read_set(sets[i], now_rows);
+    foreach (now_rows[g])
+    if (now_rows[g] !== clean[i][g])
+      fail($sformatf("set %0d group %0d not corrected: %h", sets[i], g, now_rows[g] ^ clean[i][g]));
+  end
+  foreach (found[i]) found[i] = 0;
+  log_count(count);
+  while (count > 0) begin
+    log_pop(r);
+    if (r.cls != EC_CORR) fail($sformatf("record of class %0d during the scrub", r.cls));
+    foreach (sets[i]) if (r.set == sets[i]) found[i]++;
+    count--;
+  end
+  foreach (sets[i]) begin
+    if (found[i] != 1)
+      fail($sformatf("%0d CORR records for set %0d, expected 1", found[i], sets[i]));
+  end
+  random_on = 1'b0;
+  $display("tb_top: %0d requests completed during the scrub", total_done() - done_before);
+  if (total_done() == done_before) fail("no request completed during the scrub");
+  finish_test();
+endtask
+
+// ---- Dispatch ---------------------------------------------------------------------------------------
+task automatic run_maint_test(string name);
+  case (name)
+    "maint_regs":         t_maint_regs();
+    "maint_errors":       t_maint_errors();
+    "maint_range":        t_maint_range();
+    "maint_sweep":        t_maint_sweep();
+    "maint_sweep_full":   t_maint_sweep_full();
+    "maint_range_hot":    t_maint_range_hot();
+    "maint_fence_flush":  t_maint_fence_flush();
+    "maint_range_fenced": t_maint_range_fenced();
+    "maint_scrub":        t_maint_scrub();
+    default:              fail($sformatf("unknown test %s", name));
+  endcase
+endtask

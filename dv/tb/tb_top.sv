@@ -79,6 +79,11 @@ module tb_top;
   beat_t                io_rdata;
   logic  [         1:0] io_rresp;
   logic                 io_rlast;
+  logic                 apb_psel;
+  logic                 apb_penable;
+  logic                 apb_pwrite;
+  logic  [        11:0] apb_paddr;
+  logic  [        31:0] apb_pwdata;
   logic  [        31:0] apb_prdata;
   logic                 apb_pready;
   logic                 apb_pslverr;
@@ -172,11 +177,11 @@ module tb_top;
       .io_rdata       (io_rdata),
       .io_rresp       (io_rresp),
       .io_rlast       (io_rlast),
-      .apb_psel       (1'b0),
-      .apb_penable    (1'b0),
-      .apb_pwrite     (1'b0),
-      .apb_paddr      ('0),
-      .apb_pwdata     ('0),
+      .apb_psel       (apb_psel),
+      .apb_penable    (apb_penable),
+      .apb_pwrite     (apb_pwrite),
+      .apb_paddr      (apb_paddr),
+      .apb_pwdata     (apb_pwdata),
       .apb_prdata     (apb_prdata),
       .apb_pready     (apb_pready),
       .apb_pslverr    (apb_pslverr),
@@ -471,7 +476,9 @@ module tb_top;
     rst_n    = 1'b1;
   endtask
 
+  `include "hk_tb_apb.svh"
   `include "hk_tb_tests.svh"
+  `include "hk_tb_tests_maint.svh"
 
   initial begin
     set_defaults();
@@ -494,10 +501,13 @@ module tb_top;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
     if (!$value$plusargs("slice=%d", slice)) slice = seed % (1 << SLICE_W);
     slice_id = slice_t'(slice);
+    apb_idle();
+    apb_clear_counts();
     net = new(seed);
     foreach (agents[a]) agents[a] = new(a, seed, net);
     $display("tb_top: test %s seed %0d slice %0d agents %0d", test_name, seed, slice, NUM_AGENTS);
-    run_test(test_name);
+    if (maint_test(test_name)) run_maint_test(test_name);
+    else run_test(test_name);
   end
 
 endmodule

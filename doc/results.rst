@@ -147,7 +147,8 @@ a weakness found by review, with its reason.
         output is low.
    5    The maintenance unit is not built: no APB registers, error log, interrupt, range
         clean-and-invalidate, sweep or scrub. A double-bit filter error gives the poisoned
-        response that the requirements ask for, but no log entry.
+        response that the requirements ask for, but no log entry. The maintenance tests
+        (``top/maint_regs`` and the other ``top/maint_*`` tests) are listed and fail.
    6    A response or data message whose htid names a live tracker is taken as that
         tracker's own, whatever its sender (``top/stray_live``, failing). Only an agent
         that breaks the protocol sends one.

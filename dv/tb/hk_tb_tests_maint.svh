@@ -46,10 +46,6 @@ function automatic bit maint_test(string name);
 endfunction
 
 // ---- Register access ----------------------------------------------------------------------
-task automatic reg_read(int addr, output bit [31:0] value);
-  apb_read(addr, value);
-endtask
-
 task automatic reg_expect(int addr, bit [31:0] mask, bit [31:0] want, string what);
   bit [31:0] value;
   apb_read(addr, value);
@@ -834,9 +830,9 @@ task automatic t_maint_scrub();
   issue_pm      = 60;
   start();
   foreach (sets[i]) begin
-    run_cmd(i, OP_READ_UNIQUE, mk_line(61, sets[i]));
-    run_store(i, mk_line(61, sets[i]));
-    run_cmd(i + 4, OP_READ_SHARED, mk_line(62, sets[i]));
+    run_cmd(dir_agent(i), OP_READ_UNIQUE, mk_line(61, sets[i]));
+    run_store(dir_agent(i), mk_line(61, sets[i]));
+    run_cmd(dir_agent(i + 4), OP_READ_SHARED, mk_line(62, sets[i]));
   end
   settle(5);
   foreach (sets[i]) read_set(sets[i], clean[i]);

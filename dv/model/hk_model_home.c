@@ -1313,7 +1313,7 @@ int hkm_home_commit(hkm_event *e) {
     hkm_dec dc;
     if (!waiting(&hkm.tx[c])) continue;
     decide(&hkm.tx[c], &dc);
-    if (dc.changed && entry_eq(&dc.entry, &seen_e)) {
+    if (dc.changed && entry_eq(&dc.entry, &seen_e) && !hkm_maint_atomic_or_walk(&hkm.tx[c])) {
       found = c;
       d = dc;
       break;

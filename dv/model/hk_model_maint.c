@@ -163,6 +163,13 @@ void hkm_maint_fenced(int line) {
   f->line = line;
 }
 
+// During a walk, a commit of I that a waiting Atomic would explain is taken
+// as the walk's recall. Both snoop every holder, and if it was the Atomic, its
+// later miss writes the same line, which replaces the recall's write.
+int hkm_maint_atomic_or_walk(const hkm_htxn *t) {
+  return t->op == OP_ATOMIC && in_scope(t->line);
+}
+
 // A commit of state I that no waiting request explains is a walk recall
 int hkm_maint_walk_commit(hkm_event *e) {
   int line = hkm_line_get(e->line);

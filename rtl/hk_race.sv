@@ -16,7 +16,10 @@ module hk_race
           hk_msg_if.src     rsp_out,
           hk_msg_if.src     dat_out,
           hk_mem_if.race    mem,
-          hk_atom_if.race   atom
+          hk_atom_if.race   atom,
+          hk_ioev_if.race   io,
+          hk_maint_if.race  maint,
+          hk_err_if.src     err_owner
 );
 
   function automatic tid_mask_t tid_bit(logic valid, tid_t tid);
@@ -125,9 +128,10 @@ module hk_race
   tid_mask_t drop_grant;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_lookup = ^{decide.op.claim_way, decide.alloc_entry.tag, evt.rsp_hdr, evt.dat_hdr};
+  assign unused_lookup = ^{decide.op.claim_way, decide.op.skip, decide.alloc_entry.tag, evt.rsp_hdr,
+                          evt.dat_hdr};
   assign unused_memory = ^{mem.rd_poison, mem.rd_err, mem.wr_err, mem.err_line};
-  assign unused_tracker = ^{trk.ent_valid, trk.ent_recall, rsp_out.done, rsp_out.done_tid};
+  assign unused_tracker = ^{trk.ent_valid, rsp_out.done, rsp_out.done_tid};
   assign snp_done = snpjob.done;
 
   // ---- P5 decision ---------------------------------------------------------
@@ -138,6 +142,10 @@ module hk_race
   logic       park_valid;
   logic       retry_valid;
   logic       inst_valid;
+  logic       wk_valid;
+  logic       walk_valid;
+  walk_res_e  walk_res;
+  logic       owner_error;
   logic       wr_en;
   way_t       wr_way;
   dir_entry_t wr_entry;
@@ -175,6 +183,9 @@ module hk_race
   logic       plan_exec;
   logic       plan_exec_fail;
   logic       plan_snp_post;
+  logic       plan_io;
+  logic       plan_io_merge;
+  logic       plan_io_fail;
 
   tid_mask_t  mem_in;
   tid_mask_t  rd_live;
@@ -183,6 +194,7 @@ module hk_race
   hk_race_decide u_decide (
       .valid          (dec_valid),
       .kind           (dec_kind),
+      .mop            (decide.op.mop),
       .tid            (dec_tid),
       .op_line        (dec_line),
       .op_opcode      (dec_opcode),
@@ -209,6 +221,8 @@ module hk_race
       .rc_ok          (trk.rc_ok),
       .rc_tid         (trk.rc_tid),
       .cl_ok          (trk.cl_ok),
+      .wk_ok          (trk.wk_ok),
+      .wk_queued      (trk.wk_queued),
       .snp_ready      (snp_ready),
       .wr_en          (wr_en),
       .wr_way         (wr_way),
@@ -222,6 +236,10 @@ module hk_race
       .park_valid     (park_valid),
       .retry_valid    (retry_valid),
       .inst_valid     (inst_valid),
+      .wk_valid       (wk_valid),
+      .walk_valid     (walk_valid),
+      .walk_res       (walk_res),
+      .owner_error    (owner_error),
       .snp_valid      (snp_valid),
       .snp_tid        (snp_tid),
       .snp_kind       (snp_kind),
@@ -253,7 +271,10 @@ module hk_race
       .plan_poison    (plan_poison),
       .plan_exec      (plan_exec),
       .plan_exec_fail (plan_exec_fail),
-      .plan_snp_post  (plan_snp_post)
+      .plan_snp_post  (plan_snp_post),
+      .plan_io        (plan_io),
+      .plan_io_merge  (plan_io_merge),
+      .plan_io_fail   (plan_io_fail)
   );
 
   // ---- Directory write and tracker operations ------------------------------
@@ -278,6 +299,8 @@ module hk_race
   assign trk.park_tid     = dec_tid;
   assign trk.replay_valid = retry_valid;
   assign trk.replay_tid   = dec_tid;
+  assign trk.wk_valid     = wk_valid;
+  assign trk.wk_line      = dec_alloc_line;
   assign trk.inst_valid   = inst_valid;
   assign trk.inst_tid     = dec_tid;
   assign trk.inst_aux     = dec_aux_tid;
@@ -342,6 +365,8 @@ module hk_race
       drop_tid     <= drop_read ? req_tid : drop_pend_tid;
       drop_pend    <= drop_load || (drop_pend && drop_read && drop_pend_ok);
       if (drop_load) drop_pend_tid <= drop_pick;
+      // SnpCopy waits for its one ack like an invalidation
+      if (snp_valid && snp_ready && snp_kind == SNP_COPY) load_valid <= 1'b1;
     end
   end
 
@@ -403,6 +428,9 @@ module hk_race
   logic    setup_exec;
   logic    setup_exec_fail;
   logic    setup_snp_post;
+  logic    setup_io;
+  logic    setup_io_merge;
+  logic    setup_io_fail;
 
   // The set-up trackers are also kept one-hot, so no decoder sits in front of
   // the 64 slots. A late read always names the set-up request's tracker.
@@ -441,6 +469,9 @@ module hk_race
       setup_exec       <= 1'b0;
       setup_exec_fail  <= 1'b0;
       setup_snp_post   <= 1'b0;
+      setup_io         <= 1'b0;
+      setup_io_merge   <= 1'b0;
+      setup_io_fail    <= 1'b0;
     end else begin
       setup_req        <= set_req;
       setup_recall     <= set_recall;
@@ -462,6 +493,9 @@ module hk_race
       setup_exec       <= plan_exec;
       setup_exec_fail  <= plan_exec_fail;
       setup_snp_post   <= plan_snp_post;
+      setup_io         <= plan_io;
+      setup_io_merge   <= plan_io_merge;
+      setup_io_fail    <= plan_io_fail;
     end
   end
 
@@ -495,6 +529,7 @@ module hk_race
   tid_mask_t posted_hit;
   tid_mask_t sent_hit;
   tid_mask_t atom_done_hit;
+  tid_mask_t io_merged_hit;
   tid_mask_t loading_hit;
   logic      rsp_moved;
   logic      rsp_valid;
@@ -514,6 +549,7 @@ module hk_race
   assign posted_hit     = tid_bit(wr_posted, wr_posted_tid);
   assign sent_hit       = tid_bit(rsp_moved, rsp_tid) | tid_bit(dat_done, dat_done_tid);
   assign atom_done_hit  = tid_bit(atom_done, atom_done_tid);
+  assign io_merged_hit  = tid_bit(io.merged_valid, io.merged_tid);
   assign loading_hit    = tid_bit(load_valid, load_tid) | tid_bit(loaded_valid, loaded_tid);
   assign rsp_moved      = rsp_valid && rsp_ready;
 
@@ -522,18 +558,21 @@ module hk_race
   tid_mask_t want_dat;
   tid_mask_t want_post;
   tid_mask_t want_exec;
+  tid_mask_t want_io;
   tid_mask_t want_rel;
   tid_mask_t dat_ok;
   tid_mask_t snp_data_done;
   tid_mask_t take_send;
   tid_mask_t take_post;
   tid_mask_t take_exec;
+  tid_mask_t take_io;
   tid_mask_t take_rel;
   opcode_e   send_op       [NUM_TRK];
   logic      send_err      [NUM_TRK];
   cstate_e   send_state    [NUM_TRK];
   logic      send_poison   [NUM_TRK];
   logic      exec_fail     [NUM_TRK];
+  logic      io_fail       [NUM_TRK];
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_slot
     hk_race_slot u_slot (
@@ -561,6 +600,9 @@ module hk_race
         .plan_exec      (setup_exec),
         .plan_exec_fail (setup_exec_fail),
         .plan_snp_post  (setup_snp_post),
+        .plan_io        (setup_io),
+        .plan_io_merge  (setup_io_merge),
+        .plan_io_fail   (setup_io_fail),
         .fwd_ack        (fwd_ack_hit[t]),
         .comp_ack       (comp_ack_hit[t]),
         .dat_beat       (dat_hit[t]),
@@ -572,11 +614,13 @@ module hk_race
         .wr_posted      (posted_hit[t]),
         .sent           (sent_hit[t]),
         .atom_done      (atom_done_hit[t]),
+        .io_merged      (io_merged_hit[t]),
         .ack_zero       (trk.ack_zero[t]),
         .ack_loading    (loading_hit[t]),
         .take_send      (take_send[t]),
         .take_post      (take_post[t]),
         .take_exec      (take_exec[t]),
+        .take_io        (take_io[t]),
         .take_rel       (take_rel[t]),
         .drop_waiting   (drop_waiting[t]),
         .busy           (busy[t]),
@@ -584,6 +628,7 @@ module hk_race
         .want_dat       (want_dat[t]),
         .want_post      (want_post[t]),
         .want_exec      (want_exec[t]),
+        .want_io        (want_io[t]),
         .want_drop      (want_drop[t]),
         .want_rel       (want_rel[t]),
         .dat_ok         (dat_ok[t]),
@@ -596,7 +641,8 @@ module hk_race
         .send_err       (send_err[t]),
         .send_state     (send_state[t]),
         .send_poison    (send_poison[t]),
-        .exec_fail      (exec_fail[t])
+        .exec_fail      (exec_fail[t]),
+        .io_fail        (io_fail[t])
     );
   end
 
@@ -749,6 +795,30 @@ module hk_race
   assign atom.exec_addr  = {trk.ent_line[exec_tid], trk.ent_word[exec_tid], 3'b000};
   assign atom.exec_fail  = exec_fail[exec_tid];
 
+  // ---- I/O events ------------------------------------------------------------
+  // The I/O unit takes an event in every cycle.
+  logic io_ev_valid;
+  tid_t io_ev_tid;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  tid_mask_t io_loaded;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hk_race_queue u_queue_io (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request  (want_io),
+      .ready    (1'b1),
+      .take     (take_io),
+      .load_mask(io_loaded),
+      .valid    (io_ev_valid),
+      .tid      (io_ev_tid)
+  );
+
+  assign io.ev_valid = io_ev_valid;
+  assign io.ev_tid   = io_ev_tid;
+  assign io.ev_fail  = io_fail[io_ev_tid];
+
   // ---- Release ---------------------------------------------------------------
   // Two round-robin picks, one over even and one over odd trackers, so the two
   // ports never meet on a tracker and neither pick waits on the other.
@@ -803,9 +873,52 @@ module hk_race
     end
   end
 
+  // ---- Maintenance view ----------------------------------------------------
+  assign maint.res_valid    = walk_valid;
+  assign maint.res          = walk_res;
+  assign maint.res_way      = dec_alloc_way;
+  assign maint.res_tid      = trk.rc_tid;
+  assign maint.rel_valid[0] = rel_valid[0];
+  assign maint.rel_valid[1] = rel_valid[1];
+  assign maint.rel_tid[0]   = rel_tid[0];
+  assign maint.rel_tid[1]   = rel_tid[1];
+
+  // ---- Owner error report --------------------------------------------------
+  logic   owner_err_q;
+  line_t  owner_err_line;
+  agent_t owner_err_src;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) owner_err_q <= 1'b0;
+    else owner_err_q <= owner_error;
+  end
+
+  always_ff @(posedge clk) begin
+    if (owner_error) begin
+      owner_err_line <= dec_line;
+      owner_err_src  <= dec_src;
+    end
+  end
+
+  always_comb begin
+    err_owner.rec           = '0;
+    err_owner.rec.cls       = ERR_PROTO;
+    err_owner.rec.detail    = PE_OWNER;
+    err_owner.rec.line      = owner_err_line;
+    err_owner.rec.set       = line_set(owner_err_line);
+    err_owner.rec.src_valid = 1'b1;
+    err_owner.rec.src       = ERR_SRC_W'(owner_err_src);
+  end
+
+  assign err_owner.valid  = owner_err_q;
+
   assign trk.rel_valid[0] = rel_valid[0];
   assign trk.rel_valid[1] = rel_valid[1];
   assign trk.rel_tid[0]   = rel_tid[0];
   assign trk.rel_tid[1]   = rel_tid[1];
+  assign io.rel_valid[0]  = rel_valid[0];
+  assign io.rel_valid[1]  = rel_valid[1];
+  assign io.rel_tid[0]    = rel_tid[0];
+  assign io.rel_tid[1]    = rel_tid[1];
 
 endmodule

@@ -12,6 +12,7 @@ module hk_tracker
            hk_busy_if.trk   busy,
            hk_trk_if.trk    trk,
            hk_atom_if.trk   atom,
+           hk_io_trk_if.trk io,
            hk_msg_if.src    rsp_out,
     output logic            alloc_valid,
     output tid_t            alloc_tid
@@ -54,14 +55,12 @@ module hk_tracker
 
   // ---- Entry state ----------------------------------------------------------
   tid_mask_t       ent_v;
-  tid_mask_t       ent_rc;
   line_t           line_q     [NUM_TRK];
   opcode_e         opcode_q   [NUM_TRK];
   agent_t          src_q      [NUM_TRK];
   txn_t            txn_q      [NUM_TRK];
   atom_op_e        atom_q     [NUM_TRK];
   logic      [2:0] word_q     [NUM_TRK];
-  tid_mask_t       credit_q;
   tid_t            next_q     [NUM_TRK];
   tid_mask_t       tail_q;
   phase_e          phase_q    [NUM_TRK];
@@ -72,6 +71,8 @@ module hk_tracker
   set_t            claim_set_q[NUM_TRK];
   way_t            claim_way_q[NUM_TRK];
   tid_mask_t       inst_q;
+  tid_mask_t       io_q;
+  tid_mask_t       walk_q;
   tid_t            aux_q      [NUM_TRK];
   ack_cnt_t        ack_q      [NUM_TRK];
   tid_mask_t       ack_zero_q;
@@ -80,6 +81,7 @@ module hk_tracker
   // which keeps the recall CAM off its enables. Nothing reads it earlier.
   tid_mask_t       rec_late_m;
   logic            rec_inst_q;
+  logic            rec_walk_q;
 
   trk_cnt_t        gen_free;
   logic            pend_v;
@@ -109,7 +111,11 @@ module hk_tracker
   tid_t      rsv_lo;
   logic      rsv_any;
 
-  assign free_m  = ~ent_v;
+  // An I/O read keeps its tracker after its release, until its data has left
+  // on R and the I/O unit frees it.
+  tid_mask_t io_keep;
+
+  assign free_m  = ~ent_v & ~io_keep;
   assign rsv_any = |free_m[NUM_TRK-1:NUM_GEN_TRK];
 
   always_comb begin
@@ -145,12 +151,13 @@ module hk_tracker
   always_comb begin
     rel_m   = '0;
     succ_m  = '0;
-    rel_gen = '0;
+    rel_gen = trk_cnt_t'(io.free_valid);
     for (int k = 0; k < 2; k++) begin
       if (trk.rel_valid[k]) begin
         rel_m = rel_m | tid_bit(trk.rel_tid[k]);
         if (!tail_q[trk.rel_tid[k]]) succ_m = succ_m | tid_bit(next_q[trk.rel_tid[k]]);
-        if (int'(trk.rel_tid[k]) < NUM_GEN_TRK) rel_gen = rel_gen + 1'b1;
+        if (int'(trk.rel_tid[k]) < NUM_GEN_TRK && !io_keep[trk.rel_tid[k]])
+          rel_gen = rel_gen + 1'b1;
       end
     end
   end
@@ -166,11 +173,43 @@ module hk_tracker
   logic      n_fire;
   tid_mask_t req_match;
   tid_mask_t req_tail;
+  opcode_e   new_opcode;
+  agent_t    new_src;
+  txn_t      new_txn;
 
-  assign req_line       = addr_line(req.hdr.addr);
-  assign req.ready      = rty.req_ready & ~pend_v;
+  // ---- I/O operations on the request port -----------------------------------
+  // An I/O operation takes the port in a cycle without a request, or, after
+  // waiting IO_WAIT_MAX cycles with a tracker available to it, from a request
+  // that is then held off for the cycle.
+  localparam int IO_WAIT_W = 4;
+  localparam logic [IO_WAIT_W-1:0] IO_WAIT_MAX = '1;
+
+  logic                 io_take;
+  logic                 io_steal;
+  logic                 io_alloc;
+  logic [IO_WAIT_W-1:0] io_wait;
+
+  assign io_steal = io.req_valid & rty.io_ok & (io_wait == IO_WAIT_MAX);
+  assign io_take  = io.req_valid & rty.io_ok & ~pend_v & (io_steal | ~(req.valid & rty.req_ready));
+  assign io_alloc = rty.io_admit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !io.req_valid || io_take) io_wait <= '0;
+    else if (rty.io_ok && io_wait != IO_WAIT_MAX) io_wait <= io_wait + 1'b1;
+  end
+
+  assign io.admit       = io_alloc;
+  assign io.tid         = gen_lo;
+  assign rty.io_want    = io.req_valid;
+  assign rty.io_valid   = io_take;
+
+  assign req_line       = io_take ? io.req_line : addr_line(req.hdr.addr);
+  assign new_opcode     = io_take ? io.req_opcode : req.hdr.opcode;
+  assign new_src        = io_take ? agent_t'(io.req_slot) : req.hdr.src;
+  assign new_txn        = io_take ? '0 : req.hdr.txn;
+  assign req.ready      = rty.req_ready & ~pend_v & ~io_steal;
   assign req_fire       = req.valid & req.ready;
-  assign req_alloc      = rty.admit;
+  assign req_alloc      = rty.admit | io_alloc;
   assign n_fire         = req_alloc & lookup.n_take;
 
   assign rty.req_valid  = req_fire;
@@ -203,12 +242,17 @@ module hk_tracker
   logic      rc_ok;
   logic      cl_valid;
   logic      cl_ok;
+  logic      wk_hit;
+  logic      wk_now;
+  logic      wk_queue;
+  logic      rec_active;
+  logic      rec_behind;
   logic      rec_alloc;
   logic      link_to_recall;
   tid_t      head_next;
   logic      head_tail;
 
-  assign cam_line = trk.rc_valid ? trk.rc_line : trk.cl_line;
+  assign cam_line = trk.rc_valid ? trk.rc_line : trk.wk_valid ? trk.wk_line : trk.cl_line;
 
   always_comb begin
     head_next = '0;
@@ -229,15 +273,26 @@ module hk_tracker
   assign rc_ok          = trk.rc_valid & ~rc_hit & rec_avail;
   assign cl_valid       = trk.cl_valid;
   assign cl_ok          = cl_valid & ~trk.rc_valid & cl_head & rec_avail;
-  assign rec_alloc      = rc_ok | cl_ok;
+
+  // A walk recall starts at once on an idle line, or queues behind the head
+  // exactly as a claim does. A request allocated on an idle line in this cycle
+  // is not in the CAM yet, so it refuses both.
+  assign wk_hit         = |cam_match | (req_alloc & (req_line == trk.wk_line));
+  assign wk_now         = trk.wk_valid & ~wk_hit & rec_avail;
+  assign wk_queue       = trk.wk_valid & cl_head & rec_avail;
+  assign rec_active     = rc_ok | wk_now;
+  assign rec_behind     = cl_ok | wk_queue;
+  assign rec_alloc      = rec_active | rec_behind;
 
   // A request on the claimed line whose head is also its tail links behind the
   // new recall instead of the head.
-  assign link_to_recall = req_alloc & cl_ok & |(head_m & req_tail);
+  assign link_to_recall = req_alloc & rec_behind & |(head_m & req_tail);
 
   assign trk.rc_ok      = rc_ok;
   assign trk.rc_tid     = rec_tid;
   assign trk.cl_ok      = cl_ok;
+  assign trk.wk_ok      = wk_now | wk_queue;
+  assign trk.wk_queued  = wk_queue;
 
   // ---- Allocation pulse -----------------------------------------------------
   // A recall allocated with a request in one cycle pulses first, and the
@@ -257,7 +312,7 @@ module hk_tracker
     end
   end
 
-  assign atom.opnd_valid = req_alloc & (req.hdr.opcode == OP_ATOMIC);
+  assign atom.opnd_valid = rty.admit & (req.hdr.opcode == OP_ATOMIC);
   assign atom.opnd_tid   = gen_lo;
   assign atom.opnd       = req.opnd;
 
@@ -303,11 +358,13 @@ module hk_tracker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ent_v   <= '0;
-      ent_rc  <= '0;
       tail_q  <= '0;
       hold_v  <= '0;
       claim_v <= '0;
       inst_q  <= '0;
+      io_q    <= '0;
+      io_keep <= '0;
+      walk_q  <= '0;
       for (int i = 0; i < NUM_TRK; i++) begin
         next_q[i]  <= '0;
         phase_q[i] <= PH_WAIT;
@@ -315,12 +372,8 @@ module hk_tracker
     end else begin
       for (int i = 0; i < NUM_TRK; i++) begin
         // Valid and kind
-        if (new_m[i]) begin
-          ent_v[i]  <= 1'b1;
-          ent_rc[i] <= 1'b0;
-        end else if (rec_m[i]) begin
-          ent_v[i]  <= 1'b1;
-          ent_rc[i] <= 1'b1;
+        if (new_m[i] || rec_m[i]) begin
+          ent_v[i] <= 1'b1;
         end else if (rel_m[i]) begin
           ent_v[i] <= 1'b0;
         end
@@ -329,13 +382,13 @@ module hk_tracker
         if (new_m[i]) begin
           tail_q[i] <= 1'b1;
         end else if (rec_m[i]) begin
-          if (rc_ok) begin
+          if (rec_active) begin
             tail_q[i] <= 1'b1;
           end else begin
             next_q[i] <= link_to_recall ? gen_lo : head_next;
             tail_q[i] <= ~link_to_recall & head_tail;
           end
-        end else if (cl_ok && head_m[i]) begin
+        end else if (rec_behind && head_m[i]) begin
           next_q[i] <= rec_tid;
           tail_q[i] <= 1'b0;
         end else if (req_alloc && req_tail[i]) begin
@@ -347,7 +400,7 @@ module hk_tracker
         if (new_m[i]) begin
           phase_q[i] <= req_hit ? PH_WAIT : (n_fire ? PH_ISSUED : PH_READY);
         end else if (rec_m[i]) begin
-          phase_q[i] <= rc_ok ? PH_ACTIVE : PH_WAIT;
+          phase_q[i] <= rec_active ? PH_ACTIVE : PH_WAIT;
         end else if (succ_m[i]) begin
           phase_q[i] <= PH_READY;
         end else if (take_m[i]) begin
@@ -374,6 +427,15 @@ module hk_tracker
 
         if (rec_late_m[i]) inst_q[i] <= rec_inst_q;
         else if (rel_m[i] || inst_m[i]) inst_q[i] <= 1'b0;
+
+        // I/O operations
+        if (new_m[i]) io_q[i] <= io_alloc;
+        else if (rec_m[i]) io_q[i] <= 1'b0;
+
+        if (new_m[i] && io_alloc && io.req_opcode == OP_IO_READ) io_keep[i] <= 1'b1;
+        else if (io.free_valid && io.free_tid == tid_t'(i)) io_keep[i] <= 1'b0;
+        if (rec_late_m[i]) walk_q[i] <= rec_walk_q;
+        else if (rel_m[i]) walk_q[i] <= 1'b0;
       end
     end
   end
@@ -386,12 +448,11 @@ module hk_tracker
     for (int i = 0; i < NUM_TRK; i++) begin
       if (new_m[i]) begin
         line_q[i]   <= req_line;
-        opcode_q[i] <= req.hdr.opcode;
-        src_q[i]    <= req.hdr.src;
-        txn_q[i]    <= req.hdr.txn;
+        opcode_q[i] <= new_opcode;
+        src_q[i]    <= new_src;
+        txn_q[i]    <= new_txn;
         atom_q[i]   <= req.hdr.atom_op;
         word_q[i]   <= req.hdr.addr[5:3];
-        credit_q[i] <= req.hdr.credit;
       end else if (rec_cand[i]) begin
         line_q[i]   <= cam_line;
         opcode_q[i] <= OP_NONE;
@@ -399,7 +460,6 @@ module hk_tracker
         txn_q[i]    <= '0;
         atom_q[i]   <= ATOM_ADD;
         word_q[i]   <= '0;
-        credit_q[i] <= 1'b0;
         aux_q[i]    <= trk.cl_tid;
       end
 
@@ -422,7 +482,10 @@ module hk_tracker
   end
 
   always_ff @(posedge clk) begin
-    if (rec_alloc) rec_inst_q <= cl_ok;
+    if (rec_alloc) begin
+      rec_inst_q <= cl_ok;
+      rec_walk_q <= wk_queue;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -484,6 +547,8 @@ module hk_tracker
   lk_op_t    next_op;
   lk_op_t    q_op_q;
   logic      next_inst;
+  logic      next_io;
+  logic      next_walk;
   tid_t      next_aux;
 
   hk_tracker_issue u_issue (
@@ -506,17 +571,22 @@ module hk_tracker
   always_comb begin
     next_op   = '0;
     next_inst = 1'b0;
+    next_io   = 1'b0;
+    next_walk = 1'b0;
     next_aux  = '0;
     for (int i = 0; i < NUM_TRK; i++) begin
       if (next_m[i]) begin
         next_inst      = next_inst | inst_q[i];
+        next_io        = next_io | io_q[i];
+        next_walk      = next_walk | walk_q[i];
         next_aux       = next_aux | aux_q[i];
         next_op.line   = next_op.line | line_q[i];
         next_op.opcode = opcode_e'(next_op.opcode | opcode_q[i]);
         next_op.src    = next_op.src | src_q[i];
       end
     end
-    next_op.kind = next_inst ? LK_INSTALL : LK_REQ;
+    next_op.kind = next_inst ? LK_INSTALL : next_walk ? LK_MAINT : next_io ? LK_IO : LK_REQ;
+    next_op.mop  = next_walk ? MNT_RECALL : MNT_SCRUB;
     next_op.tid  = next_tid;
     if (next_inst) begin
       next_op.aux_tid   = next_aux;
@@ -542,11 +612,11 @@ module hk_tracker
 
   always_comb begin
     lookup.n_op        = '0;
-    lookup.n_op.kind   = LK_REQ;
+    lookup.n_op.kind   = io_take ? LK_IO : LK_REQ;
     lookup.n_op.tid    = gen_lo;
     lookup.n_op.line   = req_line;
-    lookup.n_op.opcode = req.hdr.opcode;
-    lookup.n_op.src    = req.hdr.src;
+    lookup.n_op.opcode = new_opcode;
+    lookup.n_op.src    = new_src;
   end
 
   assign lookup.n_valid = req_alloc;
@@ -586,7 +656,6 @@ module hk_tracker
 
   // ---- Entry view -----------------------------------------------------------
   assign trk.ent_valid   = ent_v;
-  assign trk.ent_recall  = ent_rc;
   assign trk.ent_line    = line_q;
 
   assign trk.ent_opcode  = opcode_q;
@@ -607,8 +676,7 @@ module hk_tracker
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_hdr;
   assign unused_hdr = ^{req.hdr.dst, req.hdr.htid, req.hdr.fwd_id,
-                        req.hdr.fwd_txn, req.hdr.state, req.hdr.beat, req.hdr.poison, req.hdr.err,
-                        credit_q};
+                        req.hdr.fwd_txn, req.hdr.state, req.hdr.beat, req.hdr.poison, req.hdr.err};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

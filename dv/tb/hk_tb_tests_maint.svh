@@ -123,36 +123,78 @@ endtask
 
 // Waits for a record and pops every record in the queue. The first of class
 // cls is returned; records of other classes fail unless allowed.
-task automatic log_take(int cls, bit [ERR_CLASSES-1:0] allowed, int limit, output err_head_t found);
+task automatic log_take(int cls, bit [ERR_CLASSES-1:0] allowed, int limit, output err_head_t found,
+                        output bit have);
   int        count;
   int        started;
-  bit        have;
   err_head_t r;
   started = cycle;
   have    = 1'b0;
+  found   = '{default: 0};
   while (!have) begin
     log_count(count);
     while (count > 0) begin
       log_pop(r);
-      if (!r.valid) fail("head record read without VALID while the queue was not empty");
+      if (!r.valid) log_fault("head record read without VALID while the queue was not empty");
       if (r.cls == cls && !have) begin
         found = r;
         have  = 1'b1;
       end else if (r.cls != cls && !allowed[r.cls]) begin
-        fail($sformatf("log record of class %0d while waiting for class %0d", r.cls, cls));
+        log_fault($sformatf("log record of class %0d while waiting for class %0d", r.cls, cls));
       end
       count--;
     end
     if (!have) begin
-      if (cycle - started > limit)
-        fail($sformatf("no log record of class %0d in %0d cycles", cls, limit));
+      if (cycle - started > limit) begin
+        log_fault($sformatf("no log record of class %0d in %0d cycles", cls, limit));
+        return;
+      end
       repeat (10) @(negedge clk);
     end
   end
+  expect_unnamed($sformatf("record of class %0d", cls), found);
+endtask
+
+// Record checks are counted and the test fails at its end, so one wrong
+// field does not hide the steps after it
+int log_faults;
+
+task automatic log_fault(string msg);
+  log_faults++;
+  $display("TB ERROR cycle=%0d %s", cycle, msg);
 endtask
 
 task automatic expect_field(string what, longint seen, longint want);
-  if (seen != want) fail($sformatf("%s: expected %0h seen %0h", what, want, seen));
+  if (seen != want) log_fault($sformatf("%s: expected %0h seen %0h", what, want, seen));
+endtask
+
+// Fields that the error classes table does not name for a class read as 0
+task automatic expect_unnamed(string what, err_head_t r);
+  bit location;
+  bit source;
+  location = r.cls == EC_CORR || r.cls == EC_UNCORR || r.cls == EC_FENCE;
+  source   = r.cls == EC_MEM_RD || r.cls == EC_MEM_WR || r.cls == EC_POISON || r.cls == EC_PROTO;
+  if (!location && (r.loc_valid || r.set != 0 || r.way != 0))
+    log_fault($sformatf(
+              "%s: LOC_VALID %0d SET %0d WAY %0d, expected 0 for class %0d",
+              what,
+              r.loc_valid,
+              r.set,
+              r.way,
+              r.cls
+              ));
+  if ((r.cls == EC_FENCE || !location) && r.syndrome != 0)
+    log_fault($sformatf("%s: SYNDROME %02h, expected 0 for class %0d", what, r.syndrome, r.cls));
+  if (!source && (r.src_valid || r.src != 0))
+    log_fault($sformatf(
+              "%s: SRC_VALID %0d SRC %0d, expected 0 for class %0d", what, r.src_valid, r.src, r.cls
+              ));
+  if (r.cls != EC_PROTO && r.detail != 0)
+    log_fault($sformatf("%s: DETAIL %0d, expected 0 for class %0d", what, r.detail, r.cls));
+endtask
+
+task automatic log_faults_end();
+  if (log_faults != 0) fail($sformatf("%0d wrong log records or fields", log_faults));
 endtask
 
 // The class bit is sticky and raises irq while enabled. Clearing it lowers
@@ -404,11 +446,13 @@ task automatic t_maint_regs();
   reg_expect(R_SCRUB_INTERVAL, 32'hFFFF_FFFF, 32'h0000_1234, "SCRUB_INTERVAL written at reset end");
   wait_ready();
   $display("tb_top: %0d APB reads, %0d writes, %0d PSLVERR", apb_reads, apb_writes, apb_errors);
+  log_faults_end();
   finish_test();
 endtask
 
 // ---- Error classes under traffic ----------------------------------------------------------------
 task automatic t_maint_errors();
+  bit               have;
   longint           line;
   int               way;
   err_head_t        r;
@@ -433,7 +477,7 @@ task automatic t_maint_errors();
   if (way < 0) fail("line of the correction step not found in its set");
   inject(301, way, 1);
   run_cmd(dir_agent(1), OP_READ_SHARED, line);
-  log_take(EC_CORR, '0, 2000, r);
+  log_take(EC_CORR, '0, 2000, r, have);
   expect_field("CORR set", r.set, 301);
   expect_field("CORR way", r.way, way);
   expect_field("CORR line", r.line, line);
@@ -450,7 +494,7 @@ task automatic t_maint_errors();
   inject(302, way, 2);
   model_add(hkm_fence(cycle - 1, line));
   run_cmd(dir_agent(3), OP_READ_SHARED, line);
-  log_take(EC_UNCORR, '0, 2000, r);
+  log_take(EC_UNCORR, '0, 2000, r, have);
   expect_field("UNCORR set", r.set, 302);
   expect_field("UNCORR way", r.way, way);
   expect_field("UNCORR line", r.line, set_line(302));
@@ -465,7 +509,7 @@ task automatic t_maint_errors();
   mem_rd_err_id = -1;
   run_cmd(dir_agent(4), OP_READ_SHARED, line);
   mem_err_line.delete(line);
-  log_take(EC_MEM_RD, '0, 2000, r);
+  log_take(EC_MEM_RD, '0, 2000, r, have);
   expect_field("MEM_RD line", r.line, line);
   expect_field("MEM_RD source valid", r.src_valid, 1);
   expect_field("MEM_RD source", r.src, mem_rd_err_id);
@@ -479,7 +523,7 @@ task automatic t_maint_errors();
   mem_bresp_err_pct = 100;
   mem_wr_err_id     = -1;
   run_cmd(dir_agent(5), OP_WRITE_BACK, line);
-  log_take(EC_MEM_WR, '0, 2000, r);
+  log_take(EC_MEM_WR, '0, 2000, r, have);
   mem_bresp_err_pct = 0;
   expect_field("MEM_WR line", r.line, line);
   expect_field("MEM_WR source valid", r.src_valid, 1);
@@ -493,7 +537,7 @@ task automatic t_maint_errors();
   mem_err_line.delete(line);
   run_store(dir_agent(6), line);
   run_cmd(dir_agent(6), OP_WRITE_BACK, line);
-  log_take(EC_POISON, '0, 2000, r);
+  log_take(EC_POISON, '0, 2000, r, have);
   expect_field("POISON line", r.line, line);
   expect_field("POISON source valid", r.src_valid, 1);
   expect_field("POISON source", r.src, dir_agent(6));
@@ -502,24 +546,35 @@ task automatic t_maint_errors();
   // Protocol errors: bad opcode, wrong slice and a read from the owner
   line = mk_line(15, 306);
   run_cmd(dir_agent(7), opcode_e'(5'h07), line);
-  log_take(EC_PROTO, '0, 2000, r);
+  log_take(EC_PROTO, '0, 2000, r, have);
   expect_field("PROTO OPCODE detail", r.detail, PK_OPCODE);
   expect_field("PROTO OPCODE line", r.line, line);
   expect_field("PROTO OPCODE source", r.src, dir_agent(7));
   wrong = longint'(make_line(tag_t'(15), set_t'(307), slice_t'(slice + 1)));
   run_cmd(dir_agent(7), OP_READ_SHARED, wrong);
-  log_take(EC_PROTO, '0, 2000, r);
+  log_take(EC_PROTO, '0, 2000, r, have);
   expect_field("PROTO SLICE detail", r.detail, PK_SLICE);
   expect_field("PROTO SLICE line", r.line, wrong);
   expect_field("PROTO SLICE source", r.src, dir_agent(7));
   run_cmd(dir_agent(8), OP_READ_UNIQUE, line);
   run_cmd(dir_agent(8), OP_READ_SHARED, line);
-  log_take(EC_PROTO, '0, 2000, r);
+  log_take(EC_PROTO, '0, 2000, r, have);
   expect_field("PROTO OWNER detail", r.detail, PK_OWNER);
   expect_field("PROTO OWNER line", r.line, line);
   expect_field("PROTO OWNER source", r.src, dir_agent(8));
   expect_field("PROTO OWNER source valid", r.src_valid, 1);
   run_cmd(dir_agent(8), OP_EVICT, line);
+
+  // A stray answer while no tracker is live
+  random_on = 1'b0;
+  settle(5);
+  line = mk_line(16, 308);
+  send_stray(dir_agent(9), OP_COMP_ACK, NUM_TRK - 1, 5, line, 64'h0);
+  log_take(EC_PROTO, '0, 2000, r, have);
+  expect_field("PROTO STRAY detail", r.detail, PK_STRAY);
+  expect_field("PROTO STRAY line", r.line, line);
+  expect_field("PROTO STRAY source", r.src, dir_agent(9));
+  random_on = 1'b1;
 
   // A snoop answer from an agent the live tracker did not snoop
   line = mk_line(16, 308);
@@ -532,21 +587,13 @@ task automatic t_maint_errors();
   while (snp_watch_htid < 0) @(negedge clk);
   repeat (5) @(negedge clk);
   send_stray(dir_agent(13), OP_SNP_RESP, snp_watch_htid, 0, line, 64'h0);
-  log_take(EC_PROTO, '0, 2000, r);
+  log_take(EC_PROTO, '0, 2000, r, have);
   net_extra[OP_SNP_RESP] = 0;
   expect_field("PROTO SENDER detail", r.detail, PK_SENDER);
   expect_field("PROTO SENDER line", r.line, line);
   expect_field("PROTO SENDER source", r.src, dir_agent(13));
   wait_agent(dir_agent(12));
 
-  // A stray answer while no tracker is live
-  random_on = 1'b0;
-  settle(5);
-  send_stray(dir_agent(9), OP_COMP_ACK, NUM_TRK - 1, 5, line, 64'h0);
-  log_take(EC_PROTO, '0, 2000, r);
-  expect_field("PROTO STRAY detail", r.detail, PK_STRAY);
-  expect_field("PROTO STRAY line", r.line, line);
-  expect_field("PROTO STRAY source", r.src, dir_agent(9));
   irq_check(EC_PROTO, "PROTO");
 
   // Counters: one report per step at least, none lost from the queue
@@ -566,8 +613,10 @@ task automatic t_maint_errors();
   if (irq) fail("irq high after every status bit was cleared");
   if (irq_rises < 6) fail($sformatf("irq rose %0d times over six classes", irq_rises));
   apb_write(R_ERR_CLEAR, 32'h7F);
+  random_on = 1'b0;
   for (int c = 0; c < ERR_CLASSES; c++)
     reg_expect(R_ERR_COUNT0 + 4 * c, 32'hFFFF, 0, "ERR_COUNT cleared");
+  log_faults_end();
   finish_test();
 endtask
 
@@ -601,6 +650,7 @@ task automatic t_maint_range();
   walk_finish(200000, status);
   if (status[6]) fail($sformatf("range over every set in line mode, status %08h", status));
   repeat (2000) @(negedge clk);
+  log_faults_end();
   finish_test();
 endtask
 
@@ -616,6 +666,7 @@ task automatic t_maint_sweep();
   walk_finish(300000, status);
   if (hkm_maint_count(2) == 0) fail("the sweep recalled no line held at its command");
   repeat (2000) @(negedge clk);
+  log_faults_end();
   finish_test();
 endtask
 
@@ -647,6 +698,7 @@ task automatic t_maint_sweep_full();
   $display("tb_top: sweep over full sets: %0d held at the command, %0d recalled by the walk",
            hkm_maint_count(0), hkm_maint_count(2));
   if (hkm_maint_count(0) < 8 * WAYS / 2) fail("the sets were not full at the command");
+  log_faults_end();
   finish_test();
 endtask
 
@@ -668,6 +720,7 @@ task automatic t_maint_range_hot();
     repeat (500) @(negedge clk);
   end
   hot_on = 1'b0;
+  log_faults_end();
   finish_test();
 endtask
 
@@ -692,6 +745,7 @@ endtask
 // A fence made before FLUSH_DONE is cleared by the sweep; one made after it,
 // before the sweep reaches its set, stays
 task automatic t_maint_fence_flush();
+  bit               have;
   bit        [31:0] status;
   bit        [31:0] progress;
   longint           line;
@@ -713,7 +767,7 @@ task automatic t_maint_fence_flush();
   repeat (1500) @(negedge clk);
   fence_empty_way(old_set, mk_line(900, old_set));
   run_cmd(dir_agent(0), OP_READ_SHARED, mk_line(41, old_set));
-  log_take(EC_UNCORR, '0, 2000, r);
+  log_take(EC_UNCORR, '0, 2000, r, have);
   expect_field("old fence set", r.set, old_set);
 
   flush_agents();
@@ -768,11 +822,13 @@ task automatic t_maint_fence_flush();
   if (agents[dir_agent(3)].state_of(mk_line(43, new_set)) != ST_I)
     fail("miss in the fenced set was installed");
   run_cmd(dir_agent(1), OP_WRITE_BACK, line);
+  log_faults_end();
   finish_test();
 endtask
 
 // A range walk over a fenced set reports the fence, one beside it does not
 task automatic t_maint_range_fenced();
+  bit               have;
   bit        [31:0] status;
   int               set;
   int               way;
@@ -788,7 +844,7 @@ task automatic t_maint_range_fenced();
   repeat (1500) @(negedge clk);
   fence_empty_way(set, mk_line(900, set));
   run_cmd(dir_agent(0), OP_READ_SHARED, mk_line(51, set));
-  log_take(EC_UNCORR, '0, 2000, r);
+  log_take(EC_UNCORR, '0, 2000, r, have);
   way = r.way;
 
   walk_start(WALK_CMD_RANGE, mk_line(50, 200), mk_line(50, 209));
@@ -800,12 +856,13 @@ task automatic t_maint_range_fenced();
   walk_finish(100000, status);
   if (!status[2])
     fail($sformatf("range over the fenced set did not report it, status %08h", status));
-  log_take(EC_FENCE, 7'b0000_010, 2000, r);
+  log_take(EC_FENCE, 7'b0000_010, 2000, r, have);
   expect_field("FENCE set", r.set, set);
   expect_field("FENCE way", r.way, way);
   expect_field("FENCE line", r.line, set_line(set));
   expect_field("FENCE location valid", r.loc_valid, 1);
   random_on = 1'b0;
+  log_faults_end();
   finish_test();
 endtask
 
@@ -879,6 +936,7 @@ task automatic t_maint_scrub();
   random_on = 1'b0;
   $display("tb_top: %0d requests completed during the scrub", total_done() - done_before);
   if (total_done() == done_before) fail("no request completed during the scrub");
+  log_faults_end();
   finish_test();
 endtask
 

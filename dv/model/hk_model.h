@@ -551,6 +551,7 @@ void        hkm_maint_written(int line, int count);
 void        hkm_maint_fenced(int line);
 int         hkm_maint_walk_commit(hkm_event *e);
 int         hkm_maint_atomic_or_walk(const hkm_htxn *t);
+int         hkm_maint_pending_same(int line);
 int         hkm_maint_snoop_fix(const hkm_event *e);
 
 #endif  // HKM_INTERNAL

@@ -216,6 +216,20 @@ int hkm_maint_snoop_fix(const hkm_event *e) {
   return walk_recall(&v);
 }
 
+// Writes still queued in the model that memory already holds. Two queued
+// writes of the same value cannot be told apart, so the write buffer may have
+// sent them as one.
+int hkm_maint_pending_same(int line) {
+  hkm_line *ln = &hkm.lines[line];
+  for (int i = 0; i < ln->n_pw; i++) {
+    if (!ln->pw[i].known || ln->pw[i].poison != ln->phys_poison ||
+        !hkm_val_eq(&ln->pw[i].val, &ln->phys)) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
 // ---- Testbench calls -------------------------------------------------------------------
 
 int hkm_maint_walk(int cycle, int kind, long long first, long long last, int clear) {
@@ -325,7 +339,7 @@ int hkm_maint_walk_done(int cycle, int fence_met, int cleared) {
         snprintf(seen, sizeof seen, "recall of line %llx still waiting for answers",
                  (unsigned long long)addr);
         hkm_error("walk done", "every recall of the walk ended", seen);
-      } else if (mt.written[it->line] < it->need) {
+      } else if (mt.written[it->line] < it->need && !hkm_maint_pending_same(it->line)) {
         snprintf(seen, sizeof seen, "line %llx with %lld of %lld writes in memory",
                  (unsigned long long)addr, mt.written[it->line], it->need);
         hkm_error("walk done", "the recalled dirty data in memory", seen);

@@ -151,6 +151,9 @@ void hkm_maint_written(int line, int count) {
   mt.written[line] += count;
 }
 
+// The design stamps a fence when a pass first finds the error, and the model
+// stamps it when the testbench announces the upset. Tests therefore let a
+// pass find each upset before the next FLUSH_DONE write.
 void hkm_maint_fenced(int line) {
   mt_fence *f;
   if (mt.n_fences == mt.cap_fences) {

@@ -57,6 +57,14 @@ int  hkm_fence(int cycle, long long line);
 // no tracker expects. The home must drop it without a change of state.
 int  hkm_expect_agent_fault(int cycle, int agent);
 
+// ---- I/O port --------------------------------------------------------------------
+// Handshakes seen at the I/O slave. W beats belong to the AW bursts in order.
+int  hkm_io_ar(int cycle, int id, long long addr, int len, int size, int burst, int lock);
+int  hkm_io_aw(int cycle, int id, long long addr, int len, int size, int burst, int lock);
+int  hkm_io_w(int cycle, const svBitVecVal *data, const svBitVecVal *strb, int last);
+int  hkm_io_r(int cycle, int id, const svBitVecVal *data, int resp, int last);
+int  hkm_io_b(int cycle, int id, int resp);
+
 // ---- Statistics ----------------------------------------------------------------
 enum {
   HKM_STAT_COMMITS,
@@ -275,7 +283,7 @@ typedef struct {
 } hkm_msg;
 
 // ---- Home transactions ------------------------------------------------------------
-enum { K_REQ, K_RECALL, K_BAD };
+enum { K_REQ, K_RECALL, K_BAD, K_IO };
 enum { H_FREE, H_PENDING, H_MUSTRETRY, H_ACTIVE };
 
 enum {
@@ -353,6 +361,7 @@ typedef struct {
   uint64_t  at_old;
   int       at_poison;
   int       at_known;
+  int       io;
 } hkm_htxn;
 
 // ---- Lines ----------------------------------------------------------------------
@@ -398,6 +407,8 @@ enum {
   EV_VICTIM,
   EV_MEM_READ,
   EV_MEM_WRITE,
+  EV_IO_IN,
+  EV_IO_OUT,
   EV_KINDS
 };
 
@@ -530,6 +541,32 @@ int         hkm_home_fence(hkm_event *e);
 void        hkm_home_final(void);
 void        hkm_home_end_cycle(void);
 int         hkm_set_of(int line);
+
+hkm_event  *hkm_event_add(int kind, int cycle);
+
+// Home entry points for the I/O rules
+int         hkm_tx_new(void);
+void        hkm_tx_claim(int ti, int tid);
+void        hkm_tx_release(int ti);
+int         hkm_tx_waiting(int ti);
+uint64_t    hkm_entry_holders(const hkm_entry *e);
+void        hkm_entry_write(int line, const hkm_entry *e);
+void        hkm_entry_text(const hkm_entry *e, char *buf, size_t len);
+void        hkm_post_write(int line, const hkm_val *v, int poison, int known);
+
+// I/O rules
+void        hkm_io_init(void);
+int         hkm_io_event(hkm_event *e);
+int         hkm_io_may_release(int ti);
+void        hkm_io_released(int ti);
+int         hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h);
+int         hkm_io_commit_bind(int line, const hkm_entry *seen, int tid);
+int         hkm_io_mem_write_bind(int line, const hkm_event *e);
+int         hkm_io_explain(int line, int beat, const uint64_t *data);
+void        hkm_io_end_cycle(void);
+void        hkm_io_final(void);
+long long   hkm_io_stat(int id);
+const char *hkm_io_stat_name(int id);
 
 #endif  // HKM_INTERNAL
 

@@ -1,0 +1,904 @@
+// ============================================================================
+// hk_model_io.c  I/O slave rules of the reference model
+// ============================================================================
+
+#define HKM_INTERNAL
+#include "hk_model.h"
+
+#include <stdlib.h>
+#include <string.h>
+
+// ---- Operations ---------------------------------------------------------------------
+enum { IO_AR, IO_AW, IO_W, IO_R, IO_B };
+enum { IOS_FLOAT, IOS_ACTIVE, IOS_APPLIED };
+enum { BURST_FIXED, BURST_INCR, BURST_WRAP };
+
+#define RESP_OKAY   0
+#define RESP_SLVERR 2
+#define LINE_BYTES  64
+#define BUS_BYTES   32
+#define MAX_CAND    64
+
+// A value an I/O read may return: the line as it stood at a moment when the
+// read could have looked it up
+typedef struct {
+  hkm_val val;
+  int     known;
+  int     poison;
+  int     fenced;
+} io_cand;
+
+typedef struct {
+  int       used;
+  int       write;
+  unsigned  id;
+  uint64_t  addr;
+  int       len;
+  int       size;
+  int       burst;
+  int       lock;
+  int       line;
+  int       cross;
+  long long accept;
+  long long seq;
+  int       state;
+  int       ti;
+
+  // Write data, merged byte by byte in beat order
+  int       wbeats;
+  uint64_t  mask;
+  uint8_t   bytes[LINE_BYTES];
+  int       full;
+  int       resp;
+  int       pw_known;
+  int       converted;
+
+  // Read data
+  int       rbeats;
+  int       exact;
+  io_cand   ex;
+  io_cand   cand[MAX_CAND];
+  int       ncand;
+  int       err_taken;
+} io_op;
+
+enum {
+  IO_STAT_READS,
+  IO_STAT_WRITES,
+  IO_STAT_FULL_WRITES,
+  IO_STAT_PARTIAL_WRITES,
+  IO_STAT_SNOOP_COPIES,
+  IO_STAT_WRITE_INVALIDATIONS,
+  IO_STAT_DIRTY_MERGES,
+  IO_STAT_CROSSING,
+  IO_STAT_POISON_ERRORS,
+  IO_STAT_FENCED,
+  IO_STAT_READ_ERRORS,
+  IO_STAT_QUIET_BINDS,
+  IO_STAT_MOVED_LOOKUPS,
+  IO_STAT_MAX_CANDIDATES,
+  IO_STAT_R_BEATS,
+  IO_STAT_B_RESPONSES,
+  IO_STAT_COUNT
+};
+
+static const char *const io_stat_names[IO_STAT_COUNT] = {
+  "io_reads",
+  "io_writes",
+  "io_full_writes",
+  "io_partial_writes",
+  "io_snoop_copies",
+  "io_write_invalidations",
+  "io_dirty_merges",
+  "io_crossing_bursts",
+  "io_poison_errors",
+  "io_fenced_misses",
+  "io_read_errors",
+  "io_quiet_binds",
+  "io_moved_lookups",
+  "io_max_candidates",
+  "io_r_beats",
+  "io_b_responses"
+};
+
+static io_op    *ops;
+static int       n_ops;
+static int       cap_ops;
+static long long io_seq;
+static long long io_stat[IO_STAT_COUNT];
+
+// ---- Small helpers ------------------------------------------------------------------
+
+static uint64_t bit(int a) {
+  return UINT64_C(1) << a;
+}
+
+static void vec_words(const svBitVecVal *v, uint64_t *out, int n64) {
+  for (int i = 0; i < n64; i++) {
+    out[i] = (uint64_t)v[2 * i] | ((uint64_t)v[2 * i + 1] << 32);
+  }
+}
+
+static int fenced_set(int line) {
+  return hkm.fenced[hkm_set_of(line)] > 0;
+}
+
+static uint8_t val_byte(const hkm_val *v, int k) {
+  return (uint8_t)(v->w[k / 8] >> (8 * (k % 8)));
+}
+
+static void val_set_byte(hkm_val *v, int k, uint8_t b) {
+  int s = 8 * (k % 8);
+  v->w[k / 8] = (v->w[k / 8] & ~(UINT64_C(0xff) << s)) | ((uint64_t)b << s);
+}
+
+static uint8_t data_byte(const uint64_t *d, int lane) {
+  return (uint8_t)(d[lane / 8] >> (8 * (lane % 8)));
+}
+
+static const char *io_name(const io_op *o) {
+  static char buf[4][96];
+  static int next;
+  char *b = buf[next++ & 3];
+  snprintf(b, 96, "%s id=%u addr=%llx len=%d size=%d burst=%d", o->write ? "write" : "read", o->id,
+           (unsigned long long)o->addr, o->len, o->size, o->burst);
+  return b;
+}
+
+// ---- Burst geometry -------------------------------------------------------------------
+// Address of beat n, and its byte lanes lo..hi on the 32-byte bus.
+static uint64_t beat_addr(const io_op *o, int n) {
+  uint64_t bytes = UINT64_C(1) << o->size;
+  uint64_t aligned = o->addr & ~(bytes - 1);
+  if (o->burst == BURST_FIXED || n == 0) return o->addr;
+  if (o->burst == BURST_WRAP) {
+    uint64_t total = bytes * (uint64_t)(o->len + 1);
+    uint64_t base = o->addr & ~(total - 1);
+    return base + ((aligned - base + (uint64_t)n * bytes) % total);
+  }
+  return aligned + (uint64_t)n * bytes;
+}
+
+static void beat_lanes(const io_op *o, int n, int *lo, int *hi, int *offset) {
+  uint64_t a = beat_addr(o, n);
+  uint64_t bytes = UINT64_C(1) << o->size;
+  *lo = (int)(a % BUS_BYTES);
+  *hi = (int)(((a & ~(bytes - 1)) % BUS_BYTES) + bytes - 1);
+  *offset = (int)(a & BUS_BYTES);
+}
+
+static int burst_crosses(const io_op *o) {
+  uint64_t line = o->addr >> 6;
+  if (o->size > 5 || o->burst > BURST_WRAP) return 1;
+  if (o->burst == BURST_WRAP && (o->len + 1) * (1 << o->size) > LINE_BYTES) return 1;
+  for (int n = 0; n <= o->len; n++) {
+    uint64_t a = beat_addr(o, n);
+    uint64_t bytes = UINT64_C(1) << o->size;
+    if ((a >> 6) != line || (((a & ~(bytes - 1)) + bytes - 1) >> 6) != line) return 1;
+  }
+  return 0;
+}
+
+// ---- Operation table -------------------------------------------------------------------
+
+static int op_new(void) {
+  for (int i = 0; i < n_ops; i++) {
+    if (!ops[i].used) return i;
+  }
+  if (n_ops == cap_ops) {
+    cap_ops = cap_ops ? cap_ops * 2 : 64;
+    ops = (io_op *)realloc(ops, (size_t)cap_ops * sizeof *ops);
+  }
+  return n_ops++;
+}
+
+// Oldest operation of a kind and ID that still owes the given part
+static int oldest(int write, unsigned id, int want_w) {
+  int best = -1;
+  for (int i = 0; i < n_ops; i++) {
+    io_op *o = &ops[i];
+    if (!o->used || o->write != write || o->id != id) continue;
+    if (want_w && o->wbeats > o->len) continue;
+    if (best < 0 || o->seq < ops[best].seq) best = i;
+  }
+  return best;
+}
+
+static int oldest_wanting_data(void) {
+  int best = -1;
+  for (int i = 0; i < n_ops; i++) {
+    io_op *o = &ops[i];
+    if (!o->used || !o->write || o->wbeats > o->len) continue;
+    if (best < 0 || o->seq < ops[best].seq) best = i;
+  }
+  return best;
+}
+
+void hkm_io_init(void) {
+  free(ops);
+  ops = NULL;
+  n_ops = 0;
+  cap_ops = 0;
+  io_seq = 0;
+  memset(io_stat, 0, sizeof io_stat);
+}
+
+long long hkm_io_stat(int id) {
+  return (id >= 0 && id < IO_STAT_COUNT) ? io_stat[id] : 0;
+}
+
+const char *hkm_io_stat_name(int id) {
+  return (id >= 0 && id < IO_STAT_COUNT) ? io_stat_names[id] : "";
+}
+
+// ---- Decisions ---------------------------------------------------------------------------
+// A read copies from an E owner with SnpCopy or reads memory and changes
+// nothing. A write invalidates every holder and leaves the line I. Either one
+// that misses in a fenced set gets SLVERR and changes nothing.
+static int op_fenced(const io_op *o, const hkm_entry *e) {
+  return e->st == DIR_I && fenced_set(o->line);
+}
+
+static void decide(const io_op *o, const hkm_entry *e, hkm_dec *d) {
+  memset(d, 0, sizeof *d);
+  d->entry = *e;
+  d->resp_op = OP_NONE;
+  if (op_fenced(o, e)) return;
+  if (!o->write) {
+    if (e->st == DIR_E) {
+      d->snp_op = OP_SNP_COPY;
+      d->snp_to = bit(e->owner);
+    }
+    return;
+  }
+  d->snp_to = hkm_entry_holders(e);
+  if (d->snp_to) d->snp_op = OP_SNP_INV;
+  memset(&d->entry, 0, sizeof d->entry);
+  d->changed = e->st != DIR_I;
+}
+
+// A write looks up only after every older write with its ID has released
+// its line.
+static int order_ready(const io_op *o) {
+  if (o->state != IOS_FLOAT || o->cross) return 0;
+  if (!o->write) return 1;
+  for (int i = 0; i < n_ops; i++) {
+    const io_op *p = &ops[i];
+    if (p->used && p->write && p->id == o->id && p->seq < o->seq && p->state != IOS_APPLIED) {
+      hkm_why("%s waits for the older same-ID %s", io_name(o), io_name(p));
+      return 0;
+    }
+  }
+  return 1;
+}
+
+// Agent requests accepted well before the operation's address handshake are
+// ahead of it in the line's wait list, so they looked up first or were
+// retried.
+#define IO_AHEAD_CYCLES 3
+
+static int line_ready(const io_op *o) {
+  hkm_line *ln = &hkm.lines[o->line];
+  if (ln->active >= 0) {
+    hkm_why("line %llx idle for %s", (unsigned long long)ln->addr, io_name(o));
+    return 0;
+  }
+  for (int c = ln->qhead; c >= 0; c = hkm.tx[c].qnext) {
+    hkm_htxn *t = &hkm.tx[c];
+    if (hkm_tx_waiting(c) && t->credit && t->accept_cycle + IO_AHEAD_CYCLES <= o->accept) {
+      hkm_why("credited %s from agent %d looked up before %s", hkm_op_name(t->op), t->agent,
+              io_name(o));
+      return 0;
+    }
+  }
+  return 1;
+}
+
+static void mark_ahead(const io_op *o) {
+  hkm_line *ln = &hkm.lines[o->line];
+  for (int c = ln->qhead; c >= 0; c = hkm.tx[c].qnext) {
+    hkm_htxn *t = &hkm.tx[c];
+    if (t->state == H_PENDING && t->accept_cycle + IO_AHEAD_CYCLES <= o->accept) t->state = H_MUSTRETRY;
+  }
+}
+
+// ---- Applying ----------------------------------------------------------------------------
+
+static void merge(const io_op *o, hkm_val *v) {
+  for (int k = 0; k < LINE_BYTES; k++) {
+    if ((o->mask >> k) & 1u) val_set_byte(v, k, o->bytes[k]);
+  }
+}
+
+static void apply_write(io_op *o, int dirty, const hkm_val *dirty_val, int dirty_poison) {
+  hkm_line *ln = &hkm.lines[o->line];
+  hkm_val v = dirty ? *dirty_val : ln->cur;
+  int known = dirty ? 1 : ln->cur_known;
+  int poison = dirty ? dirty_poison : ln->mem_poison;
+  if (o->full) {
+    poison = 0;
+    known = 1;
+  }
+  merge(o, &v);
+  if (dirty && !o->full) io_stat[IO_STAT_DIRTY_MERGES]++;
+  o->resp = poison ? RESP_SLVERR : RESP_OKAY;
+  if (poison) io_stat[IO_STAT_POISON_ERRORS]++;
+  o->pw_known = known;
+  ln->cur = v;
+  ln->cur_known = known;
+  hkm_post_write(o->line, &v, poison, known);
+  o->state = IOS_APPLIED;
+  hkm_trace("I/O %s applied to line=%llx poison=%d", io_name(o), (unsigned long long)ln->addr, poison);
+}
+
+static void apply_read(io_op *o, int dirty, const hkm_val *dirty_val, int dirty_poison) {
+  hkm_line *ln = &hkm.lines[o->line];
+  o->exact = 1;
+  o->ex.val = dirty ? *dirty_val : ln->cur;
+  o->ex.known = dirty ? 1 : ln->cur_known;
+  o->ex.poison = dirty ? dirty_poison : ln->mem_poison;
+  o->ex.fenced = 0;
+  o->state = IOS_APPLIED;
+}
+
+// Look the operation up now, with the tracker tid when one is known.
+static int lookup(int i, const hkm_dec *d, int tid, const hkm_entry *pre) {
+  io_op *o = &ops[i];
+  hkm_line *ln = &hkm.lines[o->line];
+  int ti;
+  hkm_htxn *t;
+
+  mark_ahead(o);
+  if (op_fenced(o, pre)) {
+    o->resp = RESP_SLVERR;
+    o->state = IOS_APPLIED;
+    o->pw_known = 1;
+    io_stat[IO_STAT_FENCED]++;
+    hkm_trace("I/O %s misses in a fenced set", io_name(o));
+    return -1;
+  }
+  if (!d->snp_to && !d->changed && (!o->write || o->wbeats > o->len)) {
+    if (o->write) {
+      apply_write(o, 0, NULL, 0);
+    } else {
+      apply_read(o, 0, NULL, 0);
+    }
+    return -1;
+  }
+  ti = hkm_tx_new();
+  t = &hkm.tx[ti];
+  t->kind = K_IO;
+  t->state = H_ACTIVE;
+  t->line = o->line;
+  t->op = o->write ? OP_WRITE_BACK : OP_READ_SHARED;
+  t->agent = 0;
+  t->io = i;
+  t->d = *d;
+  t->pre = *pre;
+  t->looked_cycle = hkm.cycle;
+  t->accept_cycle = o->accept;
+  t->snp_todo = d->snp_to;
+  t->fwd_owner = -1;
+  hkm_tx_claim(ti, tid);
+  ln->active = ti;
+  if (d->changed) hkm_entry_write(o->line, &d->entry);
+  o->state = IOS_ACTIVE;
+  o->ti = ti;
+  if (d->snp_op == OP_SNP_COPY) io_stat[IO_STAT_SNOOP_COPIES]++;
+  if (o->write && d->snp_to) io_stat[IO_STAT_WRITE_INVALIDATIONS]++;
+  hkm_trace("I/O %s looks up line=%llx snoops=%llx tid=%d", io_name(o), (unsigned long long)ln->addr,
+            (unsigned long long)d->snp_to, tid);
+  hkm_check_cover(o->line, "I/O lookup");
+  hkm_tx_release(ti);
+  return ti;
+}
+
+int hkm_io_may_release(int ti) {
+  hkm_htxn *t = &hkm.tx[ti];
+  io_op *o = &ops[t->io];
+  if (o->state == IOS_APPLIED) return 1;
+  if (o->write && o->wbeats <= o->len) return 0;
+  if (o->write) {
+    apply_write(o, t->dirty, &t->dirty_val, t->dirty_poison);
+  } else {
+    apply_read(o, t->dirty, &t->dirty_val, t->dirty_poison);
+  }
+  return 1;
+}
+
+void hkm_io_released(int ti) {
+  ops[hkm.tx[ti].io].ti = -1;
+}
+
+// ---- Binding from home evidence ------------------------------------------------------------
+
+// A snoop no live tracker explains: an I/O operation on the line looked up,
+// possibly in place of an agent request the model had bound first.
+int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {
+  hkm_line *ln = &hkm.lines[line];
+  hkm_dec d;
+  for (int i = 0; i < n_ops; i++) {
+    io_op *o = &ops[i];
+    if (!o->used || o->line != line || !order_ready(o)) continue;
+    if (ln->active < 0) {
+      if (!line_ready(o)) continue;
+      decide(o, &ln->dir, &d);
+      if (d.snp_op != (int)h->op || !((d.snp_to >> agent) & 1u)) continue;
+      return lookup(i, &d, (int)h->htid, &ln->dir);
+    } else {
+      hkm_htxn *t = &hkm.tx[ln->active];
+      hkm_entry pre = t->pre;
+      if (t->kind != K_REQ || t->snp_todo != t->d.snp_to || t->ack_wait || t->resp_sent) continue;
+      decide(o, &pre, &d);
+      if (d.snp_op != (int)h->op || !((d.snp_to >> agent) & 1u)) continue;
+      if (d.changed != t->d.changed || d.entry.st != t->d.entry.st) continue;
+      if (t->d.entry.st != DIR_I) continue;
+      // The agent request goes back to its wait list.
+      if (t->tid >= 0 && hkm.tid_map[t->tid] == ln->active) hkm.tid_map[t->tid] = -1;
+      t->tid = -1;
+      t->state = t->accept_cycle + IO_AHEAD_CYCLES <= o->accept ? H_MUSTRETRY : H_PENDING;
+      ln->active = -1;
+      io_stat[IO_STAT_MOVED_LOOKUPS]++;
+      hkm_trace("home moves the lookup on line %llx from agent %d txn %d to I/O %s",
+                (unsigned long long)ln->addr, t->agent, t->txn, io_name(o));
+      return lookup(i, &d, (int)h->htid, &pre);
+    }
+  }
+  return -1;
+}
+
+// A commit no agent request explains
+int hkm_io_commit_bind(int line, const hkm_entry *seen, int tid) {
+  hkm_line *ln = &hkm.lines[line];
+  hkm_dec d;
+  int best = -1;
+  if (ln->active >= 0 || seen->st != DIR_I) return 0;
+  for (int i = 0; i < n_ops; i++) {
+    io_op *o = &ops[i];
+    if (!o->used || !o->write || o->line != line || !order_ready(o) || !line_ready(o)) continue;
+    if (best < 0 || o->seq < ops[best].seq) best = i;
+  }
+  if (best < 0) return 0;
+  decide(&ops[best], &ln->dir, &d);
+  if (!d.changed) return 0;
+  lookup(best, &d, tid, &ln->dir);
+  return 1;
+}
+
+// A write that snoops nobody and changes no entry shows only in its data:
+// bind it now if the line allows. With a transaction already active on the
+// line, the write fits ahead of it only if that transaction found no holder
+// and has not yet returned data.
+static int quiet_ok(const io_op *o, hkm_entry *pre) {
+  hkm_line *ln = &hkm.lines[o->line];
+  hkm_dec d;
+  if (!o->write || o->wbeats <= o->len || !order_ready(o)) return 0;
+  if (ln->active < 0) {
+    if (!line_ready(o)) return 0;
+    *pre = ln->dir;
+  } else {
+    hkm_htxn *t = &hkm.tx[ln->active];
+    if (t->kind != K_REQ || t->resp_sent || t->applied || t->dirty) return 0;
+    *pre = t->pre;
+  }
+  if (op_fenced(o, pre)) return 0;
+  decide(o, pre, &d);
+  return !d.snp_to && !d.changed;
+}
+
+static void quiet_bind(int i, const hkm_entry *pre) {
+  hkm_dec d;
+  decide(&ops[i], pre, &d);
+  mark_ahead(&ops[i]);
+  apply_write(&ops[i], 0, NULL, 0);
+  io_stat[IO_STAT_QUIET_BINDS]++;
+}
+
+int hkm_io_mem_write_bind(int line, const hkm_event *e) {
+  hkm_line *ln = &hkm.lines[line];
+  hkm_entry pre;
+
+  // A partial write whose memory read failed is written poisoned.
+  if (e->poison && ln->n_pw > 0 && ln->rd_err_credit > 0) {
+    for (int i = 0; i < n_ops; i++) {
+      io_op *o = &ops[i];
+      if (!o->used || o->line != line || !o->write || o->full || o->state != IOS_APPLIED ||
+          o->converted || o->resp != RESP_OKAY)
+        continue;
+      hkm_pw *w = &ln->pw[ln->n_pw - 1];
+      if (w->poison) continue;
+      ln->rd_err_credit--;
+      w->poison = 1;
+      w->known = 0;
+      ln->mem_poison = 1;
+      ln->mem_known = 0;
+      ln->cur_known = 0;
+      o->converted = 1;
+      o->resp = RESP_SLVERR;
+      io_stat[IO_STAT_READ_ERRORS]++;
+      return 1;
+    }
+  }
+
+  for (int i = 0; i < n_ops; i++) {
+    io_op *o = &ops[i];
+    hkm_val v;
+    if (!o->used || o->line != line || !quiet_ok(o, &pre)) continue;
+    v = ln->cur;
+    merge(o, &v);
+    if ((o->full || ln->cur_known) && !hkm_val_eq(&v, &e->val)) continue;
+    quiet_bind(i, &pre);
+    return 1;
+  }
+  return 0;
+}
+
+// Data the line did not hold under the model's order so far: a write with no
+// other evidence may have looked up first.
+int hkm_io_explain(int line, int beat, const uint64_t *data) {
+  hkm_line *ln = &hkm.lines[line];
+  hkm_entry pre;
+  for (int i = 0; i < n_ops; i++) {
+    io_op *o = &ops[i];
+    hkm_val v;
+    if (!o->used || o->line != line || !quiet_ok(o, &pre)) continue;
+    v = ln->cur;
+    merge(o, &v);
+    if (!hkm_beat_eq(&v, beat, data)) continue;
+    quiet_bind(i, &pre);
+    return 1;
+  }
+  return 0;
+}
+
+// ---- Port events ------------------------------------------------------------------------------
+
+static void check_resp(const char *rule, const io_op *o, int want, int seen) {
+  char e[96];
+  char s[96];
+  if (want == seen) return;
+  snprintf(e, sizeof e, "resp=%d", want);
+  snprintf(s, sizeof s, "resp=%d for %s", seen, io_name(o));
+  hkm_error(rule, e, s);
+}
+
+static void add_cand(io_op *o, const hkm_line *ln, int fenced) {
+  io_cand c;
+  c.val = ln->cur;
+  c.known = ln->cur_known;
+  c.poison = ln->mem_poison;
+  c.fenced = fenced;
+  for (int k = 0; k < o->ncand; k++) {
+    io_cand *p = &o->cand[k];
+    if (p->known == c.known && p->poison == c.poison && p->fenced == c.fenced &&
+        (!c.known || hkm_val_eq(&p->val, &c.val)))
+      return;
+  }
+  if (o->ncand == MAX_CAND) return;
+  o->cand[o->ncand++] = c;
+  if (o->ncand > io_stat[IO_STAT_MAX_CANDIDATES]) io_stat[IO_STAT_MAX_CANDIDATES] = o->ncand;
+}
+
+static void sample(io_op *o) {
+  hkm_line *ln = &hkm.lines[o->line];
+  if (o->write || o->cross || o->rbeats > 0 || ln->active >= 0 || ln->lost) return;
+  if (ln->dir.st == DIR_E) return;
+  add_cand(o, ln, ln->dir.st == DIR_I && fenced_set(o->line));
+}
+
+static int accept(hkm_event *e, int write) {
+  int i = op_new();
+  io_op *o = &ops[i];
+  memset(o, 0, sizeof *o);
+  o->used = 1;
+  o->write = write;
+  o->id = (unsigned)e->tid;
+  o->addr = e->line;
+  o->len = e->state;
+  o->size = e->owner;
+  o->burst = e->where;
+  o->lock = e->src;
+  o->line = hkm_line_get(o->addr >> 6);
+  o->cross = burst_crosses(o);
+  o->accept = e->cycle;
+  o->seq = io_seq++;
+  o->state = IOS_FLOAT;
+  o->ti = -1;
+  o->resp = RESP_OKAY;
+  io_stat[write ? IO_STAT_WRITES : IO_STAT_READS]++;
+  if (o->cross) {
+    io_stat[IO_STAT_CROSSING]++;
+    o->resp = RESP_SLVERR;
+    o->state = IOS_APPLIED;
+  }
+  hkm_trace("I/O accepts %s", io_name(o));
+  sample(o);
+  return 1;
+}
+
+static int write_beat(hkm_event *e) {
+  int i = oldest_wanting_data();
+  io_op *o;
+  uint32_t strb = (uint32_t)e->sh;
+  int lo;
+  int hi;
+  int offset;
+  char seen[128];
+
+  if (i < 0) {
+    hkm_why("an accepted AW burst waiting for W data");
+    return 0;
+  }
+  o = &ops[i];
+  beat_lanes(o, o->wbeats, &lo, &hi, &offset);
+  if (e->dst != (o->wbeats == o->len)) {
+    snprintf(seen, sizeof seen, "WLAST=%d on beat %d of %s", e->dst, o->wbeats, io_name(o));
+    hkm_error("I/O W beat", "WLAST on the last beat only", seen);
+  }
+  if (!o->cross) {
+    for (int lane = 0; lane < BUS_BYTES; lane++) {
+      if (!((strb >> lane) & 1u)) continue;
+      if (lane < lo || lane > hi) continue;
+      o->mask |= bit(offset + lane);
+      o->bytes[offset + lane] = data_byte(e->data, lane);
+    }
+  }
+  o->wbeats++;
+  if (o->wbeats > o->len) {
+    o->full = o->mask == ~UINT64_C(0);
+    if (!o->cross) io_stat[o->full ? IO_STAT_FULL_WRITES : IO_STAT_PARTIAL_WRITES]++;
+    if (o->ti >= 0) hkm_tx_release(o->ti);
+  }
+  return 1;
+}
+
+// A candidate that explains one R beat
+static int cand_fits(const io_op *o, const io_cand *c, int lo, int hi, int offset, const uint64_t *data,
+                     int resp) {
+  if (c->fenced || c->poison) return resp == RESP_SLVERR;
+  if (resp != RESP_OKAY) return 0;
+  if (!c->known) return 1;
+  for (int lane = lo; lane <= hi; lane++) {
+    if (val_byte(&c->val, offset + lane) != data_byte(data, lane)) return 0;
+  }
+  (void)o;
+  return 1;
+}
+
+// Another read of the line that took a copy with SnpCopy and has returned
+// nothing yet may have been this one.
+static int take_exact(int i, int lo, int hi, int offset, const uint64_t *data, int resp) {
+  io_op *o = &ops[i];
+  for (int j = 0; j < n_ops; j++) {
+    io_op *p = &ops[j];
+    if (j == i || !p->used || p->write || p->line != o->line || !p->exact || p->rbeats > 0) continue;
+    if (p->state != IOS_APPLIED || !cand_fits(o, &p->ex, lo, hi, offset, data, resp)) continue;
+    o->exact = 1;
+    o->ex = p->ex;
+    o->state = IOS_APPLIED;
+    p->exact = 0;
+    p->state = IOS_FLOAT;
+    io_stat[IO_STAT_MOVED_LOOKUPS]++;
+    return 1;
+  }
+  return 0;
+}
+
+static int read_beat(hkm_event *e) {
+  int i = oldest(0, (unsigned)e->tid, 0);
+  io_op *o;
+  int resp = (int)e->poison;
+  int lo;
+  int hi;
+  int offset;
+  int fits = 0;
+  char rule[48];
+  char seen[160];
+
+  if (i < 0) {
+    snprintf(seen, sizeof seen, "R beat id=%d resp=%d", e->tid, resp);
+    hkm_error("I/O R beat", "an outstanding read with that ID", seen);
+    return 1;
+  }
+  o = &ops[i];
+  if (o->state == IOS_ACTIVE) {
+    hkm_why("the SnpCopy answer of %s before its data", io_name(o));
+    return 0;
+  }
+  beat_lanes(o, o->rbeats, &lo, &hi, &offset);
+  snprintf(rule, sizeof rule, "I/O R beat %d", o->rbeats);
+  if (e->dst != (o->rbeats == o->len)) {
+    snprintf(seen, sizeof seen, "RLAST=%d on beat %d of %s", e->dst, o->rbeats, io_name(o));
+    hkm_error(rule, "RLAST on the last beat only", seen);
+  }
+
+  if (o->cross) {
+    check_resp(rule, o, RESP_SLVERR, resp);
+  } else {
+    if (o->state == IOS_FLOAT && !o->exact) {
+      sample(o);
+      for (int k = 0; k < o->ncand && !fits; k++) fits = cand_fits(o, &o->cand[k], lo, hi, offset, e->data, resp);
+      if (!fits && take_exact(i, lo, hi, offset, e->data, resp)) fits = 1;
+      if (!fits && resp == RESP_OKAY && hkm_io_explain(o->line, offset / BUS_BYTES, e->data)) {
+        sample(o);
+        for (int k = 0; k < o->ncand && !fits; k++) fits = cand_fits(o, &o->cand[k], lo, hi, offset, e->data, resp);
+      }
+      // Keep only the candidates that fit every beat so far
+      if (fits) {
+        int n = 0;
+        for (int k = 0; k < o->ncand; k++) {
+          if (cand_fits(o, &o->cand[k], lo, hi, offset, e->data, resp)) o->cand[n++] = o->cand[k];
+        }
+        if (n > 0) o->ncand = n;
+      }
+    } else {
+      fits = cand_fits(o, &o->ex, lo, hi, offset, e->data, resp);
+    }
+    if (!fits && resp == RESP_SLVERR && (o->err_taken || hkm.lines[o->line].rd_err_credit > 0)) {
+      if (!o->err_taken) {
+        hkm.lines[o->line].rd_err_credit--;
+        io_stat[IO_STAT_READ_ERRORS]++;
+      }
+      o->err_taken = 1;
+      fits = 1;
+    }
+    if (!fits) {
+      char want[80];
+      char got[80];
+      const io_cand *c = o->exact ? &o->ex : (o->ncand > 0 ? &o->cand[0] : NULL);
+      if (c) {
+        hkm_beat_str(&c->val.w[(offset / BUS_BYTES) * 4], want, sizeof want);
+        if (c->fenced || c->poison) snprintf(want, sizeof want, "SLVERR (%s)", c->fenced ? "fenced miss" : "poisoned line");
+      } else {
+        snprintf(want, sizeof want, "a value the line held while the read was outstanding");
+      }
+      hkm_beat_str(e->data, got, sizeof got);
+      snprintf(seen, sizeof seen, "resp=%d lanes %d..%d %s for %s", resp, lo, hi, got, io_name(o));
+      hkm_error(rule, want, seen);
+    }
+    if (o->state == IOS_FLOAT) o->state = IOS_APPLIED;
+  }
+  o->rbeats++;
+  io_stat[IO_STAT_R_BEATS]++;
+  if (o->rbeats > o->len) o->used = 0;
+  return 1;
+}
+
+static int write_resp(hkm_event *e) {
+  int i = oldest(1, (unsigned)e->tid, 0);
+  io_op *o;
+  int resp = (int)e->poison;
+  char seen[160];
+  hkm_entry pre;
+
+  if (i < 0) {
+    snprintf(seen, sizeof seen, "B id=%d resp=%d", e->tid, resp);
+    hkm_error("I/O B response", "an outstanding write with that ID", seen);
+    return 1;
+  }
+  o = &ops[i];
+  if (o->wbeats <= o->len) {
+    snprintf(seen, sizeof seen, "B before the last W beat of %s", io_name(o));
+    hkm_error("I/O B response", "B after WLAST", seen);
+    return 1;
+  }
+  if (o->state == IOS_FLOAT) {
+    hkm_line *ln = &hkm.lines[o->line];
+    if (order_ready(o) && ln->active < 0 && line_ready(o) && op_fenced(o, &ln->dir)) {
+      hkm_dec d;
+      decide(o, &ln->dir, &d);
+      lookup(i, &d, -1, &ln->dir);
+    } else if (quiet_ok(o, &pre)) {
+      quiet_bind(i, &pre);
+    } else {
+      if (!hkm.why[0]) hkm_why("%s looked up and applied before its B", io_name(o));
+      return 0;
+    }
+  }
+  if (o->state == IOS_ACTIVE) {
+    hkm_why("every snoop answer of %s before its B", io_name(o));
+    return 0;
+  }
+  if (resp == RESP_SLVERR && o->resp == RESP_OKAY && !o->full && !o->cross &&
+      hkm.lines[o->line].rd_err_credit > 0) {
+    hkm_line *ln = &hkm.lines[o->line];
+    ln->rd_err_credit--;
+    io_stat[IO_STAT_READ_ERRORS]++;
+    o->resp = RESP_SLVERR;
+    // Its memory write, if still queued, carries the poison.
+    if (!o->converted && ln->n_pw > 0 && !ln->pw[ln->n_pw - 1].poison) {
+      ln->pw[ln->n_pw - 1].poison = 1;
+      ln->pw[ln->n_pw - 1].known = 0;
+      ln->mem_poison = 1;
+      ln->mem_known = 0;
+      ln->cur_known = 0;
+      o->converted = 1;
+    }
+  }
+  check_resp("I/O B response", o, o->resp, resp);
+  io_stat[IO_STAT_B_RESPONSES]++;
+  o->used = 0;
+  return 1;
+}
+
+int hkm_io_event(hkm_event *e) {
+  switch (e->agent) {
+    case IO_AR: return accept(e, 0);
+    case IO_AW: return accept(e, 1);
+    case IO_W:  return write_beat(e);
+    case IO_R:  return read_beat(e);
+    default:    return write_resp(e);
+  }
+}
+
+void hkm_io_end_cycle(void) {
+  for (int i = 0; i < n_ops; i++) {
+    if (ops[i].used && !ops[i].write) sample(&ops[i]);
+  }
+}
+
+void hkm_io_final(void) {
+  char seen[200];
+  for (int i = 0; i < n_ops; i++) {
+    io_op *o = &ops[i];
+    if (!o->used) continue;
+    if (o->write) {
+      snprintf(seen, sizeof seen, "%s with %d W beats never answered", io_name(o), o->wbeats);
+    } else {
+      snprintf(seen, sizeof seen, "%s with %d of %d beats returned", io_name(o), o->rbeats, o->len + 1);
+    }
+    hkm_error("final I/O", "every burst answered", seen);
+  }
+}
+
+// ---- Testbench calls -----------------------------------------------------------------------------
+
+static hkm_event *io_push(int kind, int sub, int cycle) {
+  hkm_event *e = hkm_event_add(kind, cycle);
+  e->agent = sub;
+  return e;
+}
+
+static int addr_event(int sub, int cycle, int id, long long addr, int len, int size, int burst,
+                      int lock) {
+  hkm_event *e = io_push(EV_IO_IN, sub, cycle);
+  e->tid = id;
+  e->line = (uint64_t)addr;
+  e->state = len;
+  e->owner = size;
+  e->where = burst;
+  e->src = lock;
+  return 0;
+}
+
+int hkm_io_ar(int cycle, int id, long long addr, int len, int size, int burst, int lock) {
+  return addr_event(IO_AR, cycle, id, addr, len, size, burst, lock);
+}
+
+int hkm_io_aw(int cycle, int id, long long addr, int len, int size, int burst, int lock) {
+  return addr_event(IO_AW, cycle, id, addr, len, size, burst, lock);
+}
+
+int hkm_io_w(int cycle, const svBitVecVal *data, const svBitVecVal *strb, int last) {
+  hkm_event *e = io_push(EV_IO_IN, IO_W, cycle);
+  vec_words(data, e->data, 4);
+  e->sh = (uint64_t)strb[0];
+  e->dst = last != 0;
+  return 0;
+}
+
+int hkm_io_r(int cycle, int id, const svBitVecVal *data, int resp, int last) {
+  hkm_event *e = io_push(EV_IO_OUT, IO_R, cycle);
+  e->tid = id;
+  vec_words(data, e->data, 4);
+  e->poison = resp;
+  e->dst = last != 0;
+  return 0;
+}
+
+int hkm_io_b(int cycle, int id, int resp) {
+  hkm_event *e = io_push(EV_IO_OUT, IO_B, cycle);
+  e->tid = id;
+  e->poison = resp;
+  return 0;
+}

@@ -419,7 +419,8 @@ void hkm_check_cover(int line, const char *rule) {
 static const char *ev_name(int kind) {
   static const char *const names[EV_KINDS] = {
     "fence", "store", "deliver", "agent send", "home accept",
-    "home send", "commit", "victim", "memory read", "memory write"
+    "home send", "commit", "victim", "memory read", "memory write",
+    "I/O request", "I/O response"
   };
   return names[kind];
 }
@@ -438,6 +439,8 @@ static int ev_apply(hkm_event *e) {
     case EV_VICTIM:     return hkm_home_victim(e);
     case EV_MEM_READ:   return hkm_home_mem_read(e);
     case EV_MEM_WRITE:  return hkm_home_mem_write(e);
+    case EV_IO_IN:
+    case EV_IO_OUT:     return hkm_io_event(e);
     default:            return 1;
   }
 }
@@ -552,6 +555,10 @@ static hkm_event *ev_push(int kind, int cycle) {
   return e;
 }
 
+hkm_event *hkm_event_add(int kind, int cycle) {
+  return ev_push(kind, cycle);
+}
+
 // ---- Testbench calls -------------------------------------------------------------------------
 
 static void model_free(void) {
@@ -592,6 +599,7 @@ void hkm_init(int num_agents, int seed, int verbose) {
   hkm.gq_cap = num_agents * HKM_MAX_AGENT_REQ;
   hkm.gq = (int *)calloc((size_t)hkm.gq_cap, sizeof *hkm.gq);
   hash_grow();
+  hkm_io_init();
 }
 
 void hkm_slice(int slice_id) {
@@ -732,17 +740,20 @@ int hkm_final(int cycle) {
   }
   hkm_home_final();
   hkm_agent_final();
+  hkm_io_final();
   return (int)(hkm.errors - before);
 }
 
 // ---- Statistics ----------------------------------------------------------------------------
 
 long long hkm_stat(int id) {
-  return (id >= 0 && id < HKM_STAT_COUNT) ? hkm.stat[id] : 0;
+  if (id >= HKM_STAT_COUNT) return hkm_io_stat(id - HKM_STAT_COUNT);
+  return id >= 0 ? hkm.stat[id] : 0;
 }
 
 const char *hkm_stat_name(int id) {
-  return (id >= 0 && id < HKM_STAT_COUNT) ? stat_names[id] : "";
+  if (id >= HKM_STAT_COUNT) return hkm_io_stat_name(id - HKM_STAT_COUNT);
+  return id >= 0 ? stat_names[id] : "";
 }
 
 int hkm_max_retry_wait(void) {
@@ -752,6 +763,9 @@ int hkm_max_retry_wait(void) {
 void hkm_report(void) {
   for (int i = 0; i < HKM_STAT_COUNT; i++) {
     if (hkm.stat[i] != 0) printf("MODEL STAT %-28s %lld\n", stat_names[i], hkm.stat[i]);
+  }
+  for (int i = 0; hkm_io_stat_name(i)[0]; i++) {
+    if (hkm_io_stat(i) != 0) printf("MODEL STAT %-28s %lld\n", hkm_io_stat_name(i), hkm_io_stat(i));
   }
   fflush(stdout);
 }

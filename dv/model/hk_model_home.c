@@ -390,6 +390,7 @@ static void try_release(int ti) {
   if (t->state != H_ACTIVE) return;
   if (t->snp_todo || t->ack_wait || t->compack_wait || t->wdata_wait) return;
   if (t->d.resp_op != OP_NONE && (!t->resp_sent || t->resp_beats > 0)) return;
+  if (t->kind == K_IO && !hkm_io_may_release(ti)) return;
   ln = &hkm.lines[t->line];
   if (ln->active == ti) ln->active = -1;
   if (t->tid >= 0 && hkm.tid_map[t->tid] == ti) hkm.tid_map[t->tid] = -1;
@@ -397,6 +398,7 @@ static void try_release(int ti) {
     q_remove(t->line, ti);
     if (hkm.home_req[t->agent][t->txn] == ti) hkm.home_req[t->agent][t->txn] = -1;
   }
+  if (t->kind == K_IO) hkm_io_released(ti);
   hkm_trace("home releases %s line=%llx tid=%d", dec_name(t->d.dec),
             (unsigned long long)ln->addr, t->tid);
   tx_free(ti);
@@ -1117,7 +1119,9 @@ static int home_response(hkm_event *e) {
   switch (h->op) {
     case OP_COMP_DATA: {
       int fenced_read = t->d.dec == D_FENCED_READ;
-      int poison = data_poison_ok(rule, ln, fenced_read || ln->mem_poison, (int)h->poison);
+      int poison;
+      if (ln->cur_known && !hkm_beat_eq(&ln->cur, (int)h->beat, e->data)) hkm_io_explain(t->line, (int)h->beat, e->data);
+      poison = data_poison_ok(rule, ln, fenced_read || ln->mem_poison, (int)h->poison);
       p->has_exp = 1;
       p->exp_any = poison || !ln->cur_known;
       memcpy(p->exp, ln->cur.w, sizeof p->exp);
@@ -1172,6 +1176,10 @@ static int home_snoop(hkm_event *e) {
         break;
       }
     }
+  }
+  if (ti < 0 || !((hkm.tx[ti].snp_todo >> a) & 1u)) {
+    int io = hkm_io_snoop_bind(line, a, h);
+    if (io >= 0) ti = io;
   }
   if (ti < 0 || !((hkm.tx[ti].snp_todo >> a) & 1u)) {
     hkm_why("a transaction with tid %u on line %llx that snoops agent %d", h->htid,
@@ -1233,6 +1241,11 @@ int hkm_home_send(hkm_event *e) {
       char rule[48];
       p->sent |= 1u << h->beat;
       memcpy(p->data[h->beat], e->data, sizeof p->data[0]);
+      if (p->has_exp && !p->exp_any && memcmp(p->exp[h->beat], e->data, sizeof e->data) != 0 &&
+          h->op == OP_COMP_DATA && hkm_io_explain(p->line, (int)h->beat, e->data) &&
+          hkm_beat_eq(&hkm.lines[p->line].cur, 1 - (int)h->beat, p->data[1 - h->beat])) {
+        memcpy(p->exp, hkm.lines[p->line].cur.w, sizeof p->exp);
+      }
       if (p->has_exp && !p->exp_any && memcmp(p->exp[h->beat], e->data, sizeof e->data) != 0) {
         hkm_val want;
         memcpy(want.w, p->exp, sizeof want.w);
@@ -1260,11 +1273,11 @@ int hkm_home_send(hkm_event *e) {
     case OP_SNP_INV:
     case OP_SNP_FWD_SHARED:
     case OP_SNP_FWD_UNIQUE:
+    case OP_SNP_COPY:
       return home_snoop(e);
     default:
       snprintf(seen, sizeof seen, "%s (opcode %u) to agent %d", hkm_op_name((int)h->op), h->op, a);
       hkm_error("home message", "a message the home may send", seen);
-      if (h->op == OP_SNP_COPY) hkm_msg_sent(hkm.home, a, h, hkm_line_get(h->addr >> 6), e->data);
       return 1;
   }
 }
@@ -1314,6 +1327,7 @@ int hkm_home_commit(hkm_event *e) {
     }
     if (hkm.tx[c].credit) break;
   }
+  if (found < 0 && hkm_io_commit_bind(line, &seen_e, e->tid)) return 1;
   if (found < 0) {
     int c = ln->qhead;
     while (c >= 0 && !waiting(&hkm.tx[c])) c = hkm.tx[c].qnext;
@@ -1466,6 +1480,7 @@ int hkm_home_mem_write(hkm_event *e) {
       i = pw_match(ln, e);
     }
   }
+  if (i < 0 && hkm_io_mem_write_bind(line, e)) i = pw_match(ln, e);
   if (i < 0) {
     char want[300];
     if (ln->n_pw > 0) {
@@ -1523,13 +1538,14 @@ void hkm_home_end_cycle(void) {
     hkm.installs[set] = 0;
   }
   hkm.n_touched_sets = 0;
+  hkm_io_end_cycle();
 }
 
 void hkm_home_final(void) {
   char seen[256];
   for (int ti = 0; ti < hkm.cap_tx; ti++) {
     hkm_htxn *t = &hkm.tx[ti];
-    if (t->state == H_FREE) continue;
+    if (t->state == H_FREE || t->kind == K_IO) continue;
     if (t->kind == K_BAD) {
       if (t->lenient) continue;
       snprintf(seen, sizeof seen, "bad request from agent %d txn %d never answered", t->agent, t->txn);
@@ -1572,4 +1588,38 @@ void hkm_home_final(void) {
     snprintf(seen, sizeof seen, "%d grants owed, head agent %d", hkm.gq_len, hkm.gq[hkm.gq_head]);
     hkm_error("final grants", "no grant owed", seen);
   }
+}
+
+// ---- Entry points for the I/O rules -----------------------------------------------------------
+
+int hkm_tx_new(void) {
+  return tx_new();
+}
+
+void hkm_tx_claim(int ti, int tid) {
+  claim_tid(ti, tid);
+}
+
+void hkm_tx_release(int ti) {
+  try_release(ti);
+}
+
+int hkm_tx_waiting(int ti) {
+  return waiting(&hkm.tx[ti]);
+}
+
+uint64_t hkm_entry_holders(const hkm_entry *e) {
+  return holders(e);
+}
+
+void hkm_entry_write(int line, const hkm_entry *e) {
+  entry_set(line, e);
+}
+
+void hkm_entry_text(const hkm_entry *e, char *buf, size_t len) {
+  entry_str(e, buf, len);
+}
+
+void hkm_post_write(int line, const hkm_val *v, int poison, int known) {
+  mem_post(line, v, poison, known);
 }

@@ -422,10 +422,15 @@ class hk_tb_agent;
       end
 
       OP_SNP_COPY: begin
-        r.hdr.opcode = OP_SNP_RESP_DATA;
-        r.ch         = CH_DAT;
-        r.hdr.state  = st;
-        send_line(r, value, poison);
+        if (st == ST_E || st == ST_M) begin
+          r.hdr.opcode = OP_SNP_RESP_DATA;
+          r.ch         = CH_DAT;
+          r.hdr.state  = st;
+          send_line(r, value, poison);
+        end else begin
+          r.hdr.state = ST_I;
+          send(r);
+        end
       end
 
       default: tb_error($sformatf("agent %0d: unknown snoop %s", id, f.hdr.opcode.name()));

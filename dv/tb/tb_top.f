@@ -4,6 +4,7 @@
 +incdir+dv/tb
 dv/tb/hk_tb_pkg.sv
 dv/tb/hk_tb_mem.sv
+dv/tb/hk_tb_io.sv
 dv/tb/hk_tb_commit_mon.sv
 dv/tb/hk_tb_port_chk.sv
 dv/tb/hk_tb_bind.sv

@@ -68,13 +68,37 @@ module tb_top;
   logic                 mem_rlast;
   logic                 mem_ruser;
 
+  logic                 io_awvalid;
   logic                 io_awready;
+  logic  [ IO_ID_W-1:0] io_awid;
+  addr_t                io_awaddr;
+  logic  [         7:0] io_awlen;
+  logic  [         2:0] io_awsize;
+  logic  [         1:0] io_awburst;
+  logic                 io_awlock;
+  logic  [         3:0] io_awcache;
+  logic  [         2:0] io_awprot;
+  logic                 io_wvalid;
   logic                 io_wready;
+  beat_t                io_wdata;
+  logic  [DATA_W/8-1:0] io_wstrb;
+  logic                 io_wlast;
   logic                 io_bvalid;
+  logic                 io_bready;
   logic  [ IO_ID_W-1:0] io_bid;
   logic  [         1:0] io_bresp;
+  logic                 io_arvalid;
   logic                 io_arready;
+  logic  [ IO_ID_W-1:0] io_arid;
+  addr_t                io_araddr;
+  logic  [         7:0] io_arlen;
+  logic  [         2:0] io_arsize;
+  logic  [         1:0] io_arburst;
+  logic                 io_arlock;
+  logic  [         3:0] io_arcache;
+  logic  [         2:0] io_arprot;
   logic                 io_rvalid;
+  logic                 io_rready;
   logic  [ IO_ID_W-1:0] io_rid;
   beat_t                io_rdata;
   logic  [         1:0] io_rresp;
@@ -137,37 +161,37 @@ module tb_top;
       .mem_rresp      (mem_rresp),
       .mem_rlast      (mem_rlast),
       .mem_ruser      (mem_ruser),
-      .io_awvalid     (1'b0),
+      .io_awvalid     (io_awvalid),
       .io_awready     (io_awready),
-      .io_awid        ('0),
-      .io_awaddr      ('0),
-      .io_awlen       ('0),
-      .io_awsize      ('0),
-      .io_awburst     ('0),
-      .io_awlock      (1'b0),
-      .io_awcache     ('0),
-      .io_awprot      ('0),
-      .io_wvalid      (1'b0),
+      .io_awid        (io_awid),
+      .io_awaddr      (io_awaddr),
+      .io_awlen       (io_awlen),
+      .io_awsize      (io_awsize),
+      .io_awburst     (io_awburst),
+      .io_awlock      (io_awlock),
+      .io_awcache     (io_awcache),
+      .io_awprot      (io_awprot),
+      .io_wvalid      (io_wvalid),
       .io_wready      (io_wready),
-      .io_wdata       ('0),
-      .io_wstrb       ('0),
-      .io_wlast       (1'b0),
+      .io_wdata       (io_wdata),
+      .io_wstrb       (io_wstrb),
+      .io_wlast       (io_wlast),
       .io_bvalid      (io_bvalid),
-      .io_bready      (1'b1),
+      .io_bready      (io_bready),
       .io_bid         (io_bid),
       .io_bresp       (io_bresp),
-      .io_arvalid     (1'b0),
+      .io_arvalid     (io_arvalid),
       .io_arready     (io_arready),
-      .io_arid        ('0),
-      .io_araddr      ('0),
-      .io_arlen       ('0),
-      .io_arsize      ('0),
-      .io_arburst     ('0),
-      .io_arlock      (1'b0),
-      .io_arcache     ('0),
-      .io_arprot      ('0),
+      .io_arid        (io_arid),
+      .io_araddr      (io_araddr),
+      .io_arlen       (io_arlen),
+      .io_arsize      (io_arsize),
+      .io_arburst     (io_arburst),
+      .io_arlock      (io_arlock),
+      .io_arcache     (io_arcache),
+      .io_arprot      (io_arprot),
       .io_rvalid      (io_rvalid),
-      .io_rready      (1'b1),
+      .io_rready      (io_rready),
       .io_rid         (io_rid),
       .io_rdata       (io_rdata),
       .io_rresp       (io_rresp),
@@ -218,6 +242,49 @@ module tb_top;
       .rresp  (mem_rresp),
       .rlast  (mem_rlast),
       .ruser  (mem_ruser)
+  );
+
+  // ---- I/O master ------------------------------------------------------------------
+  hk_tb_io #(
+      .ID_W(IO_ID_W)
+  ) u_io (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(io_awvalid),
+      .awready(io_awready),
+      .awid   (io_awid),
+      .awaddr (io_awaddr),
+      .awlen  (io_awlen),
+      .awsize (io_awsize),
+      .awburst(io_awburst),
+      .awlock (io_awlock),
+      .awcache(io_awcache),
+      .awprot (io_awprot),
+      .wvalid (io_wvalid),
+      .wready (io_wready),
+      .wdata  (io_wdata),
+      .wstrb  (io_wstrb),
+      .wlast  (io_wlast),
+      .bvalid (io_bvalid),
+      .bready (io_bready),
+      .bid    (io_bid),
+      .bresp  (io_bresp),
+      .arvalid(io_arvalid),
+      .arready(io_arready),
+      .arid   (io_arid),
+      .araddr (io_araddr),
+      .arlen  (io_arlen),
+      .arsize (io_arsize),
+      .arburst(io_arburst),
+      .arlock (io_arlock),
+      .arcache(io_arcache),
+      .arprot (io_arprot),
+      .rvalid (io_rvalid),
+      .rready (io_rready),
+      .rid    (io_rid),
+      .rdata  (io_rdata),
+      .rresp  (io_rresp),
+      .rlast  (io_rlast)
   );
 
   // ---- Port assertions ---------------------------------------------------------------
@@ -287,7 +354,7 @@ module tb_top;
   int         hot_retries;
 
   function automatic bit env_busy();
-    if (net.busy() != 0 || mem_pending != 0) return 1'b1;
+    if (net.busy() != 0 || mem_pending != 0 || u_io.busy()) return 1'b1;
     foreach (agents[a]) if (!agents[a].idle()) return 1'b1;
     return 1'b0;
   endfunction
@@ -472,6 +539,9 @@ module tb_top;
   endtask
 
   `include "hk_tb_tests.svh"
+  `include "hk_tb_tests_io.svh"
+
+  bit io_test;
 
   initial begin
     set_defaults();
@@ -497,7 +567,8 @@ module tb_top;
     net = new(seed);
     foreach (agents[a]) agents[a] = new(a, seed, net);
     $display("tb_top: test %s seed %0d slice %0d agents %0d", test_name, seed, slice, NUM_AGENTS);
-    run_test(test_name);
+    run_test_io(test_name, io_test);
+    if (!io_test) run_test(test_name);
   end
 
 endmodule

@@ -1097,6 +1097,8 @@ static int home_response(hkm_event *e) {
   }
   if (t->tid < 0) claim_tid(ti, (int)h->htid);
   ln = &hkm.lines[t->line];
+  if (h->op == OP_COMP_DATA && ln->cur_known && !hkm_beat_eq(&ln->cur, (int)h->beat, e->data))
+    hkm_io_explain(t->line, (int)h->beat, e->data);
 
   // Header
   field(rule, "src", 0, h->src);
@@ -1119,9 +1121,7 @@ static int home_response(hkm_event *e) {
   switch (h->op) {
     case OP_COMP_DATA: {
       int fenced_read = t->d.dec == D_FENCED_READ;
-      int poison;
-      if (ln->cur_known && !hkm_beat_eq(&ln->cur, (int)h->beat, e->data)) hkm_io_explain(t->line, (int)h->beat, e->data);
-      poison = data_poison_ok(rule, ln, fenced_read || ln->mem_poison, (int)h->poison);
+      int poison = data_poison_ok(rule, ln, fenced_read || ln->mem_poison, (int)h->poison);
       p->has_exp = 1;
       p->exp_any = poison || !ln->cur_known;
       memcpy(p->exp, ln->cur.w, sizeof p->exp);

@@ -261,7 +261,7 @@ static void decide(const io_op *o, const hkm_entry *e, hkm_dec *d) {
 // its line.
 static int order_ready(const io_op *o) {
   if (o->state != IOS_FLOAT || o->cross) return 0;
-  if (!o->write) return 1;
+  if (!o->write) return o->rbeats == 0;
   for (int i = 0; i < n_ops; i++) {
     const io_op *p = &ops[i];
     if (p->used && p->write && p->id == o->id && p->seq < o->seq && p->state != IOS_APPLIED) {
@@ -478,7 +478,7 @@ static int quiet_ok(const io_op *o, hkm_entry *pre) {
     *pre = ln->dir;
   } else {
     hkm_htxn *t = &hkm.tx[ln->active];
-    if (t->kind != K_REQ || t->resp_sent || t->applied || t->dirty) return 0;
+    if (t->kind != K_REQ || (t->resp_sent && t->resp_beats == 0) || t->applied || t->dirty) return 0;
     *pre = t->pre;
   }
   if (op_fenced(o, pre)) return 0;
@@ -581,7 +581,7 @@ static void add_cand(io_op *o, const hkm_line *ln, int fenced) {
 
 static void sample(io_op *o) {
   hkm_line *ln = &hkm.lines[o->line];
-  if (o->write || o->cross || o->rbeats > 0 || ln->active >= 0 || ln->lost) return;
+  if (o->write || o->cross || o->rbeats > 0 || ln->active >= 0) return;
   if (ln->dir.st == DIR_E) return;
   add_cand(o, ln, ln->dir.st == DIR_I && fenced_set(o->line));
 }
@@ -715,11 +715,12 @@ static int read_beat(hkm_event *e) {
   if (o->cross) {
     check_resp(rule, o, RESP_SLVERR, resp);
   } else {
-    if (o->state == IOS_FLOAT && !o->exact) {
-      sample(o);
+    if (!o->exact) {
+      if (o->rbeats == 0) sample(o);
       for (int k = 0; k < o->ncand && !fits; k++) fits = cand_fits(o, &o->cand[k], lo, hi, offset, e->data, resp);
-      if (!fits && take_exact(i, lo, hi, offset, e->data, resp)) fits = 1;
-      if (!fits && resp == RESP_OKAY && hkm_io_explain(o->line, offset / BUS_BYTES, e->data)) {
+      if (!fits && o->rbeats == 0 && take_exact(i, lo, hi, offset, e->data, resp)) fits = 1;
+      if (!fits && !o->exact && o->rbeats == 0 && resp == RESP_OKAY &&
+          hkm_io_explain(o->line, offset / BUS_BYTES, e->data)) {
         sample(o);
         for (int k = 0; k < o->ncand && !fits; k++) fits = cand_fits(o, &o->cand[k], lo, hi, offset, e->data, resp);
       }
@@ -756,7 +757,6 @@ static int read_beat(hkm_event *e) {
       snprintf(seen, sizeof seen, "resp=%d lanes %d..%d %s for %s", resp, lo, hi, got, io_name(o));
       hkm_error(rule, want, seen);
     }
-    if (o->state == IOS_FLOAT) o->state = IOS_APPLIED;
   }
   o->rbeats++;
   io_stat[IO_STAT_R_BEATS]++;

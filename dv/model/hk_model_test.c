@@ -2242,6 +2242,235 @@ static void sc_random_4(void) { random_run(4, 0); }
 static void bad_random_data(void) { random_run(5, 1); }
 static void bad_random_snoop(void) { random_run(6, 2); }
 
+// ---- I/O port -------------------------------------------------------------------------------
+
+static void io_ar(int id, unsigned long long addr, int len, int size, int burst) {
+  errs += hkm_io_ar(cyc, id, (long long)addr, len, size, burst, 0);
+}
+
+static void io_aw(int id, unsigned long long addr, int len, int size, int burst) {
+  errs += hkm_io_aw(cyc, id, (long long)addr, len, size, burst, 0);
+}
+
+static void io_w(const uint64_t *beat, uint32_t strb, int last) {
+  svBitVecVal d[8];
+  svBitVecVal s[1];
+  words(beat, 4, d);
+  s[0] = strb;
+  errs += hkm_io_w(cyc, d, s, last);
+}
+
+static void io_r(int id, const uint64_t *beat, int resp, int last) {
+  svBitVecVal d[8];
+  words(beat, 4, d);
+  errs += hkm_io_r(cyc, id, d, resp, last);
+}
+
+static void io_b(int id, int resp) {
+  errs += hkm_io_b(cyc, id, resp);
+}
+
+// A full-line read returning v in two beats
+static void io_read_line(int id, unsigned long long line, const line_t *v, int resp) {
+  io_ar(id, line << 6, 1, 5, 1);
+  tick();
+  tick();
+  io_r(id, &v->w[0], resp, 0);
+  tick();
+  io_r(id, &v->w[4], resp, 1);
+  tick();
+}
+
+static void io_write_line_data(const line_t *v) {
+  io_w(&v->w[0], 0xffffffffu, 0);
+  tick();
+  io_w(&v->w[4], 0xffffffffu, 1);
+  tick();
+}
+
+static void sc_io_read_memory(void) {
+  unsigned long long l = lineaddr(30, 20);
+  line_t v0 = initial(l);
+  io_read_line(1, l, &v0, 0);
+}
+
+static void sc_io_read_copy(void) {
+  unsigned long long l = lineaddr(31, 20);
+  line_t v1 = pattern(31);
+  line_t v2 = pattern(32);
+  read_miss(0, RU, 1, 5, l);
+  store(0, l, &v1);
+  tick();
+  io_ar(2, l << 6, 1, 5, 1);
+  tick();
+  msg(HOME, 0, mk(SNP_COPY, 0, 0, 0, 20, l), NULL);
+  {
+    hdr_t h = mk(SNP_RESP_DATA, 0, 0, 0, 20, l);
+    h.state = M;
+    msg(0, HOME, h, v1.w);
+  }
+  io_r(2, &v1.w[0], 0, 0);
+  tick();
+  io_r(2, &v1.w[4], 0, 1);
+  tick();
+  // The owner is still in M and stores again
+  store(0, l, &v2);
+  tick();
+  io_ar(2, l << 6, 1, 5, 1);
+  tick();
+  msg(HOME, 0, mk(SNP_COPY, 0, 0, 0, 21, l), NULL);
+  {
+    hdr_t h = mk(SNP_RESP_DATA, 0, 0, 0, 21, l);
+    h.state = M;
+    msg(0, HOME, h, v2.w);
+  }
+  io_r(2, &v2.w[0], 0, 0);
+  tick();
+  io_r(2, &v2.w[4], 0, 1);
+  tick();
+}
+
+static void sc_io_full_write_shared(void) {
+  unsigned long long l = lineaddr(33, 21);
+  line_t v0 = initial(l);
+  line_t vw = pattern(33);
+  read_miss(0, RS, 1, 5, l);
+  share_clean(0, 1, 2, 6, l, &v0);
+  io_aw(3, l << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&vw);
+  commit(l, I, 0, 0, 22);
+  tick();
+  snp_inv(0, 22, l);
+  snp_inv(1, 22, l);
+  snp_resp(1, 22, l);
+  snp_resp(0, 22, l);
+  mem_write(l, &vw, 0);
+  io_b(3, 0);
+  tick();
+  read_miss_v(2, RS, 3, 23, l, &vw);
+}
+
+static void sc_io_partial_dirty(void) {
+  unsigned long long l = lineaddr(34, 21);
+  line_t v1 = pattern(34);
+  line_t vm = v1;
+  uint64_t beat[4] = {0, UINT64_C(0x1122334455667788), 0, 0};
+  read_miss(0, RU, 1, 5, l);
+  store(0, l, &v1);
+  tick();
+  // Eight bytes at offset 8
+  io_aw(4, (l << 6) + 8, 0, 3, 1);
+  tick();
+  io_w(beat, 0xff00u, 1);
+  commit(l, I, 0, 0, 24);
+  tick();
+  snp_inv(0, 24, l);
+  snp_resp_data(0, 24, l, &v1);
+  vm.w[1] = beat[1];
+  mem_write(l, &vm, 0);
+  tick();
+  io_b(4, 0);
+  tick();
+  read_miss_v(1, RS, 2, 25, l, &vm);
+}
+
+// A write to an uncached line shows only in its data, here first in the
+// CompData of a read that looked up after it
+static void sc_io_quiet_write(void) {
+  unsigned long long l = lineaddr(35, 22);
+  line_t vw = pattern(35);
+  io_aw(5, l << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&vw);
+  request(1, RS, 1, l);
+  commit(l, E, 0, 1, 26);
+  tick();
+  comp_data(1, 1, 26, l, E, &vw);
+  comp_ack(1, 1, 26, l);
+  mem_write(l, &vw, 0);
+  io_b(5, 0);
+  tick();
+}
+
+static void sc_io_fenced_and_crossing(void) {
+  unsigned long long l = lineaddr(36, 23);
+  unsigned long long other = lineaddr(37, 23);
+  line_t v0 = initial(l);
+  line_t vo = pattern(36);
+  read_miss(2, RU, 1, 1, other);
+  store(2, other, &vo);
+  errs += hkm_fence(cyc, (long long)other);
+  tick();
+  io_read_line(1, l, &v0, 2);
+  io_read_line(1, other, &v0, 2);
+  io_aw(1, l << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&vo);
+  io_b(1, 2);
+  tick();
+  // 32 bytes from offset 48 cross into the next line
+  io_ar(2, (l << 6) + 48, 1, 4, 1);
+  tick();
+  io_r(2, &v0.w[0], 2, 0);
+  tick();
+  io_r(2, &v0.w[0], 2, 1);
+  tick();
+}
+
+static void bad_io_stale_read(void) {
+  unsigned long long l = lineaddr(38, 24);
+  line_t v1 = pattern(38);
+  line_t v0 = initial(l);
+  read_miss(0, RU, 1, 5, l);
+  store(0, l, &v1);
+  request(0, WB, 2, l);
+  commit(l, I, 0, 0, 6);
+  tick();
+  home_comp(0, COMP_DBID, 2, 6, l);
+  write_data(0, 2, 6, l, M, &v1);
+  mem_write(l, &v1, 0);
+  tick();
+  io_read_line(1, l, &v0, 0);
+}
+
+static void bad_io_b_before_acks(void) {
+  unsigned long long l = lineaddr(39, 24);
+  line_t vw = pattern(39);
+  read_miss(0, RS, 1, 5, l);
+  io_aw(3, l << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&vw);
+  commit(l, I, 0, 0, 22);
+  tick();
+  msg(HOME, 0, mk(SNP_INV, 0, 0, 0, 22, l), NULL);
+  io_b(3, 0);
+  tick();
+  snp_resp(0, 22, l);
+  mem_write(l, &vw, 0);
+}
+
+static void bad_io_same_id_order(void) {
+  unsigned long long la = lineaddr(40, 25);
+  unsigned long long lb = lineaddr(41, 25);
+  line_t va = pattern(40);
+  line_t vb = pattern(41);
+  // Two writes with one ID: the second one's data shows first
+  io_aw(6, la << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&va);
+  io_aw(6, lb << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&vb);
+  mem_write(lb, &vb, 0);
+  tick();
+  mem_write(la, &va, 0);
+  io_b(6, 0);
+  tick();
+  io_b(6, 0);
+  tick();
+}
+
 // ---- Runner ---------------------------------------------------------------------------------
 
 typedef struct {
@@ -2318,7 +2547,16 @@ static const scenario_t scenarios[] = {
   {"bad_stray_unannounced",         bad_stray_unannounced,            0, 32},
   {"bad_stray_expected",            bad_stray_expected,               0, 32},
   {"bad_stray_answered",            bad_stray_answered,               0, 32},
-  {"bad_stray_missing",             bad_stray_missing,                0, 32}
+  {"bad_stray_missing",             bad_stray_missing,                0, 32},
+  {"io_read_memory",                sc_io_read_memory,                1, 32},
+  {"io_read_copy",                  sc_io_read_copy,                  1, 32},
+  {"io_full_write_shared",          sc_io_full_write_shared,          1, 32},
+  {"io_partial_dirty",              sc_io_partial_dirty,              1, 32},
+  {"io_quiet_write",                sc_io_quiet_write,                1, 32},
+  {"io_fenced_and_crossing",        sc_io_fenced_and_crossing,        1, 32},
+  {"bad_io_stale_read",             bad_io_stale_read,                0, 32},
+  {"bad_io_b_before_acks",          bad_io_b_before_acks,             0, 32},
+  {"bad_io_same_id_order",          bad_io_same_id_order,             0, 32}
 };
 
 int main(int argc, char **argv) {

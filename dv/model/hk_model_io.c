@@ -70,7 +70,7 @@ enum {
   IO_STAT_SNOOP_COPIES,
   IO_STAT_WRITE_INVALIDATIONS,
   IO_STAT_DIRTY_MERGES,
-  IO_STAT_CROSSING,
+  IO_STAT_REFUSED,
   IO_STAT_POISON_ERRORS,
   IO_STAT_FENCED,
   IO_STAT_READ_ERRORS,
@@ -90,7 +90,7 @@ static const char *const io_stat_names[IO_STAT_COUNT] = {
   "io_snoop_copies",
   "io_write_invalidations",
   "io_dirty_merges",
-  "io_crossing_bursts",
+  "io_refused_bursts",
   "io_poison_errors",
   "io_fenced_misses",
   "io_read_errors",
@@ -167,10 +167,24 @@ static void beat_lanes(const io_op *o, int n, int *lo, int *hi, int *offset) {
   *offset = (int)(a & BUS_BYTES);
 }
 
-static int burst_crosses(const io_op *o) {
+// An R beat carries the whole half line that holds its transfer.
+static void half_lanes(const io_op *o, int n, int *lo, int *hi, int *offset) {
+  beat_lanes(o, n, lo, hi, offset);
+  *lo = 0;
+  *hi = BUS_BYTES - 1;
+}
+
+// A burst outside the accepted set is answered with SLVERR and nothing else.
+static int burst_refused(const io_op *o) {
   uint64_t line = o->addr >> 6;
   if (o->size > 5 || o->burst > BURST_WRAP) return 1;
-  if (o->burst == BURST_WRAP && (o->len + 1) * (1 << o->size) > LINE_BYTES) return 1;
+  if (hkm.slice >= 0 && (int)(line & 0xf) != hkm.slice) return 1;
+  if (o->burst == BURST_FIXED && o->len > 15) return 1;
+  if (o->burst == BURST_WRAP) {
+    if (o->len != 1 && o->len != 3 && o->len != 7 && o->len != 15) return 1;
+    if (o->addr & ((UINT64_C(1) << o->size) - 1)) return 1;
+    if ((o->len + 1) * (1 << o->size) > LINE_BYTES) return 1;
+  }
   for (int n = 0; n <= o->len; n++) {
     uint64_t a = beat_addr(o, n);
     uint64_t bytes = UINT64_C(1) << o->size;
@@ -262,6 +276,10 @@ static void decide(const io_op *o, const hkm_entry *e, hkm_dec *d) {
 static int order_ready(const io_op *o) {
   if (o->state != IOS_FLOAT || o->cross) return 0;
   if (!o->write) return o->rbeats == 0;
+  if (o->wbeats <= o->len) {
+    hkm_why("the last W beat of %s before its lookup", io_name(o));
+    return 0;
+  }
   for (int i = 0; i < n_ops; i++) {
     const io_op *p = &ops[i];
     if (p->used && p->write && p->id == o->id && p->seq < o->seq && p->state != IOS_APPLIED) {
@@ -599,7 +617,7 @@ static int accept(hkm_event *e, int write) {
   o->burst = e->where;
   o->lock = e->src;
   o->line = hkm_line_get(o->addr >> 6);
-  o->cross = burst_crosses(o);
+  o->cross = burst_refused(o);
   o->accept = e->cycle;
   o->seq = io_seq++;
   o->state = IOS_FLOAT;
@@ -607,7 +625,7 @@ static int accept(hkm_event *e, int write) {
   o->resp = RESP_OKAY;
   io_stat[write ? IO_STAT_WRITES : IO_STAT_READS]++;
   if (o->cross) {
-    io_stat[IO_STAT_CROSSING]++;
+    io_stat[IO_STAT_REFUSED]++;
     o->resp = RESP_SLVERR;
     o->state = IOS_APPLIED;
   }
@@ -705,7 +723,7 @@ static int read_beat(hkm_event *e) {
     hkm_why("the SnpCopy answer of %s before its data", io_name(o));
     return 0;
   }
-  beat_lanes(o, o->rbeats, &lo, &hi, &offset);
+  half_lanes(o, o->rbeats, &lo, &hi, &offset);
   snprintf(rule, sizeof rule, "I/O R beat %d", o->rbeats);
   if (e->dst != (o->rbeats == o->len)) {
     snprintf(seen, sizeof seen, "RLAST=%d on beat %d of %s", e->dst, o->rbeats, io_name(o));

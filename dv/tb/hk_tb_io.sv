@@ -173,6 +173,7 @@ module hk_tb_io
   int         slverr_count = 0;
   int         max_latency = 0;
   int         rd_outstanding_max = 0;
+  int         r_burst_id = -1;
 
   initial rng = new(1, 3000);
 
@@ -184,6 +185,7 @@ module hk_tb_io
     wr_out.delete();
     wr_line.delete();
     wr_line_id.delete();
+    r_burst_id = -1;
     rng = new(seed, 3000);
   endfunction
 
@@ -264,12 +266,45 @@ module hk_tb_io
     bytes = 1 << size;
     kind  = rng.range(0, 9);
     if (rng.pct(cross_pct)) begin
-      size   = rng.range(3, 5);
-      bytes  = 1 << size;
-      offset = LINE_BYTES - bytes * rng.range(1, 2);
-      addr   = (line << 6) + offset;
-      len    = (LINE_BYTES - offset) / bytes + rng.range(0, 3);
-      burst  = int'(BURST_INCR);
+      // Bursts the slave must refuse
+      size = rng.range(0, 5);
+      bytes = 1 << size;
+      case (rng.range(0, 4))
+        0: begin
+          size   = rng.range(3, 5);
+          bytes  = 1 << size;
+          offset = LINE_BYTES - bytes * rng.range(1, 2);
+          len    = (LINE_BYTES - offset) / bytes + rng.range(0, 3);
+          burst  = int'(BURST_INCR);
+        end
+        1: begin
+          offset = 0;
+          len    = rng.range(16, 40);
+          burst  = int'(BURST_FIXED);
+        end
+        2: begin
+          size   = rng.range(1, 4);
+          bytes  = 1 << size;
+          offset = bytes / 2;
+          len    = 1;
+          burst  = int'(BURST_WRAP);
+        end
+        3: begin
+          size   = rng.range(0, 3);
+          offset = 0;
+          len    = 2;
+          burst  = int'(BURST_WRAP);
+        end
+        default: begin
+          // Another slice's line
+          offset = 0;
+          len    = 1;
+          size   = 5;
+          burst  = int'(BURST_INCR);
+          line   = line ^ 64'h1;
+        end
+      endcase
+      addr = (line << 6) + offset;
       return;
     end
     if (kind < 2 && size < 5) begin
@@ -310,7 +345,7 @@ module hk_tb_io
     line = lines[rng.range(0, lines.size() - 1)];
     if (write && !write_line_free(line, id)) return;
     random_burst(write, id, line, addr, len, size, burst);
-    void'(push(write, id, addr, len, size, burst, !write && rng.pct(lock_pct),
+    void'(push(write, id, addr, len, size, burst, rng.pct(lock_pct),
                rng.pct(30) ? STRB_ALL : (rng.pct(50) ? STRB_RANDOM : STRB_SPARSE)));
   endfunction
 
@@ -436,6 +471,9 @@ module hk_tb_io
         r_beats++;
         if (model_on) model_add(hkm_io_r(cycle, int'(rid), rdata, int'(rresp), int'(rlast)));
         i = find_out(rd_out, int'(rid));
+        if (r_burst_id >= 0 && int'(rid) != r_burst_id)
+          tb_error($sformatf("I/O: R beat with ID %0d inside the burst of ID %0d", rid, r_burst_id));
+        r_burst_id = rlast ? -1 : int'(rid);
         if (i < 0) tb_error($sformatf("I/O: R beat with ID %0d and no read outstanding", rid));
         else begin
           if (rd_out[i].beat < 2) rdata_of[rd_out[i].seq][rd_out[i].beat*DATA_W+:DATA_W] = rdata;
@@ -463,6 +501,10 @@ module hk_tb_io
           wr_out.delete(i);
         end
       end
+
+      if (rd_out.size() + wr_out.size() > IO_TRK_MAX)
+        tb_error($sformatf("I/O: %0d operations accepted, above the %0d slots", rd_out.size() +
+                           wr_out.size(), IO_TRK_MAX));
 
       // ---- New traffic ----
       if (random_io && random_on) random_step();

@@ -115,7 +115,7 @@ task automatic t_io_backpressure();
   mem_jitter         = 40;
   mem_interleave     = 1'b1;
   wd_idle            = 8000;
-  need("io_crossing_bursts");
+  need("io_refused_bursts");
   start();
   run_random(12000);
   finish_test();
@@ -318,7 +318,7 @@ task automatic t_io_cross();
   int     s;
   line[0] = mk_line(1300, 310);
   line[1] = mk_line(1301, 311);
-  need("io_crossing_bursts");
+  need("io_refused_bursts");
   start();
   run_cmd(0, OP_READ_UNIQUE, line[0]);
   run_store(0, line[0]);
@@ -375,6 +375,8 @@ task automatic t_io_reset();
     end
     $display("tb_top: I/O read accepted %0d cycles after reset, write %0d, first credit %0d",
              ar_seen - released, aw_seen - released, credit_seen - released);
+    if (credit_seen < 0 || ar_seen < credit_seen || aw_seen < credit_seen)
+      fail("an I/O access was accepted before initialization ended");
     io_expect(r, IO_OKAY, "read presented at reset");
     io_expect(w, IO_OKAY, "write presented at reset");
     run_random(3000);

@@ -1439,6 +1439,8 @@ int hkm_home_mem_write(hkm_event *e) {
   hkm_line *ln = &hkm.lines[line];
   int i = pw_match(ln, e);
 
+  if (i < 0 && hkm_io_mem_write_bind(line, e)) i = pw_match(ln, e);
+
   // An Atomic's write can leave before its AtomicResult.
   if (i < 0) {
     int ti = ln->active;
@@ -1480,7 +1482,6 @@ int hkm_home_mem_write(hkm_event *e) {
       i = pw_match(ln, e);
     }
   }
-  if (i < 0 && hkm_io_mem_write_bind(line, e)) i = pw_match(ln, e);
   if (i < 0) {
     char want[300];
     if (ln->n_pw > 0) {

@@ -430,10 +430,71 @@ void hkm_io_released(int ti) {
 
 // ---- Binding from home evidence ------------------------------------------------------------
 
+// The agent request the model bound to the line's active lookup may have
+// been this I/O operation instead: both snoop the same agents and commit the
+// same entry (an Atomic on an S line and an I/O write, say). The lookup moves
+// while the agent request has sent no response and applied nothing.
+static int take_over(int i, int tid) {
+  io_op *o = &ops[i];
+  hkm_line *ln = &hkm.lines[o->line];
+  hkm_htxn *t;
+  hkm_htxn *n;
+  hkm_dec d;
+  int ta = ln->active;
+  int ti;
+  if (ta < 0) return -1;
+  t = &hkm.tx[ta];
+  if (t->kind != K_REQ || t->state != H_ACTIVE || t->resp_sent || t->applied) return -1;
+  if (tid >= 0 && t->tid >= 0 && t->tid != tid) return -1;
+  decide(o, &t->pre, &d);
+  if (d.changed != t->d.changed || d.entry.st != t->d.entry.st || d.snp_op != t->d.snp_op ||
+      d.snp_to != t->d.snp_to || op_fenced(o, &t->pre))
+    return -1;
+
+  ti = hkm_tx_new();
+  t = &hkm.tx[ta];
+  n = &hkm.tx[ti];
+  n->kind = K_IO;
+  n->state = H_ACTIVE;
+  n->line = o->line;
+  n->op = o->write ? OP_WRITE_BACK : OP_READ_SHARED;
+  n->io = i;
+  n->d = d;
+  n->pre = t->pre;
+  n->looked_cycle = t->looked_cycle;
+  n->accept_cycle = o->accept;
+  n->snp_todo = t->snp_todo;
+  n->ack_wait = t->ack_wait;
+  n->dirty = t->dirty;
+  n->dirty_val = t->dirty_val;
+  n->dirty_poison = t->dirty_poison;
+  n->fwd_owner = -1;
+  n->tid = t->tid;
+  if (t->tid >= 0 && hkm.tid_map[t->tid] == ta) hkm.tid_map[t->tid] = ti;
+  if (n->tid < 0 && tid >= 0) hkm_tx_claim(ti, tid);
+
+  // The agent request goes back to its wait list.
+  t->tid = -1;
+  t->snp_todo = 0;
+  t->ack_wait = 0;
+  t->dirty = 0;
+  t->state = t->accept_cycle + IO_AHEAD_CYCLES <= o->accept ? H_MUSTRETRY : H_PENDING;
+  ln->active = ti;
+  mark_ahead(o);
+  o->state = IOS_ACTIVE;
+  o->ti = ti;
+  io_stat[IO_STAT_MOVED_LOOKUPS]++;
+  hkm_trace("home moves the lookup on line %llx from agent %d txn %d to I/O %s",
+            (unsigned long long)ln->addr, t->agent, t->txn, io_name(o));
+  hkm_tx_release(ti);
+  return ti;
+}
+
 // A snoop no live tracker explains: an I/O operation on the line looked up,
 // possibly in place of an agent request the model had bound first.
 int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {
   hkm_line *ln = &hkm.lines[line];
+  hkm_entry pre;
   hkm_dec d;
   for (int i = 0; i < n_ops; i++) {
     io_op *o = &ops[i];
@@ -445,21 +506,28 @@ int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {
       return lookup(i, &d, (int)h->htid, &ln->dir);
     } else {
       hkm_htxn *t = &hkm.tx[ln->active];
-      hkm_entry pre = t->pre;
-      if (t->kind != K_REQ || t->snp_todo != t->d.snp_to || t->ack_wait || t->resp_sent) continue;
-      decide(o, &pre, &d);
+      if (t->kind != K_REQ) continue;
+      decide(o, &t->pre, &d);
       if (d.snp_op != (int)h->op || !((d.snp_to >> agent) & 1u)) continue;
-      if (d.changed != t->d.changed || d.entry.st != t->d.entry.st) continue;
-      if (t->d.entry.st != DIR_I) continue;
-      // The agent request goes back to its wait list.
-      if (t->tid >= 0 && hkm.tid_map[t->tid] == ln->active) hkm.tid_map[t->tid] = -1;
-      t->tid = -1;
-      t->state = t->accept_cycle + IO_AHEAD_CYCLES <= o->accept ? H_MUSTRETRY : H_PENDING;
-      ln->active = -1;
-      io_stat[IO_STAT_MOVED_LOOKUPS]++;
-      hkm_trace("home moves the lookup on line %llx from agent %d txn %d to I/O %s",
-                (unsigned long long)ln->addr, t->agent, t->txn, io_name(o));
-      return lookup(i, &d, (int)h->htid, &pre);
+      if (!((t->snp_todo >> agent) & 1u) && ((t->d.snp_to >> agent) & 1u)) continue;
+      if (t->d.snp_op != d.snp_op || t->d.snp_to != d.snp_to) {
+        // A decision with other snoops fits only before anything was sent.
+        if (t->snp_todo != t->d.snp_to || t->ack_wait || t->resp_sent) continue;
+        if (d.changed != t->d.changed || d.entry.st != t->d.entry.st || t->d.entry.st != DIR_I) continue;
+        pre = t->pre;
+        if (t->tid >= 0 && hkm.tid_map[t->tid] == ln->active) hkm.tid_map[t->tid] = -1;
+        t->tid = -1;
+        t->state = t->accept_cycle + IO_AHEAD_CYCLES <= o->accept ? H_MUSTRETRY : H_PENDING;
+        ln->active = -1;
+        io_stat[IO_STAT_MOVED_LOOKUPS]++;
+        hkm_trace("home moves the lookup on line %llx from agent %d txn %d to I/O %s",
+                  (unsigned long long)ln->addr, t->agent, t->txn, io_name(o));
+        return lookup(i, &d, (int)h->htid, &pre);
+      }
+      {
+        int ti = take_over(i, (int)h->htid);
+        if (ti >= 0) return ti;
+      }
     }
   }
   return -1;
@@ -547,6 +615,23 @@ int hkm_io_mem_write_bind(int line, const hkm_event *e) {
     if ((o->full || ln->cur_known) && !hkm_val_eq(&v, &e->val)) continue;
     quiet_bind(i, &pre);
     return 1;
+  }
+
+  // The write of an I/O operation whose lookup the model gave to an agent
+  // request
+  if (ln->active >= 0 && hkm.tx[ln->active].kind == K_REQ) {
+    for (int i = 0; i < n_ops; i++) {
+      io_op *o = &ops[i];
+      hkm_htxn *t = &hkm.tx[ln->active];
+      hkm_val v;
+      if (!o->used || o->line != line || !o->write || !order_ready(o)) continue;
+      if (t->snp_todo || t->ack_wait) continue;
+      v = t->dirty ? t->dirty_val : ln->cur;
+      merge(o, &v);
+      if (!hkm_val_eq(&v, &e->val)) continue;
+      if (take_over(i, -1) >= 0 && o->state == IOS_APPLIED) return 1;
+      return 0;
+    }
   }
   return 0;
 }
@@ -808,6 +893,8 @@ static int write_resp(hkm_event *e) {
       lookup(i, &d, -1, &ln->dir);
     } else if (quiet_ok(o, &pre)) {
       quiet_bind(i, &pre);
+    } else if (order_ready(o) && take_over(i, -1) >= 0) {
+      if (o->state == IOS_ACTIVE) return 0;
     } else {
       if (!hkm.why[0]) hkm_why("%s looked up and applied before its B", io_name(o));
       return 0;

@@ -64,7 +64,7 @@ task automatic t_io_smoke();
   io_expect(s, IO_OKAY, "wrapping burst");
   io_write_at(4, line[1], 3, 0, 3, 0, IO_STRB_ALL, s);
   io_expect(s, IO_OKAY, "fixed burst");
-  io_expect(u_io.push(1'b0, 5, (line[1] << 6) + 12, 4, 2, 2, 1'b0, 0), IO_OKAY, "wrapping read");
+  io_expect(u_io.push(1'b0, 5, (line[1] << 6) + 12, 3, 2, 2, 1'b0, 0), IO_OKAY, "wrapping read");
   run_cmd(1, OP_READ_UNIQUE, line[1]);
   run_store(1, line[1]);
   io_expect(u_io.read_line(6, line[1]), IO_OKAY, "read of a dirty line");
@@ -152,7 +152,8 @@ task automatic t_io_write_ru();
     send_cmd(requester, OP_READ_UNIQUE, line);
     io_wait(s);
     wait_agent(requester);
-    run_store(requester, line);
+    // The write may have come after the ReadUnique and taken the line
+    if (agents[requester].state_of(line) inside {ST_E, ST_M}) run_store(requester, line);
     run_cmd(20, OP_READ_SHARED, line);
     settle(3);
   end

@@ -863,6 +863,7 @@ static int read_beat(hkm_event *e) {
   }
   o->rbeats++;
   io_stat[IO_STAT_R_BEATS]++;
+  if (o->rbeats > o->len) hkm_trace("I/O last R beat resp=%d for %s", resp, io_name(o));
   if (o->rbeats > o->len) o->used = 0;
   return 1;
 }
@@ -922,6 +923,7 @@ static int write_resp(hkm_event *e) {
   }
   check_resp("I/O B response", o, o->resp, resp);
   io_stat[IO_STAT_B_RESPONSES]++;
+  hkm_trace("I/O B resp=%d for %s", resp, io_name(o));
   o->used = 0;
   return 1;
 }

@@ -245,6 +245,21 @@ const char *hkm_io_stat_name(int id) {
   return (id >= 0 && id < IO_STAT_COUNT) ? io_stat_names[id] : "";
 }
 
+// Operations on one line, oldest first
+static int by_age(int line, int *out, int cap) {
+  int n = 0;
+  for (int i = 0; i < n_ops && n < cap; i++) {
+    int k;
+    if (!ops[i].used || ops[i].line != line) continue;
+    for (k = n; k > 0 && ops[out[k - 1]].seq > ops[i].seq; k--) out[k] = out[k - 1];
+    out[k] = i;
+    n++;
+  }
+  return n;
+}
+
+#define MAX_LINE_OPS 64
+
 // ---- Decisions ---------------------------------------------------------------------------
 // A read copies from an E owner with SnpCopy or reads memory and changes
 // nothing. A write invalidates every holder and leaves the line I. Either one
@@ -496,9 +511,15 @@ int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {
   hkm_line *ln = &hkm.lines[line];
   hkm_entry pre;
   hkm_dec d;
-  for (int i = 0; i < n_ops; i++) {
+  int age[MAX_LINE_OPS];
+  int n = by_age(line, age, MAX_LINE_OPS);
+  for (int k = 0; k < n; k++) {
+    int i = age[k];
     io_op *o = &ops[i];
-    if (!o->used || o->line != line || !order_ready(o)) continue;
+    if (!order_ready(o)) {
+      hkm_trace("I/O %s not ready for %s: %s", io_name(o), hkm_op_name((int)h->op), hkm.why);
+      continue;
+    }
     if (ln->active < 0) {
       if (!line_ready(o)) continue;
       decide(o, &ln->dir, &d);
@@ -782,6 +803,29 @@ static int take_exact(int i, int lo, int hi, int offset, const uint64_t *data, i
     p->exact = 0;
     p->state = IOS_FLOAT;
     io_stat[IO_STAT_MOVED_LOOKUPS]++;
+    hkm_trace("I/O %s takes the copied data of %s", io_name(o), io_name(p));
+    return 1;
+  }
+  return 0;
+}
+
+// The read the model bound to a SnpCopy still being answered returns data
+// first: the copy belongs to another read of the line that has returned
+// nothing yet, and this read took its data from memory earlier.
+static int give_copy_away(int i) {
+  io_op *o = &ops[i];
+  int age[MAX_LINE_OPS];
+  int n = by_age(o->line, age, MAX_LINE_OPS);
+  for (int k = 0; k < n; k++) {
+    io_op *p = &ops[age[k]];
+    if (age[k] == i || p->write || !order_ready(p)) continue;
+    hkm.tx[o->ti].io = age[k];
+    p->state = IOS_ACTIVE;
+    p->ti = o->ti;
+    o->state = IOS_FLOAT;
+    o->ti = -1;
+    io_stat[IO_STAT_MOVED_LOOKUPS]++;
+    hkm_trace("I/O %s gives its SnpCopy to %s", io_name(o), io_name(p));
     return 1;
   }
   return 0;
@@ -804,7 +848,7 @@ static int read_beat(hkm_event *e) {
     return 1;
   }
   o = &ops[i];
-  if (o->state == IOS_ACTIVE) {
+  if (o->state == IOS_ACTIVE && !give_copy_away(i)) {
     hkm_why("the SnpCopy answer of %s before its data", io_name(o));
     return 0;
   }

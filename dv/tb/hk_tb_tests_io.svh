@@ -10,6 +10,7 @@ localparam int IO_WRAP = 2;
 localparam int IO_STRB_ALL = 0;
 localparam int IO_STRB_RANDOM = 1;
 localparam int IO_STRB_SPARSE = 2;
+localparam int INIT_ROWS = 256;
 
 // ---- Helpers ---------------------------------------------------------------------
 task automatic io_wait(int seq_value);
@@ -367,7 +368,7 @@ task automatic t_io_reset();
     ar_seen     = -1;
     aw_seen     = -1;
     credit_seen = -1;
-    while (ar_seen < 0 || aw_seen < 0) begin
+    while (ar_seen < 0 || aw_seen < 0 || credit_seen < 0) begin
       @(negedge clk);
       if (credit_seen < 0 && lnk_in_crd_rtn[CH_REQ]) credit_seen = cycle;
       if (ar_seen < 0 && io_arvalid && io_arready) ar_seen = cycle;
@@ -376,8 +377,12 @@ task automatic t_io_reset();
     end
     $display("tb_top: I/O read accepted %0d cycles after reset, write %0d, first credit %0d",
              ar_seen - released, aw_seen - released, credit_seen - released);
-    if (credit_seen < 0 || ar_seen < credit_seen || aw_seen < credit_seen)
+    // Presented from the first cycle after reset, so accepted once
+    // initialization ends, and within one allocation turn of it
+    if (ar_seen - released < INIT_ROWS || aw_seen - released < INIT_ROWS)
       fail("an I/O access was accepted before initialization ended");
+    if (ar_seen - released > INIT_ROWS + 16 || aw_seen - released > INIT_ROWS + 16)
+      fail("an I/O access presented at reset waited past its first turn");
     io_expect(r, IO_OKAY, "read presented at reset");
     io_expect(w, IO_OKAY, "write presented at reset");
     run_random(3000);

@@ -561,6 +561,7 @@ int         hkm_io_may_release(int ti);
 void        hkm_io_released(int ti);
 int         hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h);
 int         hkm_io_commit_bind(int line, const hkm_entry *seen, int tid);
+int         hkm_io_take_lookup(int ta);
 int         hkm_io_mem_write_bind(int line, const hkm_event *e);
 int         hkm_io_explain(int line, int beat, const uint64_t *data);
 void        hkm_io_end_cycle(void);

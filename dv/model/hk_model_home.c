@@ -867,7 +867,8 @@ static int home_retry(hkm_event *e) {
   hkm_areq *ar;
   const char *rule = "home Retry";
 
-  if (ti >= 0 && hkm.tx[ti].kind == K_REQ && hkm.tx[ti].state == H_ACTIVE) rebind_away(ti);
+  if (ti >= 0 && hkm.tx[ti].kind == K_REQ && hkm.tx[ti].state == H_ACTIVE && !rebind_away(ti))
+    hkm_io_take_lookup(ti);
   if (ti < 0 || hkm.tx[ti].kind != K_REQ || !waiting(&hkm.tx[ti])) {
     hkm_why("a request from agent %d txn %u waiting for a tracker", a, h->txn);
     return 0;

@@ -505,6 +505,17 @@ static int take_over(int i, int tid) {
   return ti;
 }
 
+// A Retry shows that the agent request the model bound to the line's lookup
+// was still waiting: an I/O operation looked up instead.
+int hkm_io_take_lookup(int ta) {
+  int age[MAX_LINE_OPS];
+  int n = by_age(hkm.tx[ta].line, age, MAX_LINE_OPS);
+  for (int k = 0; k < n; k++) {
+    if (order_ready(&ops[age[k]]) && take_over(age[k], -1) >= 0) return 1;
+  }
+  return 0;
+}
+
 // A snoop no live tracker explains: an I/O operation on the line looked up,
 // possibly in place of an agent request the model had bound first.
 int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {
@@ -513,9 +524,12 @@ int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {
   hkm_dec d;
   int age[MAX_LINE_OPS];
   int n = by_age(line, age, MAX_LINE_OPS);
-  for (int k = 0; k < n; k++) {
-    int i = age[k];
+  // A read with no candidate value found the line E and must have taken a
+  // copy, so it takes a SnpCopy before a read that may have read memory.
+  for (int k = 0; k < 2 * n; k++) {
+    int i = age[k % n];
     io_op *o = &ops[i];
+    if (!o->write && (o->ncand == 0) != (k < n)) continue;
     if (!order_ready(o)) {
       hkm_trace("I/O %s not ready for %s: %s", io_name(o), hkm_op_name((int)h->op), hkm.why);
       continue;

@@ -565,6 +565,23 @@ int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {
       }
     }
   }
+
+  // Every read is bound: a read holding an earlier copy and not yet
+  // answered may be this copy's, the earlier one having served a read that
+  // has already returned the same line.
+  if (h->op == OP_SNP_COPY && ln->active < 0) {
+    for (int k = 0; k < n; k++) {
+      io_op *o = &ops[age[k]];
+      if (o->write || !o->exact || o->rbeats > 0 || o->state != IOS_APPLIED) continue;
+      decide(o, &ln->dir, &d);
+      if (d.snp_op != (int)h->op || !((d.snp_to >> agent) & 1u)) continue;
+      o->exact = 0;
+      o->state = IOS_FLOAT;
+      io_stat[IO_STAT_MOVED_LOOKUPS]++;
+      hkm_trace("I/O %s moves to a later SnpCopy", io_name(o));
+      return lookup(age[k], &d, (int)h->htid, &ln->dir);
+    }
+  }
   return -1;
 }
 

@@ -462,8 +462,10 @@ static int take_over(int i, int tid) {
   if (t->kind != K_REQ || t->state != H_ACTIVE || t->resp_sent || t->applied) return -1;
   if (tid >= 0 && t->tid >= 0 && t->tid != tid) return -1;
   decide(o, &t->pre, &d);
-  if (d.changed != t->d.changed || d.entry.st != t->d.entry.st || d.snp_op != t->d.snp_op ||
-      d.snp_to != t->d.snp_to || op_fenced(o, &t->pre))
+  if (d.changed != t->d.changed || d.entry.st != t->d.entry.st || op_fenced(o, &t->pre)) return -1;
+  // Other snoops fit only while the agent request has sent none.
+  if ((d.snp_op != t->d.snp_op || d.snp_to != t->d.snp_to) &&
+      (t->snp_todo != t->d.snp_to || t->ack_wait))
     return -1;
 
   ti = hkm_tx_new();
@@ -478,7 +480,7 @@ static int take_over(int i, int tid) {
   n->pre = t->pre;
   n->looked_cycle = t->looked_cycle;
   n->accept_cycle = o->accept;
-  n->snp_todo = t->snp_todo;
+  n->snp_todo = d.snp_to & ~(t->d.snp_to & ~t->snp_todo);
   n->ack_wait = t->ack_wait;
   n->dirty = t->dirty;
   n->dirty_val = t->dirty_val;
@@ -912,6 +914,21 @@ static int read_beat(hkm_event *e) {
       }
     } else {
       fits = cand_fits(o, &o->ex, lo, hi, offset, e->data, resp);
+      // The copy may have served another read of the line, this one reading
+      // the line at a moment it was not owned
+      if (!fits && o->rbeats == 0) {
+        for (int k = 0; k < o->ncand && !fits; k++) fits = cand_fits(o, &o->cand[k], lo, hi, offset, e->data, resp);
+        if (fits) {
+          int n = 0;
+          for (int k = 0; k < o->ncand; k++) {
+            if (cand_fits(o, &o->cand[k], lo, hi, offset, e->data, resp)) o->cand[n++] = o->cand[k];
+          }
+          o->ncand = n;
+          o->exact = 0;
+          io_stat[IO_STAT_MOVED_LOOKUPS]++;
+          hkm_trace("I/O %s read the line without its SnpCopy", io_name(o));
+        }
+      }
     }
     if (!fits && resp == RESP_SLVERR && (o->err_taken || hkm.lines[o->line].rd_err_credit > 0)) {
       if (!o->err_taken) {

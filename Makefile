@@ -12,7 +12,7 @@ RAM_MODELS = rtl/sim/fakeram7_256x256.sv rtl/sim/fakeram7_64x256.sv
 include tools/tools.mk
 -include model/model.mk
 
-.PHONY: all lint test elab synth model mutants clean
+.PHONY: all lint test elab synth model mutants io_throughput clean
 
 all: lint test elab
 
@@ -27,6 +27,14 @@ lint:
 test:
 	ALT_SIM="$(ALT_SIM)" ALT_SIM_RAND="$(ALT_SIM_RAND)" VERILATOR="$(VERILATOR)" JOBS=$(JOBS) \
 	  bash dv/run_tests.sh dv/tests.list $(BUILD)/test
+
+# ---- I/O throughput -----------------------------------------------------------------
+# The I/O stream test alone, which prints the I/O read and write data figures.
+io_throughput:
+	mkdir -p $(BUILD)/io_throughput
+	echo "top io_throughput 1" > $(BUILD)/io_throughput/tests.list
+	VERILATOR="$(VERILATOR)" JOBS=$(JOBS) \
+	  bash dv/run_tests.sh $(BUILD)/io_throughput/tests.list $(BUILD)/io_throughput
 
 # ---- Mutants --------------------------------------------------------------------
 # Each row of dv/mutants/mutants.tsv is a deliberate test bug, applied to a copy.

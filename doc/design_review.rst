@@ -45,10 +45,10 @@ The table below lists the faults of the first review.
         visible                                                     line only after the write is in the write buffer
    6    Miss starves when every way of its set is       Unbounded   The miss claims a held way and queues a recall     top/set_full,
         busy                                            wait        behind that line's active transaction              pipeline model
-   7    Same-ID I/O reads hold a full set               Deadlock    An I/O read releases its line once its data is     Not built (I/O unit)
+   7    Same-ID I/O reads hold a full set               Deadlock    An I/O read releases its line once its data is     top/io_set_reads
                                                                     in the data buffer
-   8    Same-ID I/O writes hold lines in the same       Deadlock    A write looks up only after the previous write     Not built (I/O unit)
-        loop                                                        with the same ID has released its line
+   8    Same-ID I/O writes hold lines in the same       Deadlock    A write looks up only after the previous write     top/io_set_writes,
+        loop                                                        with the same ID has released its line             top/io_same_id
    9    Memory read error written back as good data     Corruption  Poison bit per data-buffer line, RUSER and WUSER   top/mem_errors
                                                                     carry poison
    10   Clearing a poisoned way loses coherence         Coherence   A fenced way stays fenced until reset or a         top/dir_ecc, top/fenced_set
@@ -86,6 +86,6 @@ the plan.
                                                         coherence   other misses claim another way or wait             pipeline model
    5    Grants rotate by requester, so a retried        Fairness    One grant-queue entry per Retry, depth set by an   top/grant_order, top/fairness,
         request waits behind 93 completions                         8-request limit per agent                          unit tracker
-   6    A stalled I/O read channel takes every          Unbounded   I/O holds at most 16 general trackers, with AR     Not built (I/O unit)
+   6    A stalled I/O read channel takes every          Unbounded   I/O holds at most 16 general trackers, with AR     top/io_rready_stall
         general tracker                                 wait        and AW held off at the limit
    ===  ==============================================  ==========  =================================================  ==============================

@@ -181,21 +181,19 @@ a weakness found by review, with its reason.
    11   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
-   13   The I/O unit's own checker fires in ``top/io_random`` (seeds 1 to 3),
+   12   The I/O unit's own checker fires in ``top/io_random`` (seeds 1 to 3),
         ``top/io_backpressure`` and ``top/io_reset``: a B leaves ahead of an older write with
         its ID (``a_b_order``), and a write looks up before the older write with its ID
         released its line (``a_lookup_order``). Run on past the checker, the reference model
         found no error at the ports in those tests.
-   14   In ``top/io_random`` seed 6 an I/O read sends its SnpCopy while an agent ReadShared
+   13   In ``top/io_random`` seed 6 an I/O read sends its SnpCopy while an agent ReadShared
         accepted 186 cycles earlier, and never retried, still waits on the line. The
         request commits after the read, against the order of the line's wait list.
-   15   The random I/O master never has two writes with different IDs outstanding to one
+   14   The random I/O master never has two writes with different IDs outstanding to one
         line. Their order is free, and when neither snoops, nothing at the ports shows
         which went first, so the reference model could not check the final value.
-   16   With several I/O reads of one owned line outstanding, the reference model may give
+   15   With several I/O reads of one owned line outstanding, the reference model may give
         a SnpCopy to a read other than the one the design served with it. It then accepts,
         for a read whose copy went elsewhere, any value the line held while unowned during
         the read, without checking that an already answered read matches the copy.
-   17   The I/O tests need the I/O unit: on a tree without it every I/O test times out,
-        because the I/O slave's ready outputs stay low.
    ===  ====================================================================================

@@ -117,8 +117,8 @@ gives what each one covers and its result on this release.
                      undriven or multiply driven net
    ``make test``     The unit testbenches of hk_tracker with hk_retry and of hk_dir_pipe, and the
                      top-level testbench against the C reference model, on fixed seeds under Verilator,
-                     with a subset also under the second simulator. One test fails and is listed
-                     below
+                     with a subset also under the second simulator. Eight tests fail and are
+                     listed below
    ``make mutants``  30 one-line deliberate faults applied to copies of the RTL
                      (``dv/mutants/mutants.tsv``): 25 killed, 2 waived as equivalent,
                      3 open and listed below
@@ -185,7 +185,8 @@ a weakness found by review, with its reason.
         ``top/io_backpressure`` and ``top/io_reset``: a B leaves ahead of an older write with
         its ID (``a_b_order``), and a write looks up before the older write with its ID
         released its line (``a_lookup_order``). Run on past the checker, the reference model
-        found no error at the ports in those tests.
+        found no error at the ports in those tests, and with the checker's later revision,
+        which stamps each slot with a run-long count, the same tests pass.
    13   In ``top/io_random`` seed 6 an I/O read sends its SnpCopy while an agent ReadShared
         accepted 186 cycles earlier, and never retried, still waits on the line. The
         request commits after the read, against the order of the line's wait list.

@@ -2418,6 +2418,33 @@ static void sc_io_fenced_and_crossing(void) {
   tick();
 }
 
+// An Evict and an I/O write reach an owned line together. The commit to I
+// fits both, the Evict's Retry shows that the write looked up.
+static void sc_io_write_before_evict(void) {
+  unsigned long long l = lineaddr(42, 26);
+  line_t vw = pattern(42);
+  hdr_t h;
+  read_miss(0, RU, 1, 5, l);
+  io_aw(7, l << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&vw);
+  request(0, EV, 2, l);
+  commit(l, I, 0, 0, 30);
+  tick();
+  msg(HOME, 0, mk(RETRY, 0, 0, 2, 0, l), NULL);
+  snp_inv(0, 30, l);
+  snp_resp(0, 30, l);
+  mem_write(l, &vw, 0);
+  io_b(7, 0);
+  tick();
+  msg(HOME, 0, mk(GRANT, 0, 0, 0, 0, 0), NULL);
+  h = mk(EV, 0, 0, 2, 0, l);
+  h.credit = 1;
+  msg(0, HOME, h, NULL);
+  home_comp(0, COMP, 2, 31, l);
+  read_miss_v(1, RS, 3, 32, l, &vw);
+}
+
 static void bad_io_stale_read(void) {
   unsigned long long l = lineaddr(38, 24);
   line_t v1 = pattern(38);
@@ -2554,6 +2581,7 @@ static const scenario_t scenarios[] = {
   {"io_partial_dirty",              sc_io_partial_dirty,              1, 32},
   {"io_quiet_write",                sc_io_quiet_write,                1, 32},
   {"io_fenced_and_crossing",        sc_io_fenced_and_crossing,        1, 32},
+  {"io_write_before_evict",         sc_io_write_before_evict,         1, 32},
   {"bad_io_stale_read",             bad_io_stale_read,                0, 32},
   {"bad_io_b_before_acks",          bad_io_b_before_acks,             0, 32},
   {"bad_io_same_id_order",          bad_io_same_id_order,             0, 32}

@@ -121,7 +121,9 @@ gives what each one covers and its result on this release.
                      listed below
    ``make mutants``  30 one-line deliberate faults applied to copies of the RTL
                      (``dv/mutants/mutants.tsv``): 25 killed, 2 waived as equivalent,
-                     3 open and listed below
+                     3 open and listed below. The three rows drawn later for the I/O unit
+                     (35 to 37) were run on their own and all three were killed, one by the
+                     I/O unit's checker and two by the cycle watchdog
    ================  ==================================================================================
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents, a

@@ -12,7 +12,7 @@ RAM_MODELS = rtl/sim/fakeram7_256x256.sv rtl/sim/fakeram7_64x256.sv
 include tools/tools.mk
 -include model/model.mk
 
-.PHONY: all lint test model-test elab synth model mutants clean
+.PHONY: all lint test model-test elab synth model mutants io_throughput clean
 
 all: lint test elab
 
@@ -25,7 +25,8 @@ lint:
 
 # ---- Tests -----------------------------------------------------------------------
 # The reference model's self-test runs first, then the test list on both builds.
-MODEL_SRC = dv/model/hk_model.c dv/model/hk_model_agent.c dv/model/hk_model_home.c
+MODEL_SRC = dv/model/hk_model.c dv/model/hk_model_agent.c dv/model/hk_model_home.c \
+            dv/model/hk_model_io.c
 
 test: model-test
 	ALT_SIM="$(ALT_SIM)" ALT_SIM_RAND="$(ALT_SIM_RAND)" VERILATOR="$(VERILATOR)" JOBS=$(JOBS) \
@@ -40,6 +41,14 @@ model-test:
 	$(BUILD)/model_test/hk_model_test seeds=20 > $(BUILD)/model_test/sweep.log 2>&1 || \
 	  { tail -n 20 $(BUILD)/model_test/sweep.log; exit 1; }
 	tail -n 1 $(BUILD)/model_test/self_test.log $(BUILD)/model_test/sweep.log
+
+# ---- I/O throughput -----------------------------------------------------------------
+# The I/O stream test alone, which prints the I/O read and write data figures.
+io_throughput:
+	mkdir -p $(BUILD)/io_throughput
+	echo "top io_throughput 1" > $(BUILD)/io_throughput/tests.list
+	VERILATOR="$(VERILATOR)" JOBS=$(JOBS) \
+	  bash dv/run_tests.sh $(BUILD)/io_throughput/tests.list $(BUILD)/io_throughput
 
 # ---- Mutants --------------------------------------------------------------------
 # Each row of dv/mutants/mutants.tsv is a deliberate test bug, applied to a copy.

@@ -67,6 +67,13 @@ int       hkm_maint_walk_done(int cycle, int fence_met, int cleared);
 int       hkm_maint_flush(int cycle);
 long long hkm_maint_count(int id);
 int       hkm_maint_regs_check(void);
+// ---- I/O port --------------------------------------------------------------------
+// Handshakes seen at the I/O slave. W beats belong to the AW bursts in order.
+int  hkm_io_ar(int cycle, int id, long long addr, int len, int size, int burst, int lock);
+int  hkm_io_aw(int cycle, int id, long long addr, int len, int size, int burst, int lock);
+int  hkm_io_w(int cycle, const svBitVecVal *data, const svBitVecVal *strb, int last);
+int  hkm_io_r(int cycle, int id, const svBitVecVal *data, int resp, int last);
+int  hkm_io_b(int cycle, int id, int resp);
 
 // ---- Statistics ----------------------------------------------------------------
 enum {
@@ -302,7 +309,7 @@ typedef struct {
 } hkm_msg;
 
 // ---- Home transactions ------------------------------------------------------------
-enum { K_REQ, K_RECALL, K_BAD };
+enum { K_REQ, K_RECALL, K_BAD, K_IO };
 enum { H_FREE, H_PENDING, H_MUSTRETRY, H_ACTIVE };
 
 enum {
@@ -381,6 +388,7 @@ typedef struct {
   int       at_poison;
   int       at_known;
   int       mem_read_seen;
+  int       io;
 } hkm_htxn;
 
 // ---- Lines ----------------------------------------------------------------------
@@ -426,6 +434,8 @@ enum {
   EV_VICTIM,
   EV_MEM_READ,
   EV_MEM_WRITE,
+  EV_IO_IN,
+  EV_IO_OUT,
   EV_KINDS
 };
 
@@ -573,6 +583,32 @@ int         hkm_maint_walk_commit(hkm_event *e);
 int         hkm_maint_atomic_or_walk(const hkm_htxn *t);
 int         hkm_maint_pending_same(int line);
 int         hkm_maint_snoop_fix(const hkm_event *e);
+hkm_event  *hkm_event_add(int kind, int cycle);
+
+// Home entry points for the I/O rules
+int         hkm_tx_new(void);
+void        hkm_tx_claim(int ti, int tid);
+void        hkm_tx_release(int ti);
+int         hkm_tx_waiting(int ti);
+uint64_t    hkm_entry_holders(const hkm_entry *e);
+void        hkm_entry_write(int line, const hkm_entry *e);
+void        hkm_entry_text(const hkm_entry *e, char *buf, size_t len);
+void        hkm_post_write(int line, const hkm_val *v, int poison, int known);
+
+// I/O rules
+void        hkm_io_init(void);
+int         hkm_io_event(hkm_event *e);
+int         hkm_io_may_release(int ti);
+void        hkm_io_released(int ti);
+int         hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h);
+int         hkm_io_commit_bind(int line, const hkm_entry *seen, int tid);
+int         hkm_io_take_lookup(int ta);
+int         hkm_io_mem_write_bind(int line, const hkm_event *e);
+int         hkm_io_explain(int line, int beat, const uint64_t *data);
+void        hkm_io_end_cycle(void);
+void        hkm_io_final(void);
+long long   hkm_io_stat(int id);
+const char *hkm_io_stat_name(int id);
 
 #endif  // HKM_INTERNAL
 

@@ -161,11 +161,7 @@ a weakness found by review, with its reason.
    10   Before repair, the worst endpoints of ``make synth`` are at -412 ps: the round-robin
         picks of the hk_race send queues, and the P5 recall CAM into the tracker phase
         registers. The second needs the victim line a stage earlier, an interface change.
-   11   The reference model matches a memory write with the oldest queued poisoned write of its
-        line. When the write buffer merges two poisoned writes, it can report a write that
-        never reached memory. ``top/mem_errors`` passes on its listed seeds, but other seeds
-        can fail this way.
-   12   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
+   11   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
    ===  ====================================================================================

@@ -391,6 +391,7 @@ typedef struct {
   hkm_val   phys;
   int       phys_poison;
   int       phys_written;
+  int       phys_cover;
   hkm_val   cur;
   int       cur_known;
   hkm_pw   *pw;

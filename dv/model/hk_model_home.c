@@ -1514,12 +1514,39 @@ int hkm_home_mem_read(hkm_event *e) {
   return 1;
 }
 
+static int pw_fits(const hkm_pw *w, const hkm_val *val, int poison) {
+  return w->poison == poison && (!w->known || hkm_val_eq(&w->val, val));
+}
+
 static int pw_match(hkm_line *ln, const hkm_event *e) {
   for (int i = 0; i < ln->n_pw; i++) {
-    hkm_pw *w = &ln->pw[i];
-    if (w->poison == e->poison && (!w->known || hkm_val_eq(&w->val, &e->val))) return i;
+    if (pw_fits(&ln->pw[i], &e->val, e->poison)) return i;
   }
   return -1;
+}
+
+static void pw_drop(hkm_line *ln, int upto) {
+  memmove(&ln->pw[0], &ln->pw[upto + 1], (size_t)(ln->n_pw - upto - 1) * sizeof *ln->pw);
+  ln->n_pw -= upto + 1;
+}
+
+// A memory write is matched with the oldest queued write it fits, and the
+// writes before that one were replaced in the write buffer. When it fits a
+// younger queued write as well (two poisoned writes, or two equal values),
+// the buffer may have replaced the older one by the younger before issue, so
+// the younger never reaches memory on its own. Queued writes left at the end
+// are therefore taken as replaced when the last one fits the line's last
+// memory write and was queued before that write was seen.
+static void pw_settle(hkm_line *ln) {
+  int last = -1;
+  if (!ln->phys_written) return;
+  for (int i = 0; i < ln->n_pw && i < ln->phys_cover; i++) {
+    if (pw_fits(&ln->pw[i], &ln->phys, ln->phys_poison)) last = i;
+  }
+  if (last != ln->n_pw - 1) return;
+  hkm.stat[HKM_STAT_COALESCED_WRITES] += ln->n_pw;
+  pw_drop(ln, last);
+  ln->phys_cover = 0;
 }
 
 int hkm_home_mem_write(hkm_event *e) {
@@ -1585,8 +1612,8 @@ int hkm_home_mem_write(hkm_event *e) {
   ln->phys = e->val;
   ln->phys_poison = e->poison;
   ln->phys_written = 1;
-  memmove(&ln->pw[0], &ln->pw[i + 1], (size_t)(ln->n_pw - i - 1) * sizeof *ln->pw);
-  ln->n_pw -= i + 1;
+  pw_drop(ln, i);
+  ln->phys_cover = ln->n_pw;
   hkm.stat[HKM_STAT_MEM_WRITES]++;
   hkm_trace("memory write line=%llx poison=%d", (unsigned long long)ln->addr, e->poison);
   return 1;
@@ -1658,6 +1685,7 @@ void hkm_home_final(void) {
   }
   for (int l = 0; l < hkm.n_lines; l++) {
     hkm_line *ln = &hkm.lines[l];
+    pw_settle(ln);
     if (ln->n_pw > 0) {
       snprintf(seen, sizeof seen, "%d writes of line %llx never reached memory", ln->n_pw,
                (unsigned long long)ln->addr);

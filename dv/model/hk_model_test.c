@@ -1269,6 +1269,92 @@ static void sc_duplicate_commit(void) {
   read_miss_v(1, RS, 1, 3, l, &v0);
 }
 
+// Two poisoned WriteBacks of one value, the older replaced by the younger in
+// the write buffer: memory sees one write.
+static void sc_poisoned_writes_merged(void) {
+  unsigned long long l = lineaddr(21, 15);
+  line_t junk = pattern(96);
+  line_t st = pattern(95);
+  hdr_t h;
+  request(8, RU, 1, l);
+  commit(l, E, 0, 8, 60);
+  mem_read(l, &junk, 1);
+  tick();
+  h = mk(COMP_DATA, 0, 8, 1, 60, l);
+  h.state = E;
+  h.poison = 1;
+  msg(HOME, 8, h, junk.w);
+  comp_ack(8, 1, 60, l);
+  store(8, l, &st);
+  tick();
+  for (int a = 8; a <= 9; a++) {
+    request(a, WB, 2, l);
+    commit(l, I, 0, 0, 61);
+    tick();
+    home_comp(a, COMP_DBID, 2, 61, l);
+    h = mk(WRITE_DATA, (unsigned)a, 0, 2, 61, l);
+    h.state = M;
+    h.poison = 1;
+    msg(a, HOME, h, st.w);
+    if (a == 9) break;
+    request(9, RU, 1, l);
+    commit(l, E, 0, 9, 62);
+    tick();
+    h = mk(COMP_DATA, 0, 9, 1, 62, l);
+    h.state = E;
+    h.poison = 1;
+    msg(HOME, 9, h, st.w);
+    comp_ack(9, 1, 62, l);
+    store(9, l, &st);
+    tick();
+  }
+  mem_write(l, &st, 1);
+  tick();
+}
+
+// The same writes, but the younger is queued after the memory write was seen,
+// so it cannot have replaced the older one and is lost.
+static void bad_poisoned_write_lost(void) {
+  unsigned long long l = lineaddr(22, 15);
+  line_t junk = pattern(94);
+  line_t st = pattern(93);
+  hdr_t h;
+  request(8, RU, 1, l);
+  commit(l, E, 0, 8, 60);
+  mem_read(l, &junk, 1);
+  tick();
+  h = mk(COMP_DATA, 0, 8, 1, 60, l);
+  h.state = E;
+  h.poison = 1;
+  msg(HOME, 8, h, junk.w);
+  comp_ack(8, 1, 60, l);
+  store(8, l, &st);
+  tick();
+  for (int a = 8; a <= 9; a++) {
+    request(a, WB, 2, l);
+    commit(l, I, 0, 0, 61);
+    tick();
+    home_comp(a, COMP_DBID, 2, 61, l);
+    h = mk(WRITE_DATA, (unsigned)a, 0, 2, 61, l);
+    h.state = M;
+    h.poison = 1;
+    msg(a, HOME, h, st.w);
+    if (a == 9) break;
+    mem_write(l, &st, 1);
+    tick();
+    request(9, RU, 1, l);
+    commit(l, E, 0, 9, 62);
+    tick();
+    h = mk(COMP_DATA, 0, 9, 1, 62, l);
+    h.state = E;
+    h.poison = 1;
+    msg(HOME, 9, h, st.w);
+    comp_ack(9, 1, 62, l);
+    store(9, l, &st);
+    tick();
+  }
+}
+
 static void sc_lp64_coarse(void) {
   unsigned long long l = lineaddr(26, 18);
   line_t v0 = initial(l);
@@ -2303,6 +2389,8 @@ static const scenario_t scenarios[] = {
   {"install_shared_tid",            sc_install_shared_tid,            1, 32},
   {"txn_reuse",                     sc_txn_reuse,                     1, 32},
   {"stray_dropped",                 sc_stray_dropped,                 1, 32},
+  {"poisoned_writes_merged",        sc_poisoned_writes_merged,        1, 32},
+  {"bad_poisoned_write_lost",       bad_poisoned_write_lost,          0, 32},
   {"lp64_coarse",                   sc_lp64_coarse,                   1, 64},
   {"random_1",                      sc_random_1,                      1, 32},
   {"random_2",                      sc_random_2,                      1, 32},

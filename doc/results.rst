@@ -141,8 +141,9 @@ a weakness found by review, with its reason.
    2    Overload past 56 outstanding misses reaches 49% (``top/stream``). Each retried
         request costs a Retry and a CreditGrant on the outbound link.
    3    The LP64 variant is not built. The package selects it, but the pointer and coarse
-        sharer encoding is not written. With 64 agents the fairness bound is 63, above the
-        required 32, so LP64 will miss that target.
+        sharer encoding is not written, so the tests of the LP64 testbench build (``top64``)
+        fail. With 64 agents the fairness bound is 63, above the required 32, so LP64 will
+        miss that target.
    4    The I/O-coherent AXI4 slave is not built. Its ports are present and every ready
         output is low.
    5    The maintenance unit is not built: no APB registers, error log, interrupt, range

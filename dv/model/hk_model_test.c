@@ -1388,6 +1388,33 @@ static void sc_lp64_coarse(void) {
   comp_ack(60, 1, 10, l);
 }
 
+// Every group set, then an Atomic: all 64 agents are snooped, the requester
+// included, and the result may not leave before the last ack.
+static void bad_coarse_atomic_early(void) {
+  unsigned long long l = lineaddr(27, 18);
+  line_t v0 = initial(l);
+  uint64_t sh = (1ull << 0) | (1ull << 8);
+  uint64_t opnd[4] = {1, 0, 0, 0};
+  uint64_t res[4] = {0, 0, 0, 0};
+  read_miss(0, RS, 1, 1, l);
+  share_clean(0, 8, 1, 2, l, &v0);
+  for (int g = 2; g < 8; g++) {
+    sh |= 1ull << (8 * g);
+    if (g >= 4) {
+      sh = 0;
+      for (int j = 0; j <= g; j++) sh |= 0xffull << (8 * j);
+    }
+    read_shared_hit(8 * g, 1, 3 + g, l, sh, &v0);
+  }
+  msg(3, HOME, mk(AT, 3, 0, 4, 0, l), opnd);
+  commit(l, I, 0, 0, 12);
+  tick();
+  for (int a = 0; a < 64; a++) snp_inv(a, 12, l);
+  for (int a = 0; a < 63; a++) snp_resp(a, 12, l);
+  res[0] = v0.w[0];
+  msg(HOME, 3, mk(ATOMIC_RESULT, 0, 3, 4, 12, l), res);
+}
+
 static void bad_second_request_on_line(void) {
   unsigned long long l = lineaddr(50, 26);
   request(0, RS, 1, l);
@@ -2391,6 +2418,7 @@ static const scenario_t scenarios[] = {
   {"stray_dropped",                 sc_stray_dropped,                 1, 32},
   {"poisoned_writes_merged",        sc_poisoned_writes_merged,        1, 32},
   {"bad_poisoned_write_lost",       bad_poisoned_write_lost,          0, 32},
+  {"bad_coarse_atomic_early",       bad_coarse_atomic_early,          0, 64},
   {"lp64_coarse",                   sc_lp64_coarse,                   1, 64},
   {"random_1",                      sc_random_1,                      1, 32},
   {"random_2",                      sc_random_2,                      1, 32},

@@ -1450,6 +1450,179 @@ task automatic t_stream();
   finish_test();
 endtask
 
+// ---- LP64 sharer field -------------------------------------------------------------
+task automatic need_lp64();
+  if (!LP64) fail("an LP64 case run on a build of fewer agents");
+endtask
+
+// ReadShared from each agent in turn, the first a miss
+task automatic share_line(longint line, int agents_in[$]);
+  foreach (agents_in[i]) run_cmd(agents_in[i], OP_READ_SHARED, line);
+endtask
+
+// A coarse S entry with the group bits of mask set, at least five, from one
+// sharer per group (the agent at offset within the group)
+task automatic make_coarse(longint line, bit [7:0] mask, int offset);
+  int sharers[$];
+  for (int g = 0; g < 8; g++) if (mask[g]) sharers.push_back(g * 8 + offset);
+  if (sharers.size() < 5) fail($sformatf("make_coarse: %0d groups do not overflow the slots", sharers.size()));
+  share_line(line, sharers);
+endtask
+
+// Pointer slots filled, freed and refilled, the fifth sharer turning the entry
+// coarse, and every request that can meet a coarse entry: ReadShared from a
+// new group, Evict, CleanUnique, ReadUnique from inside and outside the set
+// groups and Atomic, each of the last four returning the entry to pointer mode.
+task automatic t_coarse_modes();
+  need_lp64();
+  net_delay_max = 6;
+  need("coarse_conversions");
+  need("pointer_returns");
+  need("coarse_invalidations");
+  need("cleanunique_coarse");
+  need("evict_coarse");
+  need("coarse_atomics");
+  start();
+  for (int round = 0; round < 10; round++) begin
+    longint line;
+    int     base;
+    line = mk_line(1500 + round, (round * 41 + 3) % NUM_SETS);
+    base = (round * 3) % 8;
+
+    // Slots 0 to 3, slot 1 freed by an Evict and taken again
+    share_line(line, {base, base + 9, base + 18, base + 27});
+    run_cmd(base + 9, OP_EVICT, line);
+    run_cmd(base + 36, OP_READ_SHARED, line);
+    // Fifth sharer, then a ReadShared from a group not yet set
+    run_cmd(base + 45, OP_READ_SHARED, line);
+    run_cmd((base + 54) % NUM_AGENTS, OP_READ_SHARED, line);
+    settle(5);
+
+    case (round % 5)
+      0: begin
+        run_cmd(base + 18, OP_EVICT, line);
+        run_cmd(base + 27, OP_CLEAN_UNIQUE, line);
+      end
+      1: run_cmd(base + 36, OP_CLEAN_UNIQUE, line);
+      2: run_cmd((base + 63) % NUM_AGENTS, OP_READ_UNIQUE, line);
+      3: run_cmd(base + 1, OP_READ_UNIQUE, line);
+      default: begin
+        send_atomic(base + 2, line, atom_op_e'(round % 7), round % 8, {64'd5, 64'd11});
+        wait_agent(base + 2);
+      end
+    endcase
+    settle(5);
+
+    // Pointer mode again: a forward, then more sharers in slots
+    run_cmd((base + 50) % NUM_AGENTS, OP_READ_SHARED, line);
+    run_cmd((base + 13) % NUM_AGENTS, OP_READ_SHARED, line);
+    run_cmd((base + 22) % NUM_AGENTS, OP_READ_UNIQUE, line);
+    settle(5);
+  end
+  finish_test();
+endtask
+
+// Acks of a coarse invalidation before the requester's memory data, and the
+// data before the acks
+task automatic t_coarse_acks_early();
+  need_lp64();
+  net_delay_max = 3;
+  need("coarse_invalidations");
+  need("coarse_acks_before_data");
+  start();
+  for (int phase = 0; phase < 2; phase++) begin
+    mem_lat = phase == 0 ? 400 : 5;
+    net_extra[OP_SNP_RESP] = phase == 0 ? 0 : 300;
+    for (int round = 0; round < 4; round++) begin
+      longint line;
+      line = mk_line(1600 + phase * 8 + round, (phase * 8 + round) * 13 % NUM_SETS);
+      make_coarse(line, 8'hff >> round, round);
+      settle(5);
+      if (round % 2 == 0) run_cmd(63 - round, OP_READ_UNIQUE, line);
+      else run_cmd(round, OP_CLEAN_UNIQUE, line);
+      settle(5);
+    end
+  end
+  foreach (net_extra[i]) net_extra[i] = 0;
+  finish_test();
+endtask
+
+// An invalidation that needs 64 acks: every group set, then an Atomic or a
+// victim recall, with slow acks and a request on the line right behind it. A
+// count that wraps releases the line early, and the request then commits
+// beside live copies.
+task automatic t_coarse_all_acks();
+  longint lines[WAYS];
+  longint miss;
+  int     set;
+  need_lp64();
+  net_delay_max = 4;
+  need("coarse_atomics");
+  need("coarse_recalls");
+  start();
+  for (int round = 0; round < 4; round++) begin
+    longint line;
+    line = mk_line(1700 + round, 900 + round);
+    make_coarse(line, 8'hff, round);
+    settle(5);
+    net_extra[OP_SNP_RESP] = 150;
+    send_atomic(3 + round, line, ATOM_ADD, round, 128'd1);
+    repeat (20) @(negedge clk);
+    send_cmd(40 + round, OP_READ_UNIQUE, line);
+    settle(5);
+    net_extra[OP_SNP_RESP] = 0;
+    if (model_stat("max_acks") != NUM_AGENTS)
+      fail($sformatf("round %0d: largest ack count %0d, expected %0d", round,
+                     model_stat("max_acks"), NUM_AGENTS));
+  end
+
+  // Victim recall: the only S entry of a full set has every group set
+  for (int round = 0; round < 2; round++) begin
+    set = 950 + round;
+    foreach (lines[i]) lines[i] = mk_line(1800 + i, set);
+    make_coarse(lines[0], 8'hff, 4 + round);
+    for (int i = 1; i < WAYS; i++) run_cmd(i, OP_READ_UNIQUE, lines[i]);
+    settle(5);
+    miss = mk_line(1800 + WAYS, set);
+    net_extra[OP_SNP_RESP] = 150;
+    send_cmd(20, OP_READ_SHARED, miss);
+    repeat (20) @(negedge clk);
+    send_cmd(30 + round, OP_READ_UNIQUE, lines[0]);
+    settle(5);
+    net_extra[OP_SNP_RESP] = 0;
+  end
+  finish_test();
+endtask
+
+// Agent 1's WriteBack crosses a forward and keeps S, four more sharers of
+// group 0 make the entry coarse, and the WriteBack then finds a coarse entry
+// that lists its group: the group bit must stay, so a later ReadUnique still
+// invalidates the live copies.
+task automatic t_wb_coarse_cross();
+  need_lp64();
+  net_delay_max = 3;
+  need("forward_to_pending_drop");
+  need("writeback_coarse");
+  start();
+  for (int round = 0; round < 4; round++) begin
+    longint line;
+    int     owner;
+    line  = mk_line(1900 + round, (round * 29 + 11) % NUM_SETS);
+    owner = 1 + round % 2;
+    run_cmd(owner, OP_READ_UNIQUE, line);
+    if (round < 2) run_store(owner, line);
+    net_extra[OP_WRITE_BACK] = 1200;
+    send_cmd(owner, OP_WRITE_BACK, line);
+    repeat (5) @(negedge clk);
+    net_extra[OP_WRITE_BACK] = 0;
+    for (int a = 3; a <= 6; a++) run_cmd(a, OP_READ_SHARED, line);
+    settle(5);
+    run_cmd(9 + round * 8, OP_READ_UNIQUE, line);
+    settle(5);
+  end
+  finish_test();
+endtask
+
 // ---- Dispatch --------------------------------------------------------------------------------
 task automatic run_test(string name);
   case (name)
@@ -1488,6 +1661,10 @@ task automatic run_test(string name);
     "latency":            t_latency();
     "fairness":           t_fairness();
     "stream":             t_stream();
+    "coarse_modes":       t_coarse_modes();
+    "coarse_acks_early":  t_coarse_acks_early();
+    "coarse_all_acks":    t_coarse_all_acks();
+    "wb_coarse_cross":    t_wb_coarse_cross();
     default:              fail($sformatf("unknown test %s", name));
   endcase
 endtask

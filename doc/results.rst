@@ -99,22 +99,25 @@ gives what each one covers and its result on this release.
                      build. No warning; each waiver in the source carries its reason
    ``make elab``     The synthesis tool's lint of the whole design with the chip rules: no latch, loop,
                      undriven or multiply driven net
-   ``make test``     The unit testbenches of hk_tracker with hk_retry and of hk_dir_pipe, and the
-                     top-level testbench against the C reference model, on fixed seeds under Verilator,
-                     with a subset also under the second simulator. Every listed test passes
+   ``make test``     The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
+                     and of hk_dir_pipe, and the top-level testbench against the C reference model on
+                     the FM32 build (``top``) and the LP64 build (``top64``), on fixed seeds under
+                     Verilator, with a subset also under the second simulator. Every FM32 test passes,
+                     and the LP64 tests fail as listed below
    ``make mutants``  30 one-line deliberate faults applied to copies of the RTL
                      (``dv/mutants/mutants.tsv``): 25 killed, 2 waived as equivalent,
                      3 open and listed below
    ================  ==================================================================================
 
-The top-level testbench surrounds the block with 32 behavioural L2 agents, a
+The top-level testbench surrounds the block with 32 behavioural L2 agents (64
+on the LP64 build), a
 network model that delays and reorders every message, including FwdData, and
 an AXI memory model of 50-cycle latency with reordering and error injection.
 The C reference model is written from the specification as guarded rules over
 the home, the agents and a message multiset. Each cycle it selects the rules
 that explain the traffic seen at the ports, several per cycle, and a monitor
 bound to the directory pipeline gives it every commit, which must equal the
-model's entry. It checks exclusive ownership, filter coverage, every data value
+model's entry, LP64 pointer slots and coarse group bits included. It checks exclusive ownership, filter coverage, every data value
 against the last value written and the Retry and grant order.
 
 The protocol models (``make model``, outside continuous integration) are

@@ -136,14 +136,15 @@ gives what each one covers and its result on this release.
                      I/O unit's checker and two by the cycle watchdog
    ================  ==================================================================================
 
-The top-level testbench surrounds the block with 32 behavioural L2 agents, a
+The top-level testbench surrounds the block with 32 behavioural L2 agents (64
+on the LP64 build), a
 network model that delays and reorders every message, including FwdData, and
 an AXI memory model of 50-cycle latency with reordering and error injection.
 The C reference model is written from the specification as guarded rules over
 the home, the agents and a message multiset. Each cycle it selects the rules
 that explain the traffic seen at the ports, several per cycle, and a monitor
 bound to the directory pipeline gives it every commit, which must equal the
-model's entry. It checks exclusive ownership, filter coverage, every data value
+model's entry, LP64 pointer slots and coarse group bits included. It checks exclusive ownership, filter coverage, every data value
 against the last value written and the Retry and grant order.
 
 The protocol models (``make model``, outside continuous integration) are
@@ -169,8 +170,9 @@ a weakness found by review, with its reason.
    2    Overload past 56 outstanding misses reaches 50% (``top/stream``). Each retried
         request costs a Retry and a CreditGrant on the outbound link.
    3    The LP64 variant is not built. The package selects it, but the pointer and coarse
-        sharer encoding is not written. With 64 agents the fairness bound is 63, above the
-        required 32, so LP64 will miss that target.
+        sharer encoding is not written, so the tests of the LP64 testbench build (``top64``)
+        fail. With 64 agents the fairness bound is 63, above the required 32, so LP64 will
+        miss that target.
    4    The I/O-coherent AXI4 slave is not built. Its ports are present and every ready
         output is low.
    5    The maintenance unit is not built: no APB registers, error log, interrupt, range

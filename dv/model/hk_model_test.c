@@ -1269,6 +1269,92 @@ static void sc_duplicate_commit(void) {
   read_miss_v(1, RS, 1, 3, l, &v0);
 }
 
+// Two poisoned WriteBacks of one value, the older replaced by the younger in
+// the write buffer: memory sees one write.
+static void sc_poisoned_writes_merged(void) {
+  unsigned long long l = lineaddr(21, 15);
+  line_t junk = pattern(96);
+  line_t st = pattern(95);
+  hdr_t h;
+  request(8, RU, 1, l);
+  commit(l, E, 0, 8, 60);
+  mem_read(l, &junk, 1);
+  tick();
+  h = mk(COMP_DATA, 0, 8, 1, 60, l);
+  h.state = E;
+  h.poison = 1;
+  msg(HOME, 8, h, junk.w);
+  comp_ack(8, 1, 60, l);
+  store(8, l, &st);
+  tick();
+  for (int a = 8; a <= 9; a++) {
+    request(a, WB, 2, l);
+    commit(l, I, 0, 0, 61);
+    tick();
+    home_comp(a, COMP_DBID, 2, 61, l);
+    h = mk(WRITE_DATA, (unsigned)a, 0, 2, 61, l);
+    h.state = M;
+    h.poison = 1;
+    msg(a, HOME, h, st.w);
+    if (a == 9) break;
+    request(9, RU, 1, l);
+    commit(l, E, 0, 9, 62);
+    tick();
+    h = mk(COMP_DATA, 0, 9, 1, 62, l);
+    h.state = E;
+    h.poison = 1;
+    msg(HOME, 9, h, st.w);
+    comp_ack(9, 1, 62, l);
+    store(9, l, &st);
+    tick();
+  }
+  mem_write(l, &st, 1);
+  tick();
+}
+
+// The same writes, but the younger is queued after the memory write was seen,
+// so it cannot have replaced the older one and is lost.
+static void bad_poisoned_write_lost(void) {
+  unsigned long long l = lineaddr(22, 15);
+  line_t junk = pattern(94);
+  line_t st = pattern(93);
+  hdr_t h;
+  request(8, RU, 1, l);
+  commit(l, E, 0, 8, 60);
+  mem_read(l, &junk, 1);
+  tick();
+  h = mk(COMP_DATA, 0, 8, 1, 60, l);
+  h.state = E;
+  h.poison = 1;
+  msg(HOME, 8, h, junk.w);
+  comp_ack(8, 1, 60, l);
+  store(8, l, &st);
+  tick();
+  for (int a = 8; a <= 9; a++) {
+    request(a, WB, 2, l);
+    commit(l, I, 0, 0, 61);
+    tick();
+    home_comp(a, COMP_DBID, 2, 61, l);
+    h = mk(WRITE_DATA, (unsigned)a, 0, 2, 61, l);
+    h.state = M;
+    h.poison = 1;
+    msg(a, HOME, h, st.w);
+    if (a == 9) break;
+    mem_write(l, &st, 1);
+    tick();
+    request(9, RU, 1, l);
+    commit(l, E, 0, 9, 62);
+    tick();
+    h = mk(COMP_DATA, 0, 9, 1, 62, l);
+    h.state = E;
+    h.poison = 1;
+    msg(HOME, 9, h, st.w);
+    comp_ack(9, 1, 62, l);
+    store(9, l, &st);
+    tick();
+  }
+}
+
 static void sc_lp64_coarse(void) {
   unsigned long long l = lineaddr(26, 18);
   line_t v0 = initial(l);
@@ -1300,6 +1386,33 @@ static void sc_lp64_coarse(void) {
   }
   comp_data(60, 1, 10, l, E, &v0);
   comp_ack(60, 1, 10, l);
+}
+
+// Every group set, then an Atomic: all 64 agents are snooped, the requester
+// included, and the result may not leave before the last ack.
+static void bad_coarse_atomic_early(void) {
+  unsigned long long l = lineaddr(27, 18);
+  line_t v0 = initial(l);
+  uint64_t sh = (1ull << 0) | (1ull << 8);
+  uint64_t opnd[4] = {1, 0, 0, 0};
+  uint64_t res[4] = {0, 0, 0, 0};
+  read_miss(0, RS, 1, 1, l);
+  share_clean(0, 8, 1, 2, l, &v0);
+  for (int g = 2; g < 8; g++) {
+    sh |= 1ull << (8 * g);
+    if (g >= 4) {
+      sh = 0;
+      for (int j = 0; j <= g; j++) sh |= 0xffull << (8 * j);
+    }
+    read_shared_hit(8 * g, 1, 3 + g, l, sh, &v0);
+  }
+  msg(3, HOME, mk(AT, 3, 0, 4, 0, l), opnd);
+  commit(l, I, 0, 0, 12);
+  tick();
+  for (int a = 0; a < 64; a++) snp_inv(a, 12, l);
+  for (int a = 0; a < 63; a++) snp_resp(a, 12, l);
+  res[0] = v0.w[0];
+  msg(HOME, 3, mk(ATOMIC_RESULT, 0, 3, 4, 12, l), res);
 }
 
 static void bad_second_request_on_line(void) {
@@ -2559,6 +2672,9 @@ static const scenario_t scenarios[] = {
   {"install_shared_tid",            sc_install_shared_tid,            1, 32},
   {"txn_reuse",                     sc_txn_reuse,                     1, 32},
   {"stray_dropped",                 sc_stray_dropped,                 1, 32},
+  {"poisoned_writes_merged",        sc_poisoned_writes_merged,        1, 32},
+  {"bad_poisoned_write_lost",       bad_poisoned_write_lost,          0, 32},
+  {"bad_coarse_atomic_early",       bad_coarse_atomic_early,          0, 64},
   {"lp64_coarse",                   sc_lp64_coarse,                   1, 64},
   {"random_1",                      sc_random_1,                      1, 32},
   {"random_2",                      sc_random_2,                      1, 32},

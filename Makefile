@@ -26,7 +26,7 @@ lint:
 # ---- Tests -----------------------------------------------------------------------
 # The reference model's self-test runs first, then the test list on both builds.
 MODEL_SRC = dv/model/hk_model.c dv/model/hk_model_agent.c dv/model/hk_model_home.c \
-            dv/model/hk_model_io.c
+            dv/model/hk_model_io.c dv/model/hk_model_maint.c
 
 test: model-test
 	ALT_SIM="$(ALT_SIM)" ALT_SIM_RAND="$(ALT_SIM_RAND)" VERILATOR="$(VERILATOR)" JOBS=$(JOBS) \

@@ -119,20 +119,26 @@ module hk_race_check
 
   assign owed = ack_wait & (ack_loading | ~ack_zero);
 
-  function automatic view_t select_view(tid_mask_t hot);
+  view_t trk_view[NUM_TRK];
+
+  always_comb begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      trk_view[t].comp    = comp_wait[t];
+      trk_view[t].fwd_ack = fwd_ack_ok[t];
+      trk_view[t].fwd_dat = fwd_dat_ok[t];
+      trk_view[t].wd      = wd_wait[t];
+      trk_view[t].owed    = owed[t];
+      trk_view[t].single  = tgt_single[t];
+      trk_view[t].code    = tgt_code[t];
+      trk_view[t].src     = ent_src[t];
+    end
+  end
+
+  function automatic view_t select_view(tid_mask_t hot, view_t views[NUM_TRK]);
     view_t v;
     v = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
-      if (hot[t]) begin
-        v.comp    = v.comp | comp_wait[t];
-        v.fwd_ack = v.fwd_ack | fwd_ack_ok[t];
-        v.fwd_dat = v.fwd_dat | fwd_dat_ok[t];
-        v.wd      = v.wd | wd_wait[t];
-        v.owed    = v.owed | owed[t];
-        v.single  = v.single | tgt_single[t];
-        v.code    = v.code | tgt_code[t];
-        v.src     = v.src | ent_src[t];
-      end
+      if (hot[t]) v = v | views[t];
     end
     return v;
   endfunction
@@ -151,7 +157,7 @@ module hk_race_check
   logic  rsp_sender;
 
   assign rsp_tid  = rsp_hdr.htid;
-  assign rsp_view = select_view(rsp_hot);
+  assign rsp_view = select_view(rsp_hot, trk_view);
 
   always_comb begin
     rsp_expect = 1'b0;
@@ -203,7 +209,7 @@ module hk_race_check
   logic  dat_rep_q;
 
   assign probe_tid  = probe_hdr.htid;
-  assign probe_view = select_view(tid_mask_t'(1) << probe_tid);
+  assign probe_view = select_view(tid_mask_t'(1) << probe_tid, trk_view);
 
   always_comb begin
     dat_expect = 1'b0;

@@ -1716,7 +1716,7 @@ void hkm_home_final(void) {
   for (int l = 0; l < hkm.n_lines; l++) {
     hkm_line *ln = &hkm.lines[l];
     pw_settle(ln);
-    if (ln->n_pw > 0 && !hkm_maint_pending_same(l)) {
+    if (ln->n_pw > 0) {
       snprintf(seen, sizeof seen, "%d writes of line %llx never reached memory", ln->n_pw,
                (unsigned long long)ln->addr);
       hkm_error("final memory", "every write in memory", seen);

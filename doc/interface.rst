@@ -611,16 +611,86 @@ data as good.
 LP64 variant
 ============
 
-In LP64 an entry in pointer mode records up to four sharers as 6-bit pointers
-with valid bits. A fifth sharer converts the entry to coarse mode, in which
-group bit *g* is set when any of agents 8g to 8g+7 may hold the line. An entry
-returns to pointer mode when it becomes E or I. Invalidations of a coarse entry
-go to every agent of every set group, the requester excepted, and the home
-counts an ack from each. In coarse mode an Evict cannot clear a group bit, so
-the filter stays safe but imprecise. A group bit cannot show that the
-requester of a CleanUnique still holds its copy, so a CleanUnique that finds a
-coarse entry is served as ReadUnique, with data. The LP64 sharer encoding is not built in
-this release.
+Sharer field
+------------
+
+In LP64 the sharer field of an entry is 29 bits wide and is either in pointer
+mode, in which up to four slots each record one sharer, or in coarse mode, in
+which eight group bits each cover eight agents. The table below gives its
+layout, with bit 0 the least significant bit of the field.
+
+.. table:: LP64 sharer field
+
+   ============  ==========  =============================================================
+   Field         Bits        Meaning
+   ============  ==========  =============================================================
+   mode          28          0 in pointer mode, 1 in coarse mode
+   slot k valid  7k+6        Pointer mode: slot k (k = 0 to 3) records a sharer
+   slot k agent  7k+5:7k     Pointer mode: the agent recorded in slot k
+   group g       g           Coarse mode: any of agents 8g to 8g+7 may hold the line
+                             (g = 0 to 7). Bits 27:8 are zero
+   ============  ==========  =============================================================
+
+Every bit that is not in use is zero. A slot that is not valid is all zero. An
+E entry has a zero sharer field, which is pointer mode with no valid slot, and
+an S entry has a zero owner. An I entry is zero throughout.
+
+In pointer mode an agent is recorded as a sharer when it is in a valid slot.
+A new sharer takes the free slot with the lowest number, and
+slots are never moved. A removed sharer's slot is cleared and the other slots
+keep their places. An S entry whose last valid slot is cleared becomes I. When
+a ReadShared is forwarded from an E owner, the committed S entry has the owner
+in slot 0 and R in slot 1. A ReadShared from an agent that is already recorded
+leaves the field unchanged.
+
+A ReadShared that finds an S entry with four valid slots, none of them R's,
+converts the entry to coarse mode. The group bit of each of the four recorded
+agents and that of R are set, and the rest of the field is zero. In coarse mode
+a ReadShared sets R's group bit. An entry leaves coarse mode only when it is
+committed as E or I, and it is then in pointer mode.
+
+Requests on a coarse entry
+--------------------------
+
+A group bit records only that its agents may hold the line. In the table of
+section 7.1, R is taken as a sharer of a coarse entry when its group bit is
+set, with the exceptions below.
+
+* A CleanUnique is served as an upgrade (Comp) only when R is in a valid slot
+  of a pointer-mode entry. A CleanUnique that finds a coarse entry is served
+  as ReadUnique: the memory read is issued at the lookup, every agent of every
+  set group but R is invalidated, and R receives CompData E.
+* An Evict or WriteBack from an agent whose group bit is set gets Comp, or
+  CompDBID with its WriteData dropped, and nothing is committed, so the group
+  bits stay as they were. An Evict or WriteBack from an agent whose group bit
+  is clear is stale, as in section 7.1.
+
+A coarse S entry can therefore remain with no holder until it is recalled as
+a victim or meets a ReadUnique, CleanUnique or Atomic.
+
+Invalidation and acks
+---------------------
+
+The table below gives the agents that each invalidation snoops. Forwarding
+snoops and SnpCopy go to the E owner, as in FM32.
+
+.. table:: LP64 invalidation targets
+
+   ==================================  =======================  =============================================
+   Operation on an S entry             Pointer mode             Coarse mode
+   ==================================  =======================  =============================================
+   ReadUnique, CleanUnique             Every valid slot but R   Every agent of every set group but R
+   Atomic                              Every valid slot         Every agent of every set group, R included
+   Victim recall, I/O write,           Every valid slot         Every agent of every set group
+   maintenance recall
+   ==================================  =======================  =============================================
+
+Every agent snooped answers, whether or not it holds the line (rule 4 of
+section 8), and the home counts one ack for each. A coarse invalidation with
+*n* group bits set therefore waits for 8n acks, or 8n - 1 for a ReadUnique or
+CleanUnique whose requester lies in a set group, and the count runs from 0 to
+64. The home sends at most one snoop per cycle, and the snoops of one
+operation go in no specified order.
 
 I/O port
 ========
@@ -677,8 +747,28 @@ Two consecutive commits of the same entry for one line count as one.
 
 The filter's error injection works on the RAM model's rows. Set *s* is kept in
 bank ``s[2:0]``, row ``s[10:3]``, and way *w* in way group ``w / 3`` of that
-bank, at row bits ``74k+73`` down to ``74k`` for ``k = w mod 3`` (FM32; bits 255
-to 222 are zero). In a way's 74-bit word, bits 73 to 8 hold the entry (tag
-73:47, state 46:45, sharers 44:13, owner 12:8), bit 7 is the overall parity,
-which makes the word's parity even, and bits 6 to 0 are the Hamming check bits.
-Flipping any two bits of a word gives an uncorrectable error.
+bank. The table below gives where way ``k = w mod 3`` and its fields sit in the
+row, with the bits above the third way zero. In each way's word, bit 7 is the
+overall parity, which makes the word's parity even, and bits 6 to 0 are the
+Hamming check bits. Flipping any two bits of a word gives an uncorrectable
+error.
+
+.. table:: Filter row layout
+
+   ================  ===============  ===============
+   Field             FM32             LP64
+   ================  ===============  ===============
+   Way k in the row  74k+73 : 74k     72k+71 : 72k
+   Unused row bits   255 : 222        255 : 216
+   Entry             73 : 8           71 : 8
+   Tag               73 : 47          71 : 45
+   State             46 : 45          44 : 43
+   Sharers           44 : 13          42 : 14
+   Owner             12 : 8           13 : 8
+   Overall parity    7                7
+   Hamming bits      6 : 0            6 : 0
+   ================  ===============  ===============
+
+Field bits are given within the way's word. Bit *i* of the LP64 sharer field
+(section 14.1) is bit 14 + *i* of the word, and bit *i* of the FM32 sharer
+vector, agent *i*, is bit 13 + *i*.

@@ -1,18 +1,25 @@
 # ============================================================================
 # synth.tcl  Synthesis of hk_top and its timing reports
 # ============================================================================
-# Arguments: output folder, then the Liberty files (cells first, macros last),
-# then the word -- and the source files.
+# Arguments: output folder, then -define NAME for each variant macro, then the
+# Liberty files (cells first, macros last), then the word -- and the sources.
 
 set out [lindex $argv 0]
 set libs {}
+set defines {}
 set sources {}
 set in_sources 0
+set next_define 0
 foreach word [lrange $argv 1 end] {
-  if {$word eq "--"} {
-    set in_sources 1
+  if {$next_define} {
+    lappend defines -define $word=1
+    set next_define 0
   } elseif {$in_sources} {
     lappend sources $word
+  } elseif {$word eq "--"} {
+    set in_sources 1
+  } elseif {$word eq "-define"} {
+    set next_define 1
   } else {
     lappend libs $word
   }
@@ -21,7 +28,7 @@ foreach word [lrange $argv 1 end] {
 foreach lib $libs {
   read_liberty $lib
 }
-read_rtl -top hk_top -blackbox fakeram7_256x256 -blackbox fakeram7_64x256 {*}$sources
+read_rtl -top hk_top -blackbox fakeram7_256x256 -blackbox fakeram7_64x256 {*}$defines {*}$sources
 read_sdc syn/hk_top.sdc
 set_thread_count 8
 synthesize

@@ -22,8 +22,10 @@ SYN_MACROS = fakeram7_256x256 fakeram7_64x256
 
 # ---- Elaboration check --------------------------------------------------------
 # Reads the whole design and refuses latches, combinational loops, undriven and
-# multiply driven nets. The macro models are trusted and not judged.
+# multiply driven nets. The macro models are trusted and not judged. $(1) lists
+# the macros that select the variant (none for FM32).
 ELAB_CMD = $(GATESYN) lint --top hk_top --rules chip --no-latches \
+           $(foreach d,$(1),-D $(d)) \
            $(foreach f,$(RAM_MODELS),--ours $(f)) -f rtl/hk.f
 
 # ---- Second simulator -----------------------------------------------------------
@@ -32,6 +34,6 @@ ALT_SIM      = $(POPPY) sim
 ALT_SIM_RAND = --two-state=random:1 --two-state-module hk_top
 
 # ---- Synthesis ---------------------------------------------------------------------
-# $(1) is the output folder.
-SYNTH_RUN = $(GATESYN) tools/synth.tcl $(1) $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) -- \
-            $(RAM_MODELS) $(shell cat rtl/hk.f)
+# $(1) is the output folder, $(2) the macros that select the variant.
+SYNTH_RUN = $(GATESYN) tools/synth.tcl $(1) $(foreach d,$(2),-define $(d)) \
+            $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) -- $(RAM_MODELS) $(shell cat rtl/hk.f)

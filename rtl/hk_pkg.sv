@@ -16,10 +16,7 @@ package hk_pkg;
   localparam int AGENT_W = LP64 ? 6 : 5;
   localparam int MAX_AGENT_REQ = 8;
   localparam int NUM_PTRS = 4;
-  // Coarse groups of the LP64 encoding, which is not built yet
-  /* verilator lint_off UNUSEDPARAM */
   localparam int NUM_GROUPS = 8;
-  /* verilator lint_on UNUSEDPARAM */
 
   // ---- Addresses ---------------------------------------------------------------
   localparam int ADDR_W = 48;
@@ -304,39 +301,175 @@ package hk_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---- Sharer field helpers ----------------------------------------------------------
-  // FM32 only for now: the field is the agent vector itself.
+  // Units see the sharer field only through these helpers. In FM32 the field
+  // is the agent vector. In LP64 bit MODE_BIT selects coarse mode. Pointer
+  // mode keeps slot k as {valid, agent} from bit PTR_SLOT_W*k up, and coarse
+  // mode keeps group g in bit g. Every unused bit is zero.
+  localparam int PTR_SLOT_W = AGENT_W + 1;
+  localparam int MODE_BIT = NUM_PTRS * PTR_SLOT_W;
+  localparam int GROUP_SIZE = NUM_AGENTS / NUM_GROUPS;
+  localparam int GROUP_SHIFT = $clog2(GROUP_SIZE);
+  localparam int GROUP_IDX_W = $clog2(NUM_GROUPS);
+
+  typedef logic [NUM_GROUPS-1:0] group_vec_t;
+  typedef logic [GROUP_IDX_W-1:0] group_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic group_t agent_group(agent_t a);
+    return group_t'(a >> GROUP_SHIFT);
+  endfunction
+
+  function automatic logic sh_coarse(sharers_t s);
+    return LP64 && s[MODE_BIT];
+  endfunction
+
+  function automatic logic slot_valid(sharers_t s, int k);
+    return s[k*PTR_SLOT_W+AGENT_W];
+  endfunction
+
+  function automatic agent_t slot_agent(sharers_t s, int k);
+    return s[k*PTR_SLOT_W+:AGENT_W];
+  endfunction
+
+  function automatic group_vec_t sh_groups(sharers_t s);
+    return s[NUM_GROUPS-1:0];
+  endfunction
+
+  // Every agent the field may record
   function automatic agent_vec_t sh_expand(sharers_t s);
-    return agent_vec_t'(s);
+    agent_vec_t v;
+    group_vec_t g;
+    if (!LP64) return agent_vec_t'(s);
+    v = '0;
+    g = sh_groups(s);
+    if (s[MODE_BIT]) begin
+      for (int i = 0; i < NUM_AGENTS; i++) v[i] = g[i>>GROUP_SHIFT];
+    end else begin
+      for (int k = 0; k < NUM_PTRS; k++) begin
+        if (slot_valid(s, k)) v = v | (agent_vec_t'(1) << slot_agent(s, k));
+      end
+    end
+    return v;
   endfunction
 
-  function automatic sharers_t sh_add(sharers_t s, agent_t a);
-    sharers_t r;
-    r = s;
-    r[a] = 1'b1;
-    return r;
+  // The agent is recorded by its own bit or pointer
+  function automatic logic sh_exact(sharers_t s, agent_t a);
+    agent_vec_t v;
+    logic       hit;
+    if (!LP64) begin
+      v = agent_vec_t'(s);
+      return v[a];
+    end
+    hit = 1'b0;
+    for (int k = 0; k < NUM_PTRS; k++) hit = hit | (slot_valid(s, k) && slot_agent(s, k) == a);
+    return !s[MODE_BIT] && hit;
   endfunction
 
-  function automatic sharers_t sh_remove(sharers_t s, agent_t a);
-    sharers_t r;
-    r = s;
-    r[a] = 1'b0;
-    return r;
-  endfunction
-
+  // The agent may hold the line
   function automatic logic sh_has(sharers_t s, agent_t a);
-    return s[a];
-  endfunction
-
-  function automatic logic sh_only(sharers_t s, agent_t a);
-    return s == sharers_t'(agent_vec_t'(1) << a);
+    group_vec_t g;
+    g = sh_groups(s);
+    if (sh_coarse(s)) return g[agent_group(a)];
+    return sh_exact(s, a);
   endfunction
 
   function automatic logic sh_empty(sharers_t s);
-    return s == '0;
+    logic any;
+    if (!LP64) return s == '0;
+    any = 1'b0;
+    for (int k = 0; k < NUM_PTRS; k++) any = any | slot_valid(s, k);
+    return !s[MODE_BIT] && !any;
   endfunction
 
   function automatic sharers_t sh_one(agent_t a);
-    return sharers_t'(agent_vec_t'(1) << a);
+    sharers_t r;
+    if (!LP64) return sharers_t'(agent_vec_t'(1) << a);
+    r = '0;
+    r[AGENT_W:0] = {1'b1, a};
+    return r;
   endfunction
+
+  // A fifth sharer turns a pointer field coarse, with the group of each
+  // recorded agent and of the new one set.
+  function automatic sharers_t sh_add(sharers_t s, agent_t a);
+    sharers_t   r;
+    agent_vec_t v;
+    group_vec_t g;
+    logic       placed;
+    if (!LP64) begin
+      v    = agent_vec_t'(s);
+      v[a] = 1'b1;
+      return sharers_t'(v);
+    end
+    r = s;
+    g = sh_groups(s);
+    if (s[MODE_BIT]) begin
+      g[agent_group(a)] = 1'b1;
+      r[NUM_GROUPS-1:0] = g;
+    end else if (!sh_exact(s, a)) begin
+      placed = 1'b0;
+      for (int k = 0; k < NUM_PTRS; k++) begin
+        if (!placed && !slot_valid(s, k)) begin
+          r[k*PTR_SLOT_W+:PTR_SLOT_W] = {1'b1, a};
+          placed = 1'b1;
+        end
+      end
+      if (!placed) begin
+        g = '0;
+        g[agent_group(a)] = 1'b1;
+        for (int k = 0; k < NUM_PTRS; k++) g[agent_group(slot_agent(s, k))] = 1'b1;
+        r = '0;
+        r[MODE_BIT] = 1'b1;
+        r[NUM_GROUPS-1:0] = g;
+      end
+    end
+    return r;
+  endfunction
+
+  // A coarse field cannot drop one agent and is returned unchanged.
+  function automatic sharers_t sh_remove(sharers_t s, agent_t a);
+    sharers_t   r;
+    agent_vec_t v;
+    if (!LP64) begin
+      v    = agent_vec_t'(s);
+      v[a] = 1'b0;
+      return sharers_t'(v);
+    end
+    r = s;
+    if (!s[MODE_BIT]) begin
+      for (int k = 0; k < NUM_PTRS; k++) begin
+        if (slot_valid(s, k) && slot_agent(s, k) == a) r[k*PTR_SLOT_W+:PTR_SLOT_W] = '0;
+      end
+    end
+    return r;
+  endfunction
+
+  function automatic logic sh_only(sharers_t s, agent_t a);
+    return sh_exact(s, a) && sh_empty(sh_remove(s, a));
+  endfunction
+
+  // Number of agents sh_expand gives
+  function automatic ack_cnt_t sh_count(sharers_t s);
+    ack_cnt_t n;
+    if (!LP64) return ack_cnt_t'($countones(s));
+    n = '0;
+    if (s[MODE_BIT]) begin
+      for (int g = 0; g < NUM_GROUPS; g++) if (s[g]) n = n + ack_cnt_t'(GROUP_SIZE);
+    end else begin
+      for (int k = 0; k < NUM_PTRS; k++) if (slot_valid(s, k)) n = n + 1'b1;
+    end
+    return n;
+  endfunction
+
+  // Snoop targets: the agents of the field, leaving out agent a when skip is
+  // set. skip is only needed where sh_remove could not drop a.
+  function automatic agent_vec_t sh_targets(sharers_t s, logic skip, agent_t a);
+    return sh_expand(s) & ~(agent_vec_t'(skip) << a);
+  endfunction
+
+  function automatic ack_cnt_t sh_target_count(sharers_t s, logic skip, agent_t a);
+    return sh_count(s) - ack_cnt_t'(skip && sh_has(s, a));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

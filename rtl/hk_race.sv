@@ -146,7 +146,9 @@ module hk_race
   logic       snp_valid;
   tid_t       snp_tid;
   snp_kind_e  snp_kind;
-  agent_vec_t snp_targets;
+  sharers_t   snp_targets;
+  logic       snp_skip;
+  agent_t     snp_skip_id;
   line_t      snp_line;
   agent_t     snp_fwd_id;
   txn_t       snp_fwd_txn;
@@ -226,6 +228,8 @@ module hk_race
       .snp_tid        (snp_tid),
       .snp_kind       (snp_kind),
       .snp_targets    (snp_targets),
+      .snp_skip       (snp_skip),
+      .snp_skip_id    (snp_skip_id),
       .snp_line       (snp_line),
       .snp_fwd_id     (snp_fwd_id),
       .snp_fwd_txn    (snp_fwd_txn),
@@ -287,6 +291,8 @@ module hk_race
   assign snpjob.tid       = snp_tid;
   assign snpjob.kind      = snp_kind;
   assign snpjob.targets   = snp_targets;
+  assign snpjob.skip      = snp_skip;
+  assign snpjob.skip_id   = snp_skip_id;
   assign snpjob.line      = snp_line;
   assign snpjob.fwd_id    = snp_fwd_id;
   assign snpjob.fwd_txn   = snp_fwd_txn;
@@ -296,30 +302,34 @@ module hk_race
   // (the first snoop leaves hk_egress two cycles after the job). ack_zero is
   // ignored for two cycles after a load, so a zero flag that trails the
   // counter by a cycle cannot end the wait early.
-  logic       load_valid;
-  tid_t       load_tid;
-  logic       loaded_valid;
-  tid_t       loaded_tid;
-  agent_vec_t load_targets;
-  logic       rd1_valid;
-  tid_t       rd1_tid;
-  line_t      rd1_line;
-  logic       drop_valid;
-  tid_t       drop_tid;
-  logic       drop_any;
-  tid_t       drop_pick;
-  logic       drop_load;
-  logic       drop_pend;
-  tid_t       drop_pend_tid;
-  logic       drop_pend_ok;
-  tid_mask_t  want_drop;
-  tid_mask_t  drop_waiting;
+  logic      load_valid;
+  tid_t      load_tid;
+  logic      loaded_valid;
+  tid_t      loaded_tid;
+  sharers_t  load_targets;
+  logic      load_skip;
+  agent_t    load_skip_id;
+  logic      rd1_valid;
+  tid_t      rd1_tid;
+  line_t     rd1_line;
+  logic      drop_valid;
+  tid_t      drop_tid;
+  logic      drop_any;
+  tid_t      drop_pick;
+  logic      drop_load;
+  logic      drop_pend;
+  tid_t      drop_pend_tid;
+  logic      drop_pend_ok;
+  tid_mask_t want_drop;
+  tid_mask_t drop_waiting;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       load_valid    <= 1'b0;
       load_tid      <= '0;
       load_targets  <= '0;
+      load_skip     <= 1'b0;
+      load_skip_id  <= '0;
       loaded_valid  <= 1'b0;
       loaded_tid    <= '0;
       rd1_valid     <= 1'b0;
@@ -333,6 +343,8 @@ module hk_race
       load_valid   <= snp_valid && snp_ready && snp_kind == SNP_INV;
       load_tid     <= snp_tid;
       load_targets <= snp_targets;
+      load_skip    <= snp_skip;
+      load_skip_id <= snp_skip_id;
       loaded_valid <= load_valid;
       loaded_tid   <= load_tid;
       rd1_valid    <= late_read;
@@ -347,7 +359,7 @@ module hk_race
 
   assign trk.ack_load_valid = load_valid;
   assign trk.ack_load_tid   = load_tid;
-  assign trk.ack_cnt        = ack_cnt_t'($countones(load_targets));
+  assign trk.ack_cnt        = sh_target_count(load_targets, load_skip, load_skip_id);
 
   assign mem.rd1_valid      = rd1_valid;
   assign mem.rd1_tid        = rd1_tid;

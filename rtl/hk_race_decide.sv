@@ -55,13 +55,15 @@ module hk_race_decide
     output logic inst_valid,
 
     // ---- Snoop job ---------------------------------------------------------
-    output logic       snp_valid,
-    output tid_t       snp_tid,
-    output snp_kind_e  snp_kind,
-    output agent_vec_t snp_targets,
-    output line_t      snp_line,
-    output agent_t     snp_fwd_id,
-    output txn_t       snp_fwd_txn,
+    output logic      snp_valid,
+    output tid_t      snp_tid,
+    output snp_kind_e snp_kind,
+    output sharers_t  snp_targets,
+    output logic      snp_skip,
+    output agent_t    snp_skip_id,
+    output line_t     snp_line,
+    output agent_t    snp_fwd_id,
+    output txn_t      snp_fwd_txn,
 
     // ---- Memory reads ------------------------------------------------------
     output logic  read_reset,
@@ -94,9 +96,9 @@ module hk_race_decide
 );
 
   // ---- Helpers -------------------------------------------------------------
-  function automatic agent_vec_t holders(dstate_e state, sharers_t sharers, agent_t owner);
-    if (state == DIR_E) return sh_expand(sh_one(owner));
-    if (state == DIR_S) return sh_expand(sharers);
+  function automatic sharers_t holders(dstate_e state, sharers_t sharers, agent_t owner);
+    if (state == DIR_E) return sh_one(owner);
+    if (state == DIR_S) return sharers;
     return '0;
   endfunction
 
@@ -148,18 +150,24 @@ module hk_race_decide
   assign is_read      = read_shared || read_unique || clean_unique;
 
   // ---- Entry ---------------------------------------------------------------
+  // A coarse entry records sharers only by group: is_sharer then means R may
+  // hold the line, and only is_exact names R itself.
   logic     hit_s;
   logic     hit_e;
+  logic     hit_coarse;
   logic     is_owner;
   logic     is_sharer;
+  logic     is_exact;
   logic     recorded;
   sharers_t others;
   logic     others_any;
 
   assign hit_s      = hit && hit_entry.state == DIR_S;
   assign hit_e      = hit && hit_entry.state == DIR_E;
+  assign hit_coarse = hit_s && sh_coarse(hit_entry.sharers);
   assign is_owner   = hit_e && hit_entry.owner == op_src;
   assign is_sharer  = hit_s && sh_has(hit_entry.sharers, op_src);
+  assign is_exact   = hit_s && sh_exact(hit_entry.sharers, op_src);
   assign recorded   = is_owner || is_sharer;
   assign others     = sh_remove(hit_entry.sharers, op_src);
   assign others_any = !sh_empty(others);
@@ -179,9 +187,9 @@ module hk_race_decide
   assign miss      = is_inst || (is_req && is_read && !hit);
   assign a_error   = is_req && is_read && is_owner;
   assign a_forward = is_req && is_read && hit_e && !is_owner;
-  assign a_upgrade = is_req && clean_unique && is_sharer;
+  assign a_upgrade = is_req && clean_unique && is_exact;
   assign a_shared  = is_req && read_shared && hit_s;
-  assign a_inval   = is_req && (read_unique || (clean_unique && !is_sharer)) && hit_s;
+  assign a_inval   = is_req && (read_unique || (clean_unique && !is_exact)) && hit_s;
   assign a_poison  = miss && fenced;
   assign a_fill    = miss && !fenced;
   assign a_drop    = is_req && (write_back || evict);
@@ -189,15 +197,16 @@ module hk_race_decide
 
   // ---- Snoop targets -------------------------------------------------------
   // A hit entry always has a holder, so forwards and Atomic hits always snoop.
-  agent_vec_t hit_targets;
-  agent_vec_t vic_targets;
-  logic       hit_job;
-  logic       vic_job;
+  // An invalidation of a coarse entry leaves the requester out at expansion.
+  sharers_t hit_targets;
+  sharers_t vic_targets;
+  logic     hit_job;
+  logic     vic_job;
 
   always_comb begin
-    if (a_forward) hit_targets = sh_expand(sh_one(hit_entry.owner));
+    if (a_forward) hit_targets = sh_one(hit_entry.owner);
     else if (a_atomic) hit_targets = holders(hit_entry.state, hit_entry.sharers, hit_entry.owner);
-    else hit_targets = sh_expand(others);
+    else hit_targets = others;
   end
 
   assign vic_targets = holders(alloc_state, alloc_sharers, alloc_owner);
@@ -223,6 +232,7 @@ module hk_race_decide
   assign vic_tid     = is_inst ? tid : rc_tid;
 
   // ---- Commit --------------------------------------------------------------
+  // A drop by a coarse sharer commits nothing, since no group bit can be cleared.
   logic       commit;
   tag_t       new_tag;
   dir_entry_t entry;
@@ -238,6 +248,8 @@ module hk_race_decide
       entry = make_entry(new_tag, DIR_S, sh_add(sh_one(hit_entry.owner), op_src), '0);
     end else if (a_forward || a_upgrade || a_inval || a_fill) begin
       entry = make_entry(new_tag, DIR_E, '0, fill_src);
+    end else if (a_drop && is_sharer && hit_coarse) begin
+      commit = 1'b0;
     end else if (a_drop && is_sharer && others_any) begin
       entry = make_entry(new_tag, DIR_S, others, '0);
     end else if (!((a_drop && recorded) || (a_atomic && hit))) begin
@@ -256,6 +268,8 @@ module hk_race_decide
   assign snp_tid     = vic_job ? vic_tid : req_tid;
   assign snp_kind    = !a_forward ? SNP_INV : read_shared ? SNP_FWD_S : SNP_FWD_U;
   assign snp_targets = vic_job ? vic_targets : hit_targets;
+  assign snp_skip    = !vic_job && a_inval && hit_coarse;
+  assign snp_skip_id = op_src;
   assign snp_line    = vic_job ? alloc_line : line;
   assign snp_fwd_id  = a_forward ? op_src : '0;
   assign snp_fwd_txn = a_forward ? ent_txn[tid] : '0;

@@ -8,8 +8,17 @@ module hk_snoop
     input logic            clk,
     input logic            rst_n,
           hk_snpjob_if.snp job,
+          hk_trk_if.snp    trk,
           hk_msg_if.src    snp_out
 );
+
+  // A stored job keeps only its kind and compact targets. Its line, requester
+  // and txn are read from its tracker, which holds them until the job is done.
+  typedef struct packed {
+    snp_kind_e kind;
+    sharers_t  targets;
+    logic      skip;
+  } job_code_t;
 
   typedef struct packed {
     snp_kind_e kind;
@@ -36,26 +45,36 @@ module hk_snoop
     endcase
   endfunction
 
+  // peer is the requester: the agent a forward names, or the one an
+  // invalidation leaves out.
+  function automatic job_info_t make_info(snp_kind_e kind, line_t line, agent_t peer, txn_t txn);
+    job_info_t info;
+    info.kind    = kind;
+    info.line    = line;
+    info.fwd_id  = (kind == SNP_INV) ? '0 : peer;
+    info.fwd_txn = (kind == SNP_INV) ? '0 : txn;
+    return info;
+  endfunction
+
   // ---- Incoming job --------------------------------------------------------
-  job_info_t job_info;
+  job_code_t job_code;
+  agent_t    job_peer;
   logic      job_live;
   logic      job_empty;
 
-  always_comb begin
-    job_info.kind    = job.kind;
-    job_info.line    = job.line;
-    job_info.fwd_id  = (job.kind == SNP_INV) ? '0 : job.fwd_id;
-    job_info.fwd_txn = (job.kind == SNP_INV) ? '0 : job.fwd_txn;
-  end
+  assign job_code.kind    = job.kind;
+  assign job_code.targets = job.targets;
+  assign job_code.skip    = job.skip;
+  assign job_peer         = (job.kind == SNP_INV) ? job.skip_id : job.fwd_id;
 
-  assign job_live  = job.valid && (job.targets != '0);
-  assign job_empty = job.valid && (job.targets == '0);
-  assign job.ready = 1'b1;
+  assign job_live         = job.valid && !sh_empty(job.targets);
+  assign job_empty        = job.valid && sh_empty(job.targets);
+  assign job.ready        = 1'b1;
 
   // ---- Job slots -----------------------------------------------------------
-  // active_*: the job being sent, one target per cycle. next_*: a job already
-  // taken from the store, so the store's 64-way pick never sits in front of
-  // the target encoder.
+  // active_*: the job being sent, one target per cycle, with its targets
+  // expanded. next_*: a job already taken from the store, still compact, so
+  // the store's 64-way pick never sits in front of the target expansion.
   logic       active_valid_q;
   tid_t       active_tid_q;
   job_info_t  active_info_q;
@@ -63,12 +82,13 @@ module hk_snoop
 
   logic       next_valid_q;
   tid_t       next_tid_q;
-  job_info_t  next_info_q;
-  agent_vec_t next_targets_q;
+  job_code_t  next_code_q;
+  line_t      next_line_q;
+  agent_t     next_peer_q;
+  txn_t       next_txn_q;
 
   tid_mask_t  stored_q;
-  job_info_t  store_info_q     [NUM_TRK];
-  agent_vec_t store_targets_q  [NUM_TRK];
+  job_code_t  store_code_q     [NUM_TRK];
   tid_mask_t  done_q;
 
   // ---- Active job ----------------------------------------------------------
@@ -111,18 +131,20 @@ module hk_snoop
   // picks. The pick is held in a select register, and the job is moved from
   // the store by that register, so the search and the 64-way job select do
   // not meet in one cycle.
-  logic       stored_any;
-  tid_mask_t  pick;
-  tid_t       pick_tid;
-  logic       pick_any;
-  logic       sel_valid_q;
-  tid_mask_t  sel_q;
-  tid_t       sel_tid_q;
-  logic       sel_load;
-  job_info_t  sel_info;
-  agent_vec_t sel_targets;
-  logic       store_to_next;
-  logic       job_to_store;
+  logic      stored_any;
+  tid_mask_t pick;
+  tid_t      pick_tid;
+  logic      pick_any;
+  logic      sel_valid_q;
+  tid_mask_t sel_q;
+  tid_t      sel_tid_q;
+  logic      sel_load;
+  job_code_t sel_code;
+  line_t     sel_line;
+  agent_t    sel_peer;
+  txn_t      sel_txn;
+  logic      store_to_next;
+  logic      job_to_store;
 
   hk_race_pick u_pick (
       .clk    (clk),
@@ -158,13 +180,18 @@ module hk_snoop
     end
   end
 
+  // The selected job's code from the store, the rest from its tracker
   always_comb begin
-    sel_info    = '0;
-    sel_targets = '0;
+    sel_code = '0;
+    sel_line = '0;
+    sel_peer = '0;
+    sel_txn  = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
       if (sel_q[t]) begin
-        sel_info    = sel_info | store_info_q[t];
-        sel_targets = sel_targets | store_targets_q[t];
+        sel_code = sel_code | store_code_q[t];
+        sel_line = sel_line | trk.ent_line[t];
+        sel_peer = sel_peer | trk.ent_src[t];
+        sel_txn  = sel_txn | trk.ent_txn[t];
       end
     end
   end
@@ -217,28 +244,29 @@ module hk_snoop
     if (active_sent) active_targets_q <= active_rest;
     if (next_to_active) begin
       active_tid_q     <= next_tid_q;
-      active_info_q    <= next_info_q;
-      active_targets_q <= next_targets_q;
+      active_info_q    <= make_info(next_code_q.kind, next_line_q, next_peer_q, next_txn_q);
+      active_targets_q <= sh_targets(next_code_q.targets, next_code_q.skip, next_peer_q);
     end else if (job_to_active) begin
       active_tid_q     <= job.tid;
-      active_info_q    <= job_info;
-      active_targets_q <= job.targets;
+      active_info_q    <= make_info(job.kind, job.line, job_peer, job.fwd_txn);
+      active_targets_q <= sh_targets(job.targets, job.skip, job.skip_id);
     end
 
     if (store_to_next) begin
-      next_tid_q     <= sel_tid_q;
-      next_info_q    <= sel_info;
-      next_targets_q <= sel_targets;
+      next_tid_q  <= sel_tid_q;
+      next_code_q <= sel_code;
+      next_line_q <= sel_line;
+      next_peer_q <= sel_peer;
+      next_txn_q  <= sel_txn;
     end else if (job_to_next) begin
-      next_tid_q     <= job.tid;
-      next_info_q    <= job_info;
-      next_targets_q <= job.targets;
+      next_tid_q  <= job.tid;
+      next_code_q <= job_code;
+      next_line_q <= job.line;
+      next_peer_q <= job_peer;
+      next_txn_q  <= job.fwd_txn;
     end
 
-    if (job_to_store) begin
-      store_info_q[job.tid]    <= job_info;
-      store_targets_q[job.tid] <= job.targets;
-    end
+    if (job_to_store) store_code_q[job.tid] <= job_code;
   end
 
   assign job.done = done_q;

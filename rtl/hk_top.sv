@@ -206,6 +206,7 @@ module hk_top
       .clk    (clk),
       .rst_n  (rst_n),
       .job    (snpjob_bus.snp),
+      .trk    (trk_bus.snp),
       .snp_out(snp_bus.src)
   );
 

@@ -21,6 +21,13 @@ bind hk_snoop hk_snoop_chk u_chk (
     .job_tid    (job.tid),
     .job_kind   (job.kind),
     .job_targets(job.targets),
+    .job_skip   (job.skip),
+    .job_skip_id(job.skip_id),
+    .job_line   (job.line),
+    .job_fwd_id (job.fwd_id),
+    .job_fwd_txn(job.fwd_txn),
+    .next_kind  (next_code_q.kind),
+    .next_skip  (next_code_q.skip),
     .snp_valid  (snp_out.valid),
     .snp_ready  (snp_out.ready),
     .snp_hdr    (snp_out.hdr)
@@ -90,4 +97,7 @@ bind hk_tracker hk_tracker_chk u_chk (
 
 bind hk_retry hk_retry_chk u_chk (.*);
 
-bind hk_race hk_race_chk u_chk (.*);
+bind hk_race hk_race_chk u_chk (
+    .*,
+    .ack_load_cnt(trk.ack_cnt)
+);

@@ -34,15 +34,17 @@ module hk_race_chk
     input logic        late_read,
 
     // ---- Snoop jobs and acks -----------------------------------------------
-    input logic       snp_valid,
-    input logic       snp_ready,
-    input tid_t       snp_tid,
-    input snp_kind_e  snp_kind,
-    input agent_vec_t snp_targets,
-    input agent_t     snp_fwd_id,
-    input tid_mask_t  snp_done,
-    input logic       load_valid,
-    input agent_vec_t load_targets,
+    input logic      snp_valid,
+    input logic      snp_ready,
+    input tid_t      snp_tid,
+    input snp_kind_e snp_kind,
+    input sharers_t  snp_targets,
+    input logic      snp_skip,
+    input agent_t    snp_skip_id,
+    input agent_t    snp_fwd_id,
+    input tid_mask_t snp_done,
+    input logic      load_valid,
+    input ack_cnt_t  ack_load_cnt,
 
     // ---- Progress ----------------------------------------------------------
     input tid_mask_t busy,
@@ -98,6 +100,13 @@ module hk_race_chk
   ))
   else $error("hk_race: commit of S with no sharer");
 
+  // Bits a state does not use are zero, so each entry has one encoding.
+  a_commit_canonical :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_en |-> (wr_entry.state == DIR_E ? wr_entry.sharers == '0 : wr_entry.owner == '0)
+                && (wr_entry.state != DIR_I || wr_entry == '0))
+  else $error("hk_race: commit with a field its state does not use");
+
   a_replay_no_effect :
   assert property (@(posedge clk) disable iff (!rst_n)
       replay |-> !wr_en && !hold_valid && !set_req && !set_recall && !inst_valid)
@@ -130,22 +139,35 @@ module hk_race_chk
 
   // ---- Snoop jobs ----------------------------------------------------------
   a_job_targets :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_valid |-> snp_targets != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) snp_valid |-> sh_target_count(
+      snp_targets, snp_skip, snp_skip_id
+  ) != '0)
   else $error("hk_race: snoop job with no target");
 
   a_forward_target :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_valid && snp_kind != SNP_INV |-> $onehot(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_valid && snp_kind != SNP_INV |->
+      sh_count(
       snp_targets
-  ) && !snp_targets[snp_fwd_id])
+  ) == ack_cnt_t'(1) && !snp_skip && !sh_has(
+      snp_targets, snp_fwd_id
+  ))
   else $error("hk_race: forward to several agents or to the requester");
+
+  a_skip_coarse :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_valid && snp_skip |-> sh_coarse(
+      snp_targets
+  ))
+  else $error("hk_race: requester left out of a job that is not coarse");
 
   a_job_new :
   assert property (@(posedge clk) disable iff (!rst_n) snp_valid && snp_ready |-> !busy[snp_tid])
   else $error("hk_race: snoop job for tracker %0d, which is already decided", snp_tid);
 
   a_ack_load :
-  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> load_targets != '0)
-  else $error("hk_race: ack count of zero loaded");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid |-> ack_load_cnt != '0 && ack_load_cnt <= ack_cnt_t'(NUM_AGENTS))
+  else $error("hk_race: ack count of %0d loaded", ack_load_cnt);
 
   // ---- Set-up --------------------------------------------------------------
   a_set_free :

@@ -10,7 +10,12 @@ module hk_snoop_chk
     input logic       job_valid,
     input tid_t       job_tid,
     input snp_kind_e  job_kind,
-    input agent_vec_t job_targets,
+    input sharers_t   job_targets,
+    input logic       job_skip,
+    input agent_t     job_skip_id,
+    input line_t      job_line,
+    input agent_t     job_fwd_id,
+    input txn_t       job_fwd_txn,
     input logic       snp_valid,
     input logic       snp_ready,
     input flit_hdr_t  snp_hdr,
@@ -19,15 +24,20 @@ module hk_snoop_chk
     input agent_vec_t active_targets_q,
     input logic       next_valid_q,
     input tid_t       next_tid_q,
+    input line_t      next_line_q,
+    input agent_t     next_peer_q,
+    input txn_t       next_txn_q,
+    input snp_kind_e  next_kind,
+    input logic       next_skip,
     input tid_mask_t  stored_q
 );
 
   // ---- Jobs ----------------------------------------------------------------
   a_job_single_target :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && (job_kind != SNP_INV) |-> $onehot(
+      job_valid && (job_kind != SNP_INV) |-> sh_count(
       job_targets
-  ))
+  ) == ack_cnt_t'(1) && !job_skip)
   else $error("snoop: forward job for tracker %0d without exactly one target", job_tid);
 
   a_job_one_per_tracker :
@@ -36,6 +46,40 @@ module hk_snoop_chk
                     && !(next_valid_q && (next_tid_q == job_tid))
                     && !(active_valid_q && (active_tid_q == job_tid)))
   else $error("snoop: second job for tracker %0d", job_tid);
+
+  // ---- Tracker fields ------------------------------------------------------
+  // A job taken from the store reads its line, requester and txn from its
+  // tracker. They must still be the ones the job was issued with.
+  line_t  shadow_line  [NUM_TRK];
+  agent_t shadow_fwd_id[NUM_TRK];
+  txn_t   shadow_txn   [NUM_TRK];
+  agent_t shadow_skip  [NUM_TRK];
+
+  always_ff @(posedge clk) begin
+    if (job_valid) begin
+      shadow_line[job_tid]   <= job_line;
+      shadow_fwd_id[job_tid] <= job_fwd_id;
+      shadow_txn[job_tid]    <= job_fwd_txn;
+      shadow_skip[job_tid]   <= job_skip_id;
+    end
+  end
+
+  a_next_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid_q |-> next_line_q == shadow_line[next_tid_q])
+  else $error("snoop: job of tracker %0d changed its line while waiting", next_tid_q);
+
+  a_next_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid_q && next_kind != SNP_INV |->
+      next_peer_q == shadow_fwd_id[next_tid_q] && next_txn_q == shadow_txn[next_tid_q])
+  else $error("snoop: forward of tracker %0d changed its requester while waiting", next_tid_q);
+
+  a_next_skip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid_q && next_kind == SNP_INV && next_skip |->
+      next_peer_q == shadow_skip[next_tid_q])
+  else $error("snoop: invalidation of tracker %0d changed the agent it leaves out", next_tid_q);
 
   // ---- Job slots -----------------------------------------------------------
   a_next_unique :

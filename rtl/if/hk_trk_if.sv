@@ -2,9 +2,9 @@
 // hk_trk_if.sv  Transaction control between hk_race and hk_tracker
 // ============================================================================
 
-// Entry view (tracker to race): the request fields of every tracker entry.
-// kind_recall marks a recall tracker. Operations (race to tracker), each at
-// most one per cycle unless noted:
+// Entry view (tracker to race and hk_snoop): the request fields of every
+// tracker entry. kind_recall marks a recall tracker. Operations (race to
+// tracker), each at most one per cycle unless noted:
 //   hold     record that tid holds way hold_way of set hold_set (P5)
 //   recall   allocate a recall tracker for rc_line in the same cycle; the
 //            tracker searches its CAM for rc_line and answers rc_ok with
@@ -151,4 +151,5 @@ interface hk_trk_if;
       output ack_dec_tid,
       input ack_zero
   );
+  modport snp(input ent_line, input ent_src, input ent_txn);
 endinterface

@@ -9,19 +9,29 @@ JOBS       ?= 4
 
 RAM_MODELS = rtl/sim/fakeram7_256x256.sv rtl/sim/fakeram7_64x256.sv
 
+# Both variants are shipped, each selected by the macros it defines.
+VARIANTS     = fm32 lp64
+DEFINES_fm32 =
+DEFINES_lp64 = HK_LP64
+
 include tools/tools.mk
 -include model/model.mk
 
-.PHONY: all lint test elab synth model mutants clean
+.PHONY: all lint test elab synth model mutants clean \
+        $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS)) $(addprefix synth-,$(VARIANTS))
 
 all: lint test elab
 
 # ---- Lint ----------------------------------------------------------------------
-# FM32 is the only shipped build in this release (the LP64 encoding is not built).
-lint:
-	$(VERILATOR) --lint-only -Wall -f rtl/hk.f $(RAM_MODELS) --top-module hk_top
-	$(VERILATOR) --lint-only -Wall -f rtl/hk.f $(RAM_MODELS) -f rtl/chk.f --top-module hk_top
-	$(SLANG) -q -f rtl/hk.f $(RAM_MODELS) -f rtl/chk.f --top hk_top
+lint: $(addprefix lint-,$(VARIANTS))
+
+$(addprefix lint-,$(VARIANTS)): lint-%:
+	$(VERILATOR) --lint-only -Wall $(foreach d,$(DEFINES_$*),+define+$(d)) \
+	  -f rtl/hk.f $(RAM_MODELS) --top-module hk_top
+	$(VERILATOR) --lint-only -Wall $(foreach d,$(DEFINES_$*),+define+$(d)) \
+	  -f rtl/hk.f $(RAM_MODELS) -f rtl/chk.f --top-module hk_top
+	$(SLANG) -q $(foreach d,$(DEFINES_$*),+define+$(d)) \
+	  -f rtl/hk.f $(RAM_MODELS) -f rtl/chk.f --top hk_top
 
 # ---- Tests -----------------------------------------------------------------------
 test:
@@ -34,15 +44,20 @@ mutants:
 	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --parallel 4
 
 # ---- Elaboration -----------------------------------------------------------------
-elab:
-	$(ELAB_CMD)
+elab: $(addprefix elab-,$(VARIANTS))
+
+$(addprefix elab-,$(VARIANTS)): elab-%:
+	$(call ELAB_CMD,$(DEFINES_$*))
 
 # ---- Synthesis of the full design --------------------------------------------------
-synth:
-	mkdir -p $(BUILD)/synth
-	$(call SYNTH_RUN,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 || \
-	  { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
-	grep -E "FLOW-04[0-2]" $(BUILD)/synth/synth.log
+# One run per variant, each in its own folder with its log and reports.
+synth: $(addprefix synth-,$(VARIANTS))
+
+$(addprefix synth-,$(VARIANTS)): synth-%:
+	mkdir -p $(BUILD)/synth/$*
+	$(call SYNTH_RUN,$(BUILD)/synth/$*,$(DEFINES_$*)) > $(BUILD)/synth/$*/synth.log 2>&1 || \
+	  { tail -n 20 $(BUILD)/synth/$*/synth.log; exit 1; }
+	grep -E "FLOW-04[0-2]" $(BUILD)/synth/$*/synth.log
 
 clean:
 	rm -rf $(BUILD)

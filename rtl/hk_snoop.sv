@@ -12,8 +12,11 @@ module hk_snoop
           hk_msg_if.src    snp_out
 );
 
-  // A stored job keeps only its kind and compact targets. Its line, requester
-  // and txn are read from its tracker, which holds them until the job is done.
+  // A stored or prefetched job keeps only its kind and compact targets. Its
+  // line, requester and txn are read from its tracker when it moves to the
+  // issue slot. The tracker holds them until the job is done, and a job
+  // reaches the issue slot through the prefetch slot at least a cycle after
+  // hk_race issued it, when a recall tracker's fields are written.
   typedef struct packed {
     snp_kind_e kind;
     sharers_t  targets;
@@ -33,6 +36,11 @@ module hk_snoop
     p = x;
     for (int s = 1; s < NUM_AGENTS; s = s * 2) p = p | (p << s);
     return p;
+  endfunction
+
+  // At most one agent left
+  function automatic logic agent_single(agent_vec_t x);
+    return (x & (agent_prefix_or(x) << 1)) == '0;
   endfunction
 
   function automatic opcode_e snoop_opcode(snp_kind_e kind);
@@ -57,15 +65,17 @@ module hk_snoop
   endfunction
 
   // ---- Incoming job --------------------------------------------------------
-  job_code_t job_code;
-  agent_t    job_peer;
-  logic      job_live;
-  logic      job_empty;
+  job_code_t  job_code;
+  agent_t     job_peer;
+  agent_vec_t job_targets;
+  logic       job_live;
+  logic       job_empty;
 
   assign job_code.kind    = job.kind;
   assign job_code.targets = job.targets;
   assign job_code.skip    = job.skip;
   assign job_peer         = (job.kind == SNP_INV) ? job.skip_id : job.fwd_id;
+  assign job_targets      = sh_targets(job.targets, job.skip, job.skip_id);
 
   assign job_live         = job.valid && !sh_empty(job.targets);
   assign job_empty        = job.valid && sh_empty(job.targets);
@@ -74,24 +84,26 @@ module hk_snoop
   // ---- Job slots -----------------------------------------------------------
   // active_*: the job being sent, one target per cycle, with its targets
   // expanded. next_*: a job already taken from the store, still compact, so
-  // the store's 64-way pick never sits in front of the target expansion.
+  // the store's 64-way pick never sits in front of the tracker select or the
+  // target expansion. next_hot_q names its tracker one-hot.
   logic       active_valid_q;
   tid_t       active_tid_q;
   job_info_t  active_info_q;
   agent_vec_t active_targets_q;
+  logic       active_last_q;
 
   logic       next_valid_q;
   tid_t       next_tid_q;
+  tid_mask_t  next_hot_q;
   job_code_t  next_code_q;
-  line_t      next_line_q;
-  agent_t     next_peer_q;
-  txn_t       next_txn_q;
 
   tid_mask_t  stored_q;
   job_code_t  store_code_q     [NUM_TRK];
   tid_mask_t  done_q;
 
   // ---- Active job ----------------------------------------------------------
+  // active_last_q marks the job's last target. It is kept as a flag, so the
+  // link's ready does not wait for a search of the remaining targets.
   agent_vec_t active_first;
   agent_vec_t active_rest;
   agent_t     active_dst;
@@ -110,7 +122,7 @@ module hk_snoop
   end
 
   assign active_sent   = snp_out.valid && snp_out.ready;
-  assign active_finish = active_sent && (active_rest == '0);
+  assign active_finish = active_sent && active_last_q;
   assign active_free   = !active_valid_q || active_finish;
 
   always_comb begin
@@ -140,9 +152,6 @@ module hk_snoop
   tid_t      sel_tid_q;
   logic      sel_load;
   job_code_t sel_code;
-  line_t     sel_line;
-  agent_t    sel_peer;
-  txn_t      sel_txn;
   logic      store_to_next;
   logic      job_to_store;
 
@@ -180,21 +189,33 @@ module hk_snoop
     end
   end
 
-  // The selected job's code from the store, the rest from its tracker
   always_comb begin
     sel_code = '0;
-    sel_line = '0;
-    sel_peer = '0;
-    sel_txn  = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
-      if (sel_q[t]) begin
-        sel_code = sel_code | store_code_q[t];
-        sel_line = sel_line | trk.ent_line[t];
-        sel_peer = sel_peer | trk.ent_src[t];
-        sel_txn  = sel_txn | trk.ent_txn[t];
+      if (sel_q[t]) sel_code = sel_code | store_code_q[t];
+    end
+  end
+
+  // ---- Prefetched job's tracker fields -------------------------------------
+  line_t      next_line;
+  agent_t     next_peer;
+  txn_t       next_txn;
+  agent_vec_t next_targets;
+
+  always_comb begin
+    next_line = '0;
+    next_peer = '0;
+    next_txn  = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (next_hot_q[t]) begin
+        next_line = next_line | trk.ent_line[t];
+        next_peer = next_peer | trk.ent_src[t];
+        next_txn  = next_txn | trk.ent_txn[t];
       end
     end
   end
+
+  assign next_targets = sh_targets(next_code_q.targets, next_code_q.skip, next_peer);
 
   // ---- Moves ---------------------------------------------------------------
   // A new job skips the store only when nothing older waits, which keeps the
@@ -241,29 +262,29 @@ module hk_snoop
   end
 
   always_ff @(posedge clk) begin
-    if (active_sent) active_targets_q <= active_rest;
     if (next_to_active) begin
       active_tid_q     <= next_tid_q;
-      active_info_q    <= make_info(next_code_q.kind, next_line_q, next_peer_q, next_txn_q);
-      active_targets_q <= sh_targets(next_code_q.targets, next_code_q.skip, next_peer_q);
+      active_info_q    <= make_info(next_code_q.kind, next_line, next_peer, next_txn);
+      active_targets_q <= next_targets;
+      active_last_q    <= agent_single(next_targets);
     end else if (job_to_active) begin
       active_tid_q     <= job.tid;
       active_info_q    <= make_info(job.kind, job.line, job_peer, job.fwd_txn);
-      active_targets_q <= sh_targets(job.targets, job.skip, job.skip_id);
+      active_targets_q <= job_targets;
+      active_last_q    <= agent_single(job_targets);
+    end else if (active_sent) begin
+      active_targets_q <= active_rest;
+      active_last_q    <= agent_single(active_rest);
     end
 
     if (store_to_next) begin
       next_tid_q  <= sel_tid_q;
+      next_hot_q  <= sel_q;
       next_code_q <= sel_code;
-      next_line_q <= sel_line;
-      next_peer_q <= sel_peer;
-      next_txn_q  <= sel_txn;
     end else if (job_to_next) begin
       next_tid_q  <= job.tid;
+      next_hot_q  <= tid_mask_t'(1) << job.tid;
       next_code_q <= job_code;
-      next_line_q <= job.line;
-      next_peer_q <= job_peer;
-      next_txn_q  <= job.fwd_txn;
     end
 
     if (job_to_store) store_code_q[job.tid] <= job_code;

@@ -17,20 +17,22 @@ bind hk_ingress hk_ingress_chk u_chk (
 
 bind hk_snoop hk_snoop_chk u_chk (
     .*,
-    .job_valid  (job.valid),
-    .job_tid    (job.tid),
-    .job_kind   (job.kind),
-    .job_targets(job.targets),
-    .job_skip   (job.skip),
-    .job_skip_id(job.skip_id),
-    .job_line   (job.line),
-    .job_fwd_id (job.fwd_id),
-    .job_fwd_txn(job.fwd_txn),
-    .next_kind  (next_code_q.kind),
-    .next_skip  (next_code_q.skip),
-    .snp_valid  (snp_out.valid),
-    .snp_ready  (snp_out.ready),
-    .snp_hdr    (snp_out.hdr)
+    .job_valid     (job.valid),
+    .job_tid       (job.tid),
+    .job_kind      (job.kind),
+    .job_targets   (job.targets),
+    .job_skip      (job.skip),
+    .job_skip_id   (job.skip_id),
+    .job_line      (job.line),
+    .job_fwd_id    (job.fwd_id),
+    .job_fwd_txn   (job.fwd_txn),
+    .active_kind   (active_info_q.kind),
+    .active_line   (active_info_q.line),
+    .active_fwd_id (active_info_q.fwd_id),
+    .active_fwd_txn(active_info_q.fwd_txn),
+    .snp_valid     (snp_out.valid),
+    .snp_ready     (snp_out.ready),
+    .snp_hdr       (snp_out.hdr)
 );
 
 bind hk_egress hk_egress_chk u_chk (

@@ -22,13 +22,15 @@ module hk_snoop_chk
     input logic       active_valid_q,
     input tid_t       active_tid_q,
     input agent_vec_t active_targets_q,
+    input logic       active_last_q,
+    input snp_kind_e  active_kind,
+    input line_t      active_line,
+    input agent_t     active_fwd_id,
+    input txn_t       active_fwd_txn,
     input logic       next_valid_q,
     input tid_t       next_tid_q,
-    input line_t      next_line_q,
-    input agent_t     next_peer_q,
-    input txn_t       next_txn_q,
-    input snp_kind_e  next_kind,
-    input logic       next_skip,
+    input logic       sel_valid_q,
+    input tid_t       sel_tid_q,
     input tid_mask_t  stored_q
 );
 
@@ -43,45 +45,54 @@ module hk_snoop_chk
   a_job_one_per_tracker :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_valid |-> !stored_q[job_tid]
+                    && !(sel_valid_q && (sel_tid_q == job_tid))
                     && !(next_valid_q && (next_tid_q == job_tid))
                     && !(active_valid_q && (active_tid_q == job_tid)))
   else $error("snoop: second job for tracker %0d", job_tid);
 
   // ---- Tracker fields ------------------------------------------------------
-  // A job taken from the store reads its line, requester and txn from its
-  // tracker. They must still be the ones the job was issued with.
-  line_t  shadow_line  [NUM_TRK];
-  agent_t shadow_fwd_id[NUM_TRK];
-  txn_t   shadow_txn   [NUM_TRK];
-  agent_t shadow_skip  [NUM_TRK];
+  // A prefetched job reads its line, requester and txn from its tracker. They
+  // must be the ones the job was issued with, and an agent left out is never
+  // snooped.
+  line_t  shadow_line   [NUM_TRK];
+  agent_t shadow_fwd_id [NUM_TRK];
+  txn_t   shadow_txn    [NUM_TRK];
+  logic   shadow_skip   [NUM_TRK];
+  agent_t shadow_skip_id[NUM_TRK];
 
   always_ff @(posedge clk) begin
     if (job_valid) begin
-      shadow_line[job_tid]   <= job_line;
-      shadow_fwd_id[job_tid] <= job_fwd_id;
-      shadow_txn[job_tid]    <= job_fwd_txn;
-      shadow_skip[job_tid]   <= job_skip_id;
+      shadow_line[job_tid]    <= job_line;
+      shadow_fwd_id[job_tid]  <= job_fwd_id;
+      shadow_txn[job_tid]     <= job_fwd_txn;
+      shadow_skip[job_tid]    <= job_skip;
+      shadow_skip_id[job_tid] <= job_skip_id;
     end
   end
 
-  a_next_line :
+  a_active_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      next_valid_q |-> next_line_q == shadow_line[next_tid_q])
-  else $error("snoop: job of tracker %0d changed its line while waiting", next_tid_q);
+      active_valid_q |-> active_line == shadow_line[active_tid_q])
+  else $error("snoop: job of tracker %0d changed its line while waiting", active_tid_q);
 
-  a_next_forward :
+  a_active_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-      next_valid_q && next_kind != SNP_INV |->
-      next_peer_q == shadow_fwd_id[next_tid_q] && next_txn_q == shadow_txn[next_tid_q])
-  else $error("snoop: forward of tracker %0d changed its requester while waiting", next_tid_q);
+      active_valid_q && active_kind != SNP_INV |->
+      active_fwd_id == shadow_fwd_id[active_tid_q] && active_fwd_txn == shadow_txn[active_tid_q])
+  else $error("snoop: forward of tracker %0d changed its requester while waiting", active_tid_q);
 
-  a_next_skip :
+  a_active_skip :
   assert property (@(posedge clk) disable iff (!rst_n)
-      next_valid_q && next_kind == SNP_INV && next_skip |->
-      next_peer_q == shadow_skip[next_tid_q])
-  else $error("snoop: invalidation of tracker %0d changed the agent it leaves out", next_tid_q);
+      active_valid_q && shadow_skip[active_tid_q] |->
+      !active_targets_q[shadow_skip_id[active_tid_q]])
+  else $error("snoop: invalidation of tracker %0d snoops the agent it leaves out", active_tid_q);
 
   // ---- Job slots -----------------------------------------------------------
+  // The selected job stays in the store until it moves to the prefetch slot.
+  a_sel_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_valid_q |-> stored_q[sel_tid_q])
+  else $error("snoop: selected job of tracker %0d is not in the store", sel_tid_q);
+
   a_next_unique :
   assert property (@(posedge clk) disable iff (!rst_n)
       next_valid_q |-> !stored_q[next_tid_q]
@@ -90,13 +101,20 @@ module hk_snoop_chk
   a_active_unique :
   assert property (@(posedge clk) disable iff (!rst_n) active_valid_q |-> !stored_q[active_tid_q]);
 
+  a_active_last :
+  assert property (@(posedge clk) disable iff (!rst_n) active_valid_q |-> active_last_q == $onehot(
+      active_targets_q
+  ))
+  else $error("snoop: last-target flag of tracker %0d is wrong", active_tid_q);
+
   a_active_targets :
   assert property (@(posedge clk) disable iff (!rst_n) active_valid_q |-> (active_targets_q != '0));
 
   // A waiting job always has the one ahead of it prefetched, so the issue
   // slot never idles while work is queued.
   a_prefetch_full :
-  assert property (@(posedge clk) disable iff (!rst_n) (stored_q != '0) |-> next_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_valid_q || (stored_q != '0) |-> next_valid_q)
   else $error("snoop: stored job with no prefetched job");
 
   a_prefetch_order :

@@ -37,52 +37,69 @@ given in section 4.
 Synthesis
 =========
 
-The full FM32 design is synthesized by ``make synth`` for the ASAP7 slow
-corner (RVT cells, the fakeram7 macros as black boxes) at 425 MHz (2,353 ps),
-with the constraints of ``syn/hk_top.sdc``. The table below gives the figures
-of that run.
+Both variants of the full design are synthesized by ``make synth``, one run
+each (``make synth-fm32`` and ``make synth-lp64``), for the ASAP7 slow corner
+(RVT cells, the fakeram7 macros as black boxes) at 425 MHz (2,353 ps), with the
+constraints of ``syn/hk_top.sdc``. The two runs took under three minutes
+together. The table below gives the figures of both.
 
-.. table:: Synthesis, FM32, slow corner
+.. table:: Synthesis, slow corner
 
-   ==================================================  =====================================
-   Figure                                              Value
-   ==================================================  =====================================
-   Cells                                               223,475
-   Registers                                           55,996
-   Area                                                126,140 square micrometres, of which
-                                                       95,647 are macros
-   Macros                                              32 fakeram7_256x256 (filter),
-                                                       4 fakeram7_64x256 (data buffer),
-                                                       1 fakeram7_64x256 (atomic operands)
-   Clock at the layout estimate                        Met, 7 ps to spare after trading
-                                                       spare time for area
-   Spare time of a build for speed (estimate)          734 ps
-   Worst endpoint before repair (ideal clock,          -412 ps
+   ==================================================  ===================  ===================
+   Figure                                              FM32                 LP64
+   ==================================================  ===================  ===================
+   Cells                                               212,840              220,924
+   Registers                                           52,486               54,242
+   Area (square micrometres)                           124,584              125,653
+   Area of the macros (square micrometres)             95,647               95,647
+   Clock at the layout estimate                        Met, 2 ps to spare   Met, 7 ps to spare
+   Spare time of a build for speed (estimate)          736 ps               757 ps
+   Worst endpoint before repair (ideal clock,          -640 ps              -349 ps
    wires by fan-out)
-   ==================================================  =====================================
+   ==================================================  ===================  ===================
+
+Both variants use the same macros: 32 fakeram7_256x256 for the filter, four
+fakeram7_64x256 for the data buffer and one for the atomic operands. An LP64
+filter row holds three 72-bit ways in 216 of its 256 bits.
 
 Synthesis trades any spare time for area, so the slack at the layout estimate
 is always near zero when the clock is met. The speed-build figure is the
 better measure of margin. Before the timing changes of this release it was
 477 ps, and the worst endpoints before repair were at -894 ps.
 
-The worst paths before repair are the table below. None has been through
-placement, so the release's layout run (``make pnr``, not run yet) decides
-whether they close.
+Against the FM32 build before the LP64 work (223,475 cells, 55,996 registers,
+126,140 square micrometres, 734 ps in a build for speed), the FM32 build has
+10,635 fewer cells and 3,510 fewer registers, mainly because the snoop job
+store no longer copies the line and txn that its tracker holds. Its worst
+endpoint before repair went from -412 ps to -640 ps. That endpoint and the
+next three lie in hk_mem_rd, whose logic the LP64 work did not change. The
+figure moves by some 200 ps between runs of designs that differ only in other
+units (it was -575 ps and -551 ps in two intermediate versions of this work,
+each with a different worst path), so it measures how much the synthesis
+leaves to repair rather than a property of one path.
+
+The worst paths before repair are the table below, four per variant. None has
+been through placement, so the release's layout run (``make pnr``, not run
+yet) decides whether they close.
 
 .. table:: Worst paths before repair
 
-   ==============================================================  ==========
-   Path                                                            Slack (ps)
-   ==============================================================  ==========
-   hk_race data send pick, round-robin pointer to itself           -412
-   hk_race execute pick, round-robin pointer to itself             -399
-   hk_race send set-up to hk_tracker phase registers               -396
-   ==============================================================  ==========
+   =======  ==============================================================  ==========
+   Variant  Path                                                            Slack (ps)
+   =======  ==============================================================  ==========
+   FM32     hk_mem_rd pipeline read to the wait queue count                 -640
+   FM32     hk_mem_rd late read tracker to the wait queue entries           -554
+   FM32     hk_mem_rd pipeline read to the tracker line table               -416
+   FM32     hk_atomic result head to the hk_dbuf read pipeline              -352
+   LP64     hk_mem_rd late read tracker to the wait queue entries           -349
+   LP64     Memory AWREADY to the write buffer issue candidate              -343
+   LP64     hk_snoop store select to its round-robin pointer                -256
+   LP64     Tracker valid bits through the P5 recall to the hk_snoop store  -255
+   =======  ==============================================================  ==========
 
-At the layout estimate the latest paths run from the memory read queue head
-to the write buffer RAM, through the atomic adder, and from the P5 decision
-into the tracker's wait-list pointers.
+At the layout estimate the latest paths of both variants run through the
+atomic adder, and in FM32 next from the pipeline read into the memory read
+queue count and through the P3 tag compare.
 
 Verification
 ============
@@ -96,9 +113,9 @@ gives what each one covers and its result on this release.
    Target            Content and result
    ================  ==================================================================================
    ``make lint``     Verilator ``-Wall`` with and without the bound checkers, and slang, on the FM32
-                     build. No warning; each waiver in the source carries its reason
-   ``make elab``     The synthesis tool's lint of the whole design with the chip rules: no latch, loop,
-                     undriven or multiply driven net
+                     and LP64 builds. No warning; each waiver in the source carries its reason
+   ``make elab``     The synthesis tool's lint of the whole design with the chip rules, on both
+                     builds: no latch, loop, undriven or multiply driven net
    ``make test``     The unit testbenches of hk_tracker with hk_retry and of hk_dir_pipe, and the
                      top-level testbench against the C reference model, on fixed seeds under Verilator,
                      with a subset also under the second simulator. One test fails and is listed
@@ -140,9 +157,13 @@ a weakness found by review, with its reason.
         67% or 50%. One header per cycle is required, so the design is not changed.
    2    Overload past 56 outstanding misses reaches 49% (``top/stream``). Each retried
         request costs a Retry and a CreditGrant on the outbound link.
-   3    The LP64 variant is not built. The package selects it, but the pointer and coarse
-        sharer encoding is not written. With 64 agents the fairness bound is 63, above the
-        required 32, so LP64 will miss that target.
+   3    The LP64 variant is built and passes ``make lint``, ``make elab`` and ``make synth``,
+        but ``make test`` runs no 64-agent top-level test yet. The top-level tests of
+        ``dv/tests.list`` were built with ``HK_LP64`` by hand, with the reference model in its
+        64-agent mode, which compares sharers as agent sets and not the field's encoding.
+        All passed but ``top/mem_errors`` seed 1, which ends with the message of issue 10
+        and was not analysed further. ``top/fairness`` printed 62 against the required 32:
+        with 64 agents the bound is 63, so LP64 misses that target.
    4    The I/O-coherent AXI4 slave is not built. Its ports are present and every ready
         output is low.
    5    The maintenance unit is not built: no APB registers, error log, interrupt, range
@@ -156,16 +177,14 @@ a weakness found by review, with its reason.
    8    The memory master's ``mem_arid``, ``mem_awid``, ``mem_wlast`` and ``mem_wuser`` have no
         reset and are unknown until their first transfer. Their valid signals are reset, but a
         netlist started from unknown values would not yet show every control output known.
-   9    The snoop job store (64 jobs, 5,696 bits) is kept in flip-flops outside the RAM
-        wrapper, above the 4,096-bit size at which the wrapper uses macros.
-   10   Before repair, the worst endpoints of ``make synth`` are at -412 ps: the round-robin
-        picks of the hk_race send queues, and the P5 recall CAM into the tracker phase
-        registers. The second needs the victim line a stage earlier, an interface change.
-   11   The reference model matches a memory write with the oldest queued poisoned write of its
+   9    Before repair, the worst endpoints of ``make synth`` are at -640 ps in FM32 and
+        -349 ps in LP64, in the memory read queue of hk_mem_rd (section 2). The figure moves
+        by some 200 ps between runs of designs that differ only in other units.
+   10   The reference model matches a memory write with the oldest queued poisoned write of its
         line. When the write buffer merges two poisoned writes, it can report a write that
         never reached memory. ``top/mem_errors`` passes on its listed seeds, but other seeds
         can fail this way.
-   12   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
+   11   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
    ===  ====================================================================================

@@ -43,7 +43,7 @@ memory through a 256-bit AXI4 master. The specification is
 | Requests ReadShared, ReadUnique, CleanUnique, WriteBack, Evict, Atomic | Built |
 | Three-hop forwarding, victim recall, Retry with age-ordered credit grants | Built |
 | SECDED filter entries, poison on every data path | Built |
-| LP64 variant (four pointers, coarse vector) | Not built |
+| LP64 variant (four pointers, coarse vector) | Built; linted, elaborated and synthesized, its 64-agent top-level tests are not yet in the test list |
 | I/O-coherent AXI4 slave | Not built: the ports are present, every ready is low |
 | APB maintenance registers, error log, scrub, sweep | Not built: every access ends with PSLVERR |
 
@@ -55,8 +55,9 @@ The test command, which continuous integration runs through `.ci/run`, is:
 make lint elab test mutants
 ```
 
-`make model` runs the protocol models (outside continuous integration) and
-`make synth` synthesizes the full design. The tools behind each step are listed
+Lint and elaboration check both variants. `make model` runs the protocol
+models (outside continuous integration) and `make synth` synthesizes both
+variants of the full design. The tools behind each step are listed
 in [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -70,7 +71,7 @@ list and what was not run are in [doc/results.rst](doc/results.rst).
 | Header accepted to first snoop at the port | 7 cycles | 7 | `make test` (top/latency) |
 | Completions waited behind after the first Retry | 32 | 30 | `make test` (top/fairness) |
 | AXI read data busy, streaming cold misses | 90% | 100% | `make test` (top/stream) |
-| Clock at the slow corner, layout estimate | 425 MHz | met, 734 ps spare in a build for speed | `make synth` |
+| Clock at the slow corner, layout estimate | 425 MHz | met, 736 ps spare in a build for speed | `make synth` |
 
 The layout (`make pnr`) has not been run, so the clock is not yet shown after
 placement and routing.

@@ -159,10 +159,11 @@ a weakness found by review, with its reason.
         request costs a Retry and a CreditGrant on the outbound link.
    3    The LP64 variant is built and passes ``make lint``, ``make elab`` and ``make synth``,
         but ``make test`` runs no 64-agent top-level test yet. The top-level tests of
-        ``dv/tests.list`` were built with ``HK_LP64`` by hand, with the reference model in its
-        64-agent mode, which compares sharers as agent sets and not the field's encoding.
-        All passed but ``top/mem_errors`` seed 1, which ends with the message of issue 10
-        and was not analysed further. ``top/fairness`` printed 62 against the required 32:
+        ``dv/tests.list`` but ``top/stray_live`` were built with ``HK_LP64`` and run by hand
+        under Verilator, with the reference model in its 64-agent mode, which compares
+        sharers as agent sets and not the field's encoding. All passed but
+        ``top/mem_errors`` seed 1, which ends with the message of issue 10 and was not
+        analysed further. ``top/fairness`` printed 62 against the required 32:
         with 64 agents the bound is 63, so LP64 misses that target.
    4    The I/O-coherent AXI4 slave is not built. Its ports are present and every ready
         output is low.

@@ -118,8 +118,7 @@ gives what each one covers and its result on this release.
                      builds: no latch, loop, undriven or multiply driven net
    ``make test``     The unit testbenches of hk_tracker with hk_retry and of hk_dir_pipe, and the
                      top-level testbench against the C reference model, on fixed seeds under Verilator,
-                     with a subset also under the second simulator. One test fails and is listed
-                     below
+                     with a subset also under the second simulator. Every listed test passes
    ``make mutants``  30 one-line deliberate faults applied to copies of the RTL
                      (``dv/mutants/mutants.tsv``): 25 killed, 2 waived as equivalent,
                      3 open and listed below
@@ -162,7 +161,7 @@ a weakness found by review, with its reason.
         ``dv/tests.list`` but ``top/stray_live`` were built with ``HK_LP64`` and run by hand
         under Verilator, with the reference model in its 64-agent mode, which compares
         sharers as agent sets and not the field's encoding. All passed but
-        ``top/mem_errors`` seed 1, which ends with the message of issue 10 and was not
+        ``top/mem_errors`` seed 1, which ends with the message of issue 9 and was not
         analysed further. ``top/fairness`` printed 62 against the required 32:
         with 64 agents the bound is 63, so LP64 misses that target.
    4    The I/O-coherent AXI4 slave is not built. Its ports are present and every ready
@@ -170,22 +169,20 @@ a weakness found by review, with its reason.
    5    The maintenance unit is not built: no APB registers, error log, interrupt, range
         clean-and-invalidate, sweep or scrub. A double-bit filter error gives the poisoned
         response that the requirements ask for, but no log entry.
-   6    A response or data message whose htid names a live tracker is taken as that
-        tracker's own, whatever its sender (``top/stray_live``, failing). Only an agent
-        that breaks the protocol sends one.
+   6    The sender checks on responses and data keep the target groups of an invalidation
+        of several sharers, not each agent. A stray answer from an agent in a snooped group,
+        or a second answer from a snooped agent, is taken and can end the wait early. Only an
+        agent that breaks the protocol sends one.
    7    The formal proofs, the coverage measurement and the layout (``make pnr``) are not
         done in this release.
-   8    The memory master's ``mem_arid``, ``mem_awid``, ``mem_wlast`` and ``mem_wuser`` have no
-        reset and are unknown until their first transfer. Their valid signals are reset, but a
-        netlist started from unknown values would not yet show every control output known.
-   9    Before repair, the worst endpoints of ``make synth`` are at -640 ps in FM32 and
+   8    Before repair, the worst endpoints of ``make synth`` are at -640 ps in FM32 and
         -349 ps in LP64, in the memory read queue of hk_mem_rd (section 2). The figure moves
         by some 200 ps between runs of designs that differ only in other units.
-   10   The reference model matches a memory write with the oldest queued poisoned write of its
+   9    The reference model matches a memory write with the oldest queued poisoned write of its
         line. When the write buffer merges two poisoned writes, it can report a write that
         never reached memory. ``top/mem_errors`` passes on its listed seeds, but other seeds
         can fail this way.
-   11   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
+   10   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
    ===  ====================================================================================

@@ -8,6 +8,7 @@ module hk_race_decide
     // ---- Lookup result -----------------------------------------------------
     input logic        valid,
     input lk_kind_e    kind,
+    input mnt_op_e     mop,
     input tid_t        tid,
     input line_t       op_line,
     input opcode_e     op_opcode,
@@ -36,6 +37,8 @@ module hk_race_decide
     input logic      rc_ok,
     input tid_t      rc_tid,
     input logic      cl_ok,
+    input logic      wk_ok,
+    input logic      wk_queued,
     input logic      snp_ready,
 
     // ---- Directory write ---------------------------------------------------
@@ -53,6 +56,12 @@ module hk_race_decide
     output logic park_valid,
     output logic retry_valid,
     output logic inst_valid,
+    output logic wk_valid,
+
+    // ---- Walk result -------------------------------------------------------
+    output logic      walk_valid,
+    output walk_res_e walk_res,
+    output logic      owner_error,
 
     // ---- Snoop job ---------------------------------------------------------
     output logic      snp_valid,
@@ -92,7 +101,10 @@ module hk_race_decide
     output logic    plan_poison,
     output logic    plan_exec,
     output logic    plan_exec_fail,
-    output logic    plan_snp_post
+    output logic    plan_snp_post,
+    output logic    plan_io,
+    output logic    plan_io_merge,
+    output logic    plan_io_fail
 );
 
   // ---- Helpers -------------------------------------------------------------
@@ -124,8 +136,35 @@ module hk_race_decide
   agent_t fill_src;
   line_t  line;
 
-  assign is_req            = valid && kind == LK_REQ;
-  assign is_inst           = valid && kind == LK_INSTALL;
+  assign is_req  = valid && kind == LK_REQ;
+  assign is_inst = valid && kind == LK_INSTALL;
+
+  // Walk set passes carry their chosen way as an ALLOC_VICTIM. A queued walk
+  // recall's own pass moves its line's entry into its tracker, or ends.
+  logic is_walk;
+  logic is_wrec;
+  logic walk_cand;
+  logic walk_now;
+  logic wrec_go;
+  logic wrec_wait;
+  logic wrec_end;
+
+  assign is_walk = valid && kind == LK_MAINT && mop inside {MNT_RANGE, MNT_SWEEP, MNT_CLEAR};
+  assign is_wrec = valid && kind == LK_MAINT && mop == MNT_RECALL;
+  assign walk_cand = is_walk && alloc_kind == ALLOC_VICTIM;
+  assign wk_valid = walk_cand && snp_ready;
+  assign walk_now = wk_valid && wk_ok && !wk_queued;
+  assign wrec_go = is_wrec && hit && snp_ready;
+  assign wrec_wait = is_wrec && hit && !snp_ready;
+  assign wrec_end = is_wrec && !hit;
+
+  assign walk_valid = is_walk;
+  always_comb begin
+    if (!walk_cand) walk_res = WR_NONE;
+    else if (!wk_valid || !wk_ok) walk_res = WR_REFUSED;
+    else if (wk_queued) walk_res = WR_QUEUED;
+    else walk_res = WR_RECALLED;
+  end
   assign req_tid           = is_inst ? aux_tid : tid;
   assign inst_src          = ent_src[aux_tid];
   assign inst_clean_unique = ent_opcode[aux_tid] == OP_CLEAN_UNIQUE;
@@ -148,6 +187,32 @@ module hk_race_decide
   assign evict        = op_opcode == OP_EVICT;
   assign atomic       = op_opcode == OP_ATOMIC;
   assign is_read      = read_shared || read_unique || clean_unique;
+
+  // I/O operations. An E owner gives a read its copy with SnpCopy, and a write
+  // invalidates every holder. A miss in a fenced set is refused.
+  logic is_io;
+  logic io_read;
+  logic io_part;
+  logic io_write;
+  logic io_fail;
+  logic io_copy;
+  logic io_inval;
+  logic io_mem;
+  logic io_data;
+
+  assign is_io    = valid && kind == LK_IO;
+  assign io_read  = is_io && op_opcode == OP_IO_READ;
+  assign io_part  = is_io && op_opcode == OP_IO_PART;
+  assign io_write = is_io && (op_opcode == OP_IO_FULL || op_opcode == OP_IO_PART);
+  assign io_fail  = is_io && !hit && fenced;
+  assign io_copy  = io_read && hit && hit_entry.state == DIR_E;
+  assign io_inval = io_write && hit;
+  assign io_mem   = io_read || io_part;
+  assign io_data  = io_mem && !io_fail;
+
+  snp_kind_e fwd_kind;
+
+  assign fwd_kind = read_shared ? SNP_FWD_S : SNP_FWD_U;
 
   // ---- Entry ---------------------------------------------------------------
   // A coarse entry records sharers only by group: is_sharer then means R may
@@ -201,16 +266,20 @@ module hk_race_decide
   sharers_t hit_targets;
   sharers_t vic_targets;
   logic     hit_job;
+  logic     io_job;
   logic     vic_job;
 
   always_comb begin
     if (a_forward) hit_targets = sh_one(hit_entry.owner);
     else if (a_atomic) hit_targets = holders(hit_entry.state, hit_entry.sharers, hit_entry.owner);
+    else if (io_copy) hit_targets = sh_one(hit_entry.owner);
+    else if (io_inval) hit_targets = holders(hit_entry.state, hit_entry.sharers, hit_entry.owner);
     else hit_targets = others;
   end
 
   assign vic_targets = holders(alloc_state, alloc_sharers, alloc_owner);
   assign hit_job     = a_forward || (a_atomic && hit) || ((a_upgrade || a_inval) && others_any);
+  assign io_job      = io_copy || io_inval;
   assign vic_job     = a_fill && alloc_kind == ALLOC_VICTIM;
 
   // ---- Way allocation ------------------------------------------------------
@@ -220,16 +289,17 @@ module hk_race_decide
   logic claimed;
   logic decided;
 
-  assign rc_valid    = is_req && vic_job && snp_ready;
-  assign cl_valid    = is_req && a_fill && alloc_kind == ALLOC_CLAIM;
-  assign park_valid  = is_req && a_fill && alloc_kind == ALLOC_NONE;
-  assign need_snp    = hit_job || vic_job;
-  assign retry_valid = (need_snp && !snp_ready) || (rc_valid && !rc_ok) || (cl_valid && !cl_ok);
-  assign claimed     = cl_valid && cl_ok;
-  assign decided     = (is_req || is_inst) && !retry_valid && !park_valid && !claimed;
-  assign replay      = retry_valid || park_valid;
-  assign inst_valid  = is_inst && decided;
-  assign vic_tid     = is_inst ? tid : rc_tid;
+  assign rc_valid = is_req && vic_job && snp_ready;
+  assign cl_valid = is_req && a_fill && alloc_kind == ALLOC_CLAIM;
+  assign park_valid = is_req && a_fill && alloc_kind == ALLOC_NONE;
+  assign need_snp = hit_job || io_job || vic_job;
+  assign retry_valid = (need_snp && !snp_ready) || (rc_valid && !rc_ok) || (cl_valid && !cl_ok)
+      || wrec_wait;
+  assign claimed = cl_valid && cl_ok;
+  assign decided = (is_req || is_inst || is_io) && !retry_valid && !park_valid && !claimed;
+  assign replay = retry_valid || park_valid;
+  assign inst_valid = is_inst && decided;
+  assign vic_tid = (is_inst || is_wrec) ? tid : rc_tid;
 
   // ---- Commit --------------------------------------------------------------
   // A drop by a coarse sharer commits nothing, since no group bit can be cleared.
@@ -252,26 +322,29 @@ module hk_race_decide
       commit = 1'b0;
     end else if (a_drop && is_sharer && others_any) begin
       entry = make_entry(new_tag, DIR_S, others, '0);
-    end else if (!((a_drop && recorded) || (a_atomic && hit))) begin
+    end else if (!((a_drop && recorded) || (a_atomic && hit) || io_inval)) begin
       commit = 1'b0;
     end
   end
 
-  assign wr_en       = decided && commit;
-  assign wr_way      = a_fill ? alloc_way : hit_way;
-  assign wr_entry    = entry;
-  assign hold_valid  = decided && (a_fill || (hit && !(commit && entry.state == DIR_I)));
-  assign hold_set    = line_set(line);
+  assign wr_en = (decided && commit) || walk_now || wrec_go;
+  assign wr_way = (a_fill || is_walk) ? alloc_way : hit_way;
+  assign wr_entry = (is_walk || is_wrec) ? '0 : entry;
+  assign hold_valid = decided && (a_fill || (hit && !(commit && entry.state == DIR_I)));
+  assign hold_set = line_set(line);
 
   // ---- Snoop job -----------------------------------------------------------
-  assign snp_valid   = hit_job || (vic_job && (is_inst || (rc_valid && rc_ok)));
-  assign snp_tid     = vic_job ? vic_tid : req_tid;
-  assign snp_kind    = !a_forward ? SNP_INV : read_shared ? SNP_FWD_S : SNP_FWD_U;
-  assign snp_targets = vic_job ? vic_targets : hit_targets;
-  assign snp_skip    = !vic_job && a_inval && hit_coarse;
+  assign snp_valid = hit_job || io_job || (vic_job && (is_inst || (rc_valid && rc_ok))) || walk_now
+      || wrec_go;
+  assign snp_tid = (vic_job || is_walk || is_wrec) ? vic_tid : req_tid;
+  assign snp_kind = io_copy ? SNP_COPY : a_forward ? fwd_kind : SNP_INV;
+  assign snp_targets = (vic_job || is_walk) ? vic_targets : is_wrec ? holders(
+      hit_entry.state, hit_entry.sharers, hit_entry.owner
+  ) : hit_targets;
+  assign snp_skip = a_inval && hit_coarse;
   assign snp_skip_id = op_src;
-  assign snp_line    = vic_job ? alloc_line : line;
-  assign snp_fwd_id  = a_forward ? op_src : '0;
+  assign snp_line = (vic_job || is_walk) ? alloc_line : line;
+  assign snp_fwd_id = a_forward ? op_src : '0;
   assign snp_fwd_txn = a_forward ? ent_txn[tid] : '0;
 
   // ---- Memory reads --------------------------------------------------------
@@ -279,6 +352,7 @@ module hk_race_decide
   // claim keeps it for the install pass. A read whose rd_done has already been
   // seen needs no drop.
   logic p2_read;
+  logic other_read;
   logic fill_read;
   logic atomic_read;
   logic uses_read;
@@ -288,13 +362,14 @@ module hk_race_decide
   logic req_drop;
   logic inst_drop;
 
-  assign p2_read         = is_req && (read_shared || read_unique || atomic);
+  assign p2_read         = (is_req && (read_shared || read_unique || atomic)) || io_mem;
   assign fill_read       = a_fill && is_req && !clean_unique;
   assign atomic_read     = a_atomic && (hit || !fenced);
-  assign uses_read       = a_shared || (a_inval && read_unique) || fill_read || atomic_read;
+  assign other_read      = atomic_read || io_data;
+  assign uses_read       = a_shared || (a_inval && read_unique) || fill_read || other_read;
   assign read_done       = rd_done && rd_done_tid == req_tid;
   assign keep_read       = p2_read && ((decided && uses_read) || claimed);
-  assign read_reset      = is_req && replay;
+  assign read_reset      = (is_req || is_io) && replay;
   assign req_late        = clean_unique && (a_inval || a_fill);
   assign inst_late       = a_fill && inst_clean_unique;
   assign late_read       = decided && (is_inst ? inst_late : req_late);
@@ -304,11 +379,12 @@ module hk_race_decide
 
   // ---- Progress set-up -----------------------------------------------------
   assign set_req         = decided;
-  assign set_recall      = decided && (is_inst || vic_job);
+  assign set_recall      = (decided && (is_inst || vic_job)) || walk_now || wrec_go || wrec_end;
   assign recall_tid      = vic_tid;
-  assign recall_job      = vic_job;
-  assign plan_need_data  = a_shared || a_inval || a_fill || atomic_read;
-  assign plan_acks       = hit_job && !a_forward;
+  assign recall_job      = vic_job || walk_now || wrec_go;
+  assign owner_error     = decided && a_error;
+  assign plan_need_data  = a_shared || a_inval || a_fill || atomic_read || io_data;
+  assign plan_acks       = (hit_job && !a_forward) || io_job;
   assign plan_fwd        = a_forward;
   assign plan_fwd_data   = a_forward && read_shared;
   assign plan_comp_ack   = miss || (is_read && !a_error);
@@ -320,7 +396,10 @@ module hk_race_decide
   assign plan_poison     = a_poison;
   assign plan_exec       = a_atomic;
   assign plan_exec_fail  = a_atomic && !hit && fenced;
-  assign plan_snp_post   = !a_atomic;
+  assign plan_snp_post   = !a_atomic && !is_io;
+  assign plan_io         = is_io;
+  assign plan_io_merge   = io_write && !io_fail;
+  assign plan_io_fail    = io_fail;
 
   always_comb begin
     if (a_drop && write_back) plan_send_op = OP_COMP_DBID;

@@ -54,13 +54,15 @@ module hk_snoop
   endfunction
 
   // peer is the requester: the agent a forward names, or the one an
-  // invalidation leaves out.
+  // invalidation leaves out. Only forwards carry it.
   function automatic job_info_t make_info(snp_kind_e kind, line_t line, agent_t peer, txn_t txn);
+    logic fwd;
     job_info_t info;
+    fwd          = kind inside {SNP_FWD_S, SNP_FWD_U};
     info.kind    = kind;
     info.line    = line;
-    info.fwd_id  = (kind == SNP_INV) ? '0 : peer;
-    info.fwd_txn = (kind == SNP_INV) ? '0 : txn;
+    info.fwd_id  = fwd ? peer : '0;
+    info.fwd_txn = fwd ? txn : '0;
     return info;
   endfunction
 
@@ -74,7 +76,7 @@ module hk_snoop
   assign job_code.kind    = job.kind;
   assign job_code.targets = job.targets;
   assign job_code.skip    = job.skip;
-  assign job_peer         = (job.kind == SNP_INV) ? job.skip_id : job.fwd_id;
+  assign job_peer         = (job.kind inside {SNP_FWD_S, SNP_FWD_U}) ? job.fwd_id : job.skip_id;
   assign job_targets      = sh_targets(job.targets, job.skip, job.skip_id);
 
   assign job_live         = job.valid && !sh_empty(job.targets);

@@ -65,8 +65,6 @@ module hk_top
     input  logic                 mem_ruser,
 
     // ---- I/O slave, AXI4 ----------------------------------------------------
-    // The I/O and maintenance units are not built, so their inputs are unread.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 io_awvalid,
     output logic                 io_awready,
     input  logic  [ IO_ID_W-1:0] io_awid,
@@ -74,9 +72,13 @@ module hk_top
     input  logic  [         7:0] io_awlen,
     input  logic  [         2:0] io_awsize,
     input  logic  [         1:0] io_awburst,
+    // Exclusives are served as normal accesses, cache and protection are
+    // ignored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 io_awlock,
     input  logic  [         3:0] io_awcache,
     input  logic  [         2:0] io_awprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 io_wvalid,
     output logic                 io_wready,
     input  beat_t                io_wdata,
@@ -93,9 +95,13 @@ module hk_top
     input  logic  [         7:0] io_arlen,
     input  logic  [         2:0] io_arsize,
     input  logic  [         1:0] io_arburst,
+    // Exclusives are served as normal accesses, cache and protection are
+    // ignored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 io_arlock,
     input  logic  [         3:0] io_arcache,
     input  logic  [         2:0] io_arprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                 io_rvalid,
     input  logic                 io_rready,
     output logic  [ IO_ID_W-1:0] io_rid,
@@ -113,7 +119,6 @@ module hk_top
     output logic        apb_pready,
     output logic        apb_pslverr,
     output logic        irq
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ---- Unit connections -----------------------------------------------------
@@ -138,6 +143,18 @@ module hk_top
   hk_dbuf_rd_if dbuf_rd_out_bus ();
   hk_dbuf_rd_if dbuf_rd_mem_bus ();
   hk_dbuf_rd_if dbuf_rd_atom_bus ();
+  hk_io_trk_if io_trk_bus ();
+  hk_ioev_if io_race_bus ();
+  hk_dbuf_wr_if dbuf_wr_io_bus ();
+  hk_dbuf_rd_if dbuf_rd_io_bus ();
+  hk_maint_if maint_bus ();
+  hk_drain_if drain_bus ();
+  hk_err_if err_corr_bus ();
+  hk_err_if err_fence_bus ();
+  hk_err_if err_mem_bus ();
+  hk_err_if err_in_bus ();
+  hk_err_if err_owner_bus ();
+  hk_err_if err_stray_bus ();
 
   logic init_done;
   logic alloc_valid;
@@ -156,7 +173,8 @@ module hk_top
       .in_crd_rtn(lnk_in_crd_rtn),
       .req       (req_bus.src),
       .evt       (evt_bus.src),
-      .dbuf_wr   (dbuf_wr_in_bus.src)
+      .dbuf_wr   (dbuf_wr_in_bus.src),
+      .err       (err_in_bus.src)
   );
 
   // ---- Trackers and Retry -----------------------------------------------------
@@ -168,6 +186,7 @@ module hk_top
       .busy       (busy_bus.trk),
       .trk        (trk_bus.trk),
       .atom       (atom_bus.trk),
+      .io         (io_trk_bus.trk),
       .rsp_out    (rsp_retry_bus.src),
       .alloc_valid(alloc_valid),
       .alloc_tid  (alloc_tid)
@@ -182,6 +201,9 @@ module hk_top
       .decide   (decide_bus.pipe),
       .commit   (commit_bus.pipe),
       .mem      (mem_bus.pipe),
+      .maint    (maint_bus.pipe),
+      .err_corr (err_corr_bus.src),
+      .err_fence(err_fence_bus.src),
       .init_done(init_done)
   );
 
@@ -198,7 +220,11 @@ module hk_top
       .rsp_out    (rsp_race_bus.src),
       .dat_out    (dat_race_bus.src),
       .mem        (mem_bus.race),
-      .atom       (atom_bus.race)
+      .atom       (atom_bus.race),
+      .io         (io_race_bus.race),
+      .maint      (maint_bus.race),
+      .err_owner  (err_owner_bus.src),
+      .err_out    (err_stray_bus.src)
   );
 
   // ---- Snoops -------------------------------------------------------------------
@@ -215,8 +241,11 @@ module hk_top
       .clk    (clk),
       .rst_n  (rst_n),
       .cmd    (mem_bus.mem),
+      .trk    (trk_bus.mem),
       .dbuf_wr(dbuf_wr_mem_bus.src),
       .dbuf_rd(dbuf_rd_mem_bus.src),
+      .err    (err_mem_bus.src),
+      .drain  (drain_bus.src),
       .awvalid(mem_awvalid),
       .awready(mem_awready),
       .awid   (mem_awid),
@@ -265,9 +294,11 @@ module hk_top
       .wr_in     (dbuf_wr_in_bus.dst),
       .wr_mem    (dbuf_wr_mem_bus.dst),
       .wr_atom   (dbuf_wr_atom_bus.dst),
+      .wr_io     (dbuf_wr_io_bus.dst),
       .rd_out    (dbuf_rd_out_bus.dst),
       .rd_mem    (dbuf_rd_mem_bus.dst),
-      .rd_atom   (dbuf_rd_atom_bus.dst)
+      .rd_atom   (dbuf_rd_atom_bus.dst),
+      .rd_io     (dbuf_rd_io_bus.dst)
   );
 
   // ---- Far atomics --------------------------------------------------------------
@@ -297,23 +328,72 @@ module hk_top
       .out_crd_rtn(lnk_out_crd_rtn)
   );
 
-  // ---- I/O slave and maintenance port ----------------------------------------------
-  // The I/O and maintenance units are not built yet: the slave accepts nothing
-  // and every APB access completes with PSLVERR.
-  assign io_awready  = 1'b0;
-  assign io_wready   = 1'b0;
-  assign io_bvalid   = 1'b0;
-  assign io_bid      = '0;
-  assign io_bresp    = 2'b00;
-  assign io_arready  = 1'b0;
-  assign io_rvalid   = 1'b0;
-  assign io_rid      = '0;
-  assign io_rdata    = '0;
-  assign io_rresp    = 2'b00;
-  assign io_rlast    = 1'b0;
-  assign apb_prdata  = '0;
-  assign apb_pready  = 1'b1;
-  assign apb_pslverr = 1'b1;
-  assign irq         = 1'b0;
+  // ---- I/O slave ----------------------------------------------------------------
+  hk_io #(
+      .IO_ID_W(IO_ID_W)
+  ) u_io (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slice_id (slice_id),
+      .init_done(init_done),
+      .trk      (io_trk_bus.io),
+      .race     (io_race_bus.io),
+      .dbuf_wr  (dbuf_wr_io_bus.src),
+      .dbuf_rd  (dbuf_rd_io_bus.src),
+      .awvalid  (io_awvalid),
+      .awready  (io_awready),
+      .awid     (io_awid),
+      .awaddr   (io_awaddr),
+      .awlen    (io_awlen),
+      .awsize   (io_awsize),
+      .awburst  (io_awburst),
+      .wvalid   (io_wvalid),
+      .wready   (io_wready),
+      .wdata    (io_wdata),
+      .wstrb    (io_wstrb),
+      .wlast    (io_wlast),
+      .bvalid   (io_bvalid),
+      .bready   (io_bready),
+      .bid      (io_bid),
+      .bresp    (io_bresp),
+      .arvalid  (io_arvalid),
+      .arready  (io_arready),
+      .arid     (io_arid),
+      .araddr   (io_araddr),
+      .arlen    (io_arlen),
+      .arsize   (io_arsize),
+      .arburst  (io_arburst),
+      .rvalid   (io_rvalid),
+      .rready   (io_rready),
+      .rid      (io_rid),
+      .rdata    (io_rdata),
+      .rresp    (io_rresp),
+      .rlast    (io_rlast)
+  );
+
+  // ---- Maintenance port -------------------------------------------------------------
+  hk_maint u_maint (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slice_id (slice_id),
+      .psel     (apb_psel),
+      .penable  (apb_penable),
+      .pwrite   (apb_pwrite),
+      .paddr    (apb_paddr),
+      .pwdata   (apb_pwdata),
+      .prdata   (apb_prdata),
+      .pready   (apb_pready),
+      .pslverr  (apb_pslverr),
+      .irq      (irq),
+      .walk     (maint_bus.maint),
+      .drain    (drain_bus.dst),
+      .err_corr (err_corr_bus.dst),
+      .err_fence(err_fence_bus.dst),
+      .err_mem  (err_mem_bus.dst),
+      .err_in   (err_in_bus.dst),
+      .err_owner(err_owner_bus.dst),
+      .err_stray(err_stray_bus.dst)
+  );
+
 
 endmodule

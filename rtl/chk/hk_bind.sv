@@ -62,8 +62,11 @@ bind hk_mem hk_mem_chk u_chk (
     .queue_pop  (u_rd.pop),
     .rd0_valid  (cmd.rd0_valid),
     .rd0_tid    (cmd.rd0_tid),
+    .rd0_line   (cmd.rd0_line),
     .rd1_valid  (cmd.rd1_valid),
     .rd1_tid    (cmd.rd1_tid),
+    .rd1_line   (cmd.rd1_line),
+    .trk_line   (trk.ent_line),
     .drop_valid (cmd.drop_valid),
     .drop_tid   (cmd.drop_tid),
     .rd_done    (cmd.rd_done),
@@ -102,4 +105,28 @@ bind hk_retry hk_retry_chk u_chk (.*);
 bind hk_race hk_race_chk u_chk (
     .*,
     .ack_load_cnt(trk.ack_cnt)
+);
+
+bind hk_io hk_io_chk #(
+    .IO_ID_W(IO_ID_W)
+) u_chk (
+    .*,
+    .w_last_exp(u_wr.w_last)
+);
+
+bind hk_maint hk_maint_chk u_chk (
+    .*,
+    .pass_valid (walk.valid),
+    .pass_take  (walk.take),
+    .walk_busy  (walk_status[0]),
+    .walk_done  (walk_status[1]),
+    .walk_offer (u_walk.state == u_walk.WS_OFFER || scrub_valid),
+    .walk_result(u_walk.state == u_walk.WS_RESULT),
+    .walk_idle  (u_walk.state == u_walk.WS_IDLE),
+    .walk_drain (u_walk.state == u_walk.WS_DRAIN),
+    .res_q      (u_walk.res_q),
+    .walk_trk   (u_walk.walk_trk),
+    .drain_wait (u_walk.drain_wait),
+    .wb_pending (drain.pending),
+    .skip       (u_walk.skip)
 );

@@ -128,7 +128,7 @@ module hk_race_chk
 
   a_kind_built :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid |-> dec_kind inside {LK_REQ, LK_INSTALL})
+      dec_valid |-> dec_kind inside {LK_REQ, LK_INSTALL, LK_IO})
   else $error("hk_race: operation kind %0d is not handled", dec_kind);
 
   a_install_miss :
@@ -149,9 +149,9 @@ module hk_race_chk
       snp_valid && snp_kind != SNP_INV |->
       sh_count(
       snp_targets
-  ) == ack_cnt_t'(1) && !snp_skip && !sh_has(
+  ) == ack_cnt_t'(1) && !snp_skip && (snp_kind == SNP_COPY || !sh_has(
       snp_targets, snp_fwd_id
-  ))
+  )))
   else $error("hk_race: forward to several agents or to the requester");
 
   a_skip_coarse :

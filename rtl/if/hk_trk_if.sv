@@ -3,8 +3,8 @@
 // ============================================================================
 
 // Entry view (tracker to race and hk_snoop): the request fields of every
-// tracker entry. kind_recall marks a recall tracker. Operations (race to
-// tracker), each at most one per cycle unless noted:
+// tracker entry. hk_mem reads the lines of trackers with a queued read.
+// Operations (race to tracker), each at most one per cycle unless noted:
 //   hold     record that tid holds way hold_way of set hold_set (P5)
 //   recall   allocate a recall tracker for rc_line in the same cycle; the
 //            tracker searches its CAM for rc_line and answers rc_ok with
@@ -12,6 +12,10 @@
 //   claim    tid claims way cl_way of set cl_set, held by line cl_line: queue
 //            a recall tracker on cl_line directly behind its active
 //            transaction, with an install pass for tid; cl_ok = 0 means replay
+//   walk     allocate a recall tracker for wk_line for a maintenance walk:
+//            at once when no tracker holds the line (wk_ok, wk_queued = 0),
+//            or queued directly behind the line's active transaction
+//            (wk_queued), with an MNT_RECALL pass at the head; rc_tid names it
 //   park     tid waits for a claim in its set to resolve, then looks up again
 //   replay   tid looks up again
 //   install  the install pass of recall tracker tid has written the entry of
@@ -24,7 +28,6 @@ interface hk_trk_if;
 
   // Entry view
   tid_mask_t       ent_valid;
-  tid_mask_t       ent_recall;
   line_t           ent_line       [NUM_TRK];
   opcode_e         ent_opcode     [NUM_TRK];
   agent_t          ent_src        [NUM_TRK];
@@ -52,6 +55,12 @@ interface hk_trk_if;
   line_t           cl_line;
   logic            cl_ok;
 
+  // Walk recalls
+  logic            wk_valid;
+  line_t           wk_line;
+  logic            wk_ok;
+  logic            wk_queued;
+
   // Parking, replay, install pass
   logic            park_valid;
   tid_t            park_tid;
@@ -75,7 +84,6 @@ interface hk_trk_if;
 
   modport trk(
       output ent_valid,
-      output ent_recall,
       output ent_line,
       output ent_opcode,
       output ent_src,
@@ -96,6 +104,10 @@ interface hk_trk_if;
       input cl_way,
       input cl_line,
       output cl_ok,
+      input wk_valid,
+      input wk_line,
+      output wk_ok,
+      output wk_queued,
       input park_valid,
       input park_tid,
       input replay_valid,
@@ -114,7 +126,6 @@ interface hk_trk_if;
   );
   modport race(
       input ent_valid,
-      input ent_recall,
       input ent_line,
       input ent_opcode,
       input ent_src,
@@ -135,6 +146,10 @@ interface hk_trk_if;
       output cl_way,
       output cl_line,
       input cl_ok,
+      output wk_valid,
+      output wk_line,
+      input wk_ok,
+      input wk_queued,
       output park_valid,
       output park_tid,
       output replay_valid,
@@ -152,4 +167,5 @@ interface hk_trk_if;
       input ack_zero
   );
   modport snp(input ent_line, input ent_src, input ent_txn);
+  modport mem(input ent_line);
 endinterface

@@ -40,46 +40,51 @@ Synthesis
 Both variants of the full design are synthesized by ``make synth``, one run
 each (``make synth-fm32`` and ``make synth-lp64``), for the ASAP7 slow corner
 (RVT cells, the fakeram7 macros as black boxes) at 425 MHz (2,353 ps), with the
-constraints of ``syn/hk_top.sdc``. The two runs took under three minutes
-together. The table below gives the figures of both.
+constraints of ``syn/hk_top.sdc``. The table below gives the figures of both,
+with the I/O and maintenance units built.
 
 .. table:: Synthesis, slow corner
 
-   ==================================================  ===================  ===================
-   Figure                                              FM32                 LP64
-   ==================================================  ===================  ===================
-   Cells                                               212,840              220,924
-   Registers                                           52,486               54,242
-   Area (square micrometres)                           124,584              125,653
-   Area of the macros (square micrometres)             95,647               95,647
-   Clock at the layout estimate                        Met, 2 ps to spare   Met, 7 ps to spare
-   Spare time of a build for speed (estimate)          736 ps               757 ps
-   Worst endpoint before repair (ideal clock,          -640 ps              -349 ps
+   ==================================================  ======================  ======================
+   Figure                                              FM32                    LP64
+   ==================================================  ======================  ======================
+   Cells                                               284,385                 290,249
+   Registers                                           70,456                  72,236
+   Area (square micrometres)                           134,061                 135,004
+   Area of the macros (square micrometres)             95,647                  95,647
+   Clock at the layout estimate                        Missed by 127 ps        Missed by 93 ps
+   Worst endpoint before repair (ideal clock,          -617 ps                 -752 ps
    wires by fan-out)
-   ==================================================  ===================  ===================
+   ==================================================  ======================  ======================
 
 Both variants use the same macros: 32 fakeram7_256x256 for the filter, four
 fakeram7_64x256 for the data buffer and one for the atomic operands. An LP64
-filter row holds three 72-bit ways in 216 of its 256 bits.
+filter row holds three 72-bit ways in 216 of its 256 bits. Synthesis trades
+any spare time for area, so the slack at the layout estimate is near zero
+whenever the clock is met, and the spare time of a build for speed is reported
+only then.
 
-Synthesis trades any spare time for area, so the slack at the layout estimate
-is always near zero when the clock is met. The speed-build figure is the
-better measure of margin. Before the timing changes of this release it was
-477 ps, and the worst endpoints before repair were at -894 ps.
+In both variants the clock is missed at the layout estimate on the path from
+the maintenance walk's range bounds to its line-mode register. The next
+latest paths run in FM32 from the write buffer's fill head into the I/O write
+collection RAM, and in LP64 through the atomic adder and from the P5 decision
+into the snoop unit's last-target flag.
 
-Against the FM32 build before the LP64 work (223,475 cells, 55,996 registers,
-126,140 square micrometres, 734 ps in a build for speed), the FM32 build has
-10,635 fewer cells and 3,510 fewer registers, mainly because the snoop job
-store no longer copies the line and txn that its tracker holds. Its worst
-endpoint before repair went from -412 ps to -640 ps. That endpoint and the
-next three lie in hk_mem_rd, whose logic the LP64 work did not change. The
-figure moves by some 200 ps between runs of designs that differ only in other
-units (it was -575 ps and -551 ps in two intermediate versions of this work,
-each with a different worst path), so it measures how much the synthesis
-leaves to repair rather than a property of one path.
+The LP64 work was measured on its own before the I/O and maintenance units
+were merged. There the FM32 build had 212,840 cells, 52,486 registers and
+124,584 square micrometres, against 223,475 cells, 55,996 registers and
+126,140 square micrometres before it, mainly because the snoop job store no
+longer copies the line and txn that its tracker holds. It met the clock with
+736 ps to spare in a build for speed (734 ps before). The LP64 build had
+220,924 cells, 54,242 registers and 125,653 square micrometres, and 757 ps to
+spare. The worst endpoint before repair moved from -412 ps to -640 ps in FM32
+(-349 ps in LP64), on paths in hk_mem_rd whose logic the LP64 work did not
+change. That figure moved by some 200 ps between runs of designs that differed
+only in other units, so it measures how much synthesis leaves to repair rather
+than a property of one path.
 
-The worst paths before repair are the table below, four per variant. None has
-been through placement, so the release's layout run (``make pnr``, not run
+The worst paths before repair are the table below, three per variant. None
+has been through placement, so the release's layout run (``make pnr``, not run
 yet) decides whether they close.
 
 .. table:: Worst paths before repair
@@ -87,19 +92,14 @@ yet) decides whether they close.
    =======  ==============================================================  ==========
    Variant  Path                                                            Slack (ps)
    =======  ==============================================================  ==========
-   FM32     hk_mem_rd pipeline read to the wait queue count                 -640
-   FM32     hk_mem_rd late read tracker to the wait queue entries           -554
-   FM32     hk_mem_rd pipeline read to the tracker line table               -416
-   FM32     hk_atomic result head to the hk_dbuf read pipeline              -352
-   LP64     hk_mem_rd late read tracker to the wait queue entries           -349
-   LP64     Memory AWREADY to the write buffer issue candidate              -343
-   LP64     hk_snoop store select to its round-robin pointer                -256
-   LP64     Tracker valid bits through the P5 recall to the hk_snoop store  -255
+   FM32     Free general tracker count to the tracker wait-list links       -617
+   FM32     Free general tracker count through the P5 recall to the         -569
+            hk_snoop store select
+   FM32     hk_race I/O start pick, round-robin pointer to itself           -548
+   LP64     hk_mem_rd read data head to the hk_dbuf line poison             -752
+   LP64     Maintenance walk line to its state register                     -535
+   LP64     Grant reservation count to the tracker wait-list tails          -506
    =======  ==============================================================  ==========
-
-At the layout estimate the latest paths of both variants run through the
-atomic adder, and in FM32 next from the pipeline read into the memory read
-queue count and through the P3 tag compare.
 
 Verification
 ============
@@ -175,9 +175,10 @@ a weakness found by review, with its reason.
         agent that breaks the protocol sends one.
    7    The formal proofs, the coverage measurement and the layout (``make pnr``) are not
         done in this release.
-   8    Before repair, the worst endpoints of ``make synth`` are at -640 ps in FM32 and
-        -349 ps in LP64, in the memory read queue of hk_mem_rd (section 2). The figure moves
-        by some 200 ps between runs of designs that differ only in other units.
+   8    With the I/O and maintenance units built, ``make synth`` misses the clock at the
+        layout estimate, by 127 ps in FM32 and 93 ps in LP64, on the maintenance walk's path
+        from its range bounds to its line-mode register. Before repair the worst endpoints
+        are at -617 ps in FM32 and -752 ps in LP64 (section 2).
    9    The reference model matches a memory write with the oldest queued poisoned write of its
         line. When the write buffer merges two poisoned writes, it can report a write that
         never reached memory. ``top/mem_errors`` passes on its listed seeds, but other seeds

@@ -58,58 +58,11 @@ corner (RVT cells, the fakeram7 macros as black boxes) at 425 MHz (2,353 ps),
 with the constraints of ``syn/hk_top.sdc``. The table below gives the figures
 of that run, beside those of the previous release.
 
-.. table:: Synthesis, FM32, slow corner
+.. table:: Synthesis, slow corner
 
    ==================================================  ======================  ======================
    Figure                                              This release            Previous release
-   ==================================================  ======================  ======================
-   Cells                                               219,863                 223,475
-   Registers                                           54,668                  55,996
-   Area, square micrometres                            125,493, of which       126,140, of which
-                                                       95,647 are macros       95,647 are macros
-   Clock at the layout estimate                        Met, 8 ps to spare      Met, 7 ps to spare
-   Spare time of a build for speed (estimate)          734 ps                  734 ps
-   Worst endpoint before repair (ideal clock,          -426 ps                 -412 ps
-   wires by fan-out)
-   ==================================================  ======================  ======================
-
-The macros are 32 fakeram7_256x256 (filter), 4 fakeram7_64x256 (data buffer)
-and 1 fakeram7_64x256 (atomic operands). Synthesis trades any spare time for
-area, so the slack at the layout estimate is always near zero when the clock
-is met. The speed-build figure is the better measure of margin.
-
-The previous release's worst paths before repair were the round-robin picks of
-the hk_race send queues (-412 ps) and the P5 recall search into the tracker
-phase registers (-396 ps). In this release each send queue keeps a registered
-winner for every group of eight trackers and picks among the winners, which
-adds a cycle to every Comp, CompData, memory post and atomic start. The
-trackers search the victim line in P4, as the pipeline chooses it, and
-register the result, and holds, replays, parks and install ends reach the
-trackers a cycle after P5. Neither path is among the ten worst endpoints of
-this run. All ten are the tracker's wait-list links, reached from a release
-through the request allocation, as the table below gives.
-
-.. table:: Worst paths before repair
-
-   ==============================================================  ==========
-   Path                                                            Slack (ps)
-   ==============================================================  ==========
-   hk_race release to hk_tracker wait-list links (``next_q``)      -426
-   ==============================================================  ==========
-
-The endpoints before repair depend on which cells the area trade shrinks.
-Runs of intermediate versions of this release, made with the same synthesis
-commands, gave worst endpoints between -348 and -786 ps on other paths: the
-tracker phase and hold registers from the P5 decision, hk_snoop's job store
-pick, the memory read queue and the filter RAM address. Their speed-build
-figures stayed between 734 and 745 ps. The margin of each
-path before layout is therefore not shown by these figures. None has been
-through placement, so the release's layout run (``make pnr``, not run yet)
-decides whether they close.
-
-At the layout estimate the latest path runs from the memory read queue head
-to the write buffer RAM.
-
+   ==================================================  ======================  ===============
 Verification
 ============
 
@@ -122,9 +75,9 @@ gives what each one covers and its result on this release.
    Target            Content and result
    ================  ==================================================================================
    ``make lint``     Verilator ``-Wall`` with and without the bound checkers, and slang, on the FM32
-                     build. No warning; each waiver in the source carries its reason
-   ``make elab``     The synthesis tool's lint of the whole design with the chip rules: no latch, loop,
-                     undriven or multiply driven net
+                     and LP64 builds. No warning; each waiver in the source carries its reason
+   ``make elab``     The synthesis tool's lint of the whole design with the chip rules, on both
+                     builds: no latch, loop, undriven or multiply driven net
    ``make test``     The unit testbenches of hk_tracker with hk_retry and of hk_dir_pipe, and the
                      top-level testbench against the C reference model, on fixed seeds under Verilator,
                      with a subset also under the second simulator. Seven tests fail and are
@@ -194,7 +147,7 @@ a weakness found by review, with its reason.
         line. When the write buffer merges two poisoned writes, it can report a write that
         never reached memory. ``top/mem_errors`` passes on its listed seeds, but other seeds
         can fail this way.
-   11   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
+   10   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
    12   The I/O unit's own checker fires in ``top/io_random`` (seeds 1 to 3),

@@ -9,9 +9,11 @@ module hk_race_check
     input logic rst_n,
 
     // ---- Snoop jobs ----------------------------------------------------------
-    input logic       job_valid,
-    input tid_t       job_tid,
-    input agent_vec_t job_targets,
+    input logic     job_valid,
+    input tid_t     job_tid,
+    input sharers_t job_targets,
+    input logic     job_skip,
+    input agent_t   job_skip_id,
 
     // ---- Tracker expectations ------------------------------------------------
     input agent_t    ent_src    [NUM_TRK],
@@ -40,9 +42,7 @@ module hk_race_check
     output err_rec_t err_rec
 );
 
-  localparam int GROUP_SIZE = NUM_AGENTS / NUM_GROUPS;
-  localparam int GROUP_SHIFT = $clog2(GROUP_SIZE);
-  localparam int GROUP_IDX_W = $clog2(NUM_GROUPS);
+  // Group geometry comes from the package's sharer helpers
   localparam int CODE_W = 8;
 
   typedef logic [NUM_GROUPS-1:0] group_mask_t;
@@ -55,9 +55,13 @@ module hk_race_check
   // ---- Snoop targets -------------------------------------------------------
   // Each tracker keeps the agent of a job with one target, or the groups of
   // the agents of a job with several. The record is written the cycle after
-  // the job, well before the first answer can arrive.
+  // the job, well before the first answer can arrive. The job's compact
+  // targets are expanded after their register.
   logic        job_q;
   tid_t        job_tid_q;
+  sharers_t    job_code_q;
+  logic        job_skip_q;
+  agent_t      job_skip_id_q;
   agent_vec_t  job_targets_q;
   logic        job_single;
   agent_t      job_agent;
@@ -69,13 +73,19 @@ module hk_race_check
     if (!rst_n) begin
       job_q         <= 1'b0;
       job_tid_q     <= '0;
-      job_targets_q <= '0;
+      job_code_q    <= '0;
+      job_skip_q    <= 1'b0;
+      job_skip_id_q <= '0;
     end else begin
       job_q         <= job_valid;
       job_tid_q     <= job_tid;
-      job_targets_q <= job_targets;
+      job_code_q    <= job_targets;
+      job_skip_q    <= job_skip;
+      job_skip_id_q <= job_skip_id;
     end
   end
+
+  assign job_targets_q = sh_targets(job_code_q, job_skip_q, job_skip_id_q);
 
   assign job_single = (job_targets_q & (job_targets_q - agent_vec_t'(1))) == '0;
 

@@ -2,8 +2,8 @@
 // hk_trk_if.sv  Transaction control between hk_race and hk_tracker
 // ============================================================================
 
-// Entry view (tracker to race): the request fields of every tracker entry.
-// hk_mem reads the lines of trackers with a queued read.
+// Entry view (tracker to race and hk_snoop): the request fields of every
+// tracker entry. hk_mem reads the lines of trackers with a queued read.
 // Operations (race to tracker), each at most one per cycle unless noted.
 // hold, park, replay and install arrive a cycle after the P5 decision:
 //   hold     record that tid holds way hold_way of set hold_set
@@ -168,5 +168,6 @@ interface hk_trk_if;
       output ack_dec_tid,
       input ack_zero
   );
+  modport snp(input ent_line, input ent_src, input ent_txn);
   modport mem(input ent_line);
 endinterface

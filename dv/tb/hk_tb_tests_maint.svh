@@ -84,7 +84,8 @@ task automatic walk_start(bit [31:0] cmd, longint first, longint last);
 endtask
 
 task automatic walk_finish(int limit, output bit [31:0] status);
-  int started;
+  int        started;
+  bit [31:0] recalls;
   started = cycle;
   forever begin
     apb_read(R_WALK_STATUS, status);
@@ -95,8 +96,17 @@ task automatic walk_finish(int limit, output bit [31:0] status);
   end
   if (status[0]) fail($sformatf("walk status %08h has BUSY and DONE", status));
   model_add(hkm_maint_walk_done(cycle - 1, int'(status[2]), int'(status[3])));
-  $display("tb_top: walk op %0d done in %0d cycles, status %08h, %0d walk recalls", status[5:4],
-           cycle - started, status, hkm_maint_count(1));
+
+  // Every recall the model saw was started or queued by the walk
+  apb_read(R_WALK_RECALLS, recalls);
+  if (longint'(recalls[23:0]) < hkm_maint_count(1))
+    log_fault(
+        $sformatf(
+        "WALK_RECALLS %0d below the %0d walk recalls committed", recalls[23:0], hkm_maint_count(1)
+        ));
+  $display(
+      "tb_top: walk op %0d done in %0d cycles, status %08h, %0d walk recalls, WALK_RECALLS %0d",
+      status[5:4], cycle - started, status, hkm_maint_count(1), recalls[23:0]);
 endtask
 
 // ---- Error log ---------------------------------------------------------------------------------

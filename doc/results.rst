@@ -23,11 +23,11 @@ figures of the FM32 build with the test that measured each one.
    Header accepted to memory read issued           7 cycles    3         top/latency
    Header accepted to first snoop at the port      7 cycles    7         top/latency
    Header accepted to first forwarding snoop       7 cycles    7         top/latency
-   Completions a request waits behind after its    32          30        top/fairness
+   Completions a request waits behind after its    32          31        top/fairness
    first Retry, all agents ReadUnique one line
    AXI read data busy, streaming cold misses       90%         100%      top/stream
    AXI read data busy, warm streaming              90%         66%       top/stream (missed)
-   AXI read data busy, overload past 56 misses     90%         49%       top/stream (missed)
+   AXI read data busy, overload past 56 misses     90%         50%       top/stream (missed)
    ==============================================  ==========  ========  =====================
 
 The warm and overload figures are not targets of the requirements, which set
@@ -140,7 +140,7 @@ a weakness found by review, with its reason.
    1    Warm streaming reaches 66% AXI read data busy (``top/stream``). Once agents evict,
         every miss needs three or four flits on each one-flit link, which caps read data at
         67% or 50%. One header per cycle is required, so the design is not changed.
-   2    Overload past 56 outstanding misses reaches 49% (``top/stream``). Each retried
+   2    Overload past 56 outstanding misses reaches 50% (``top/stream``). Each retried
         request costs a Retry and a CreditGrant on the outbound link.
    3    The LP64 variant is not built. The package selects it, but the pointer and coarse
         sharer encoding is not written, so the tests of the LP64 testbench build (``top64``)

@@ -95,7 +95,7 @@ bind hk_race hk_race_chk u_chk (.*);
 bind hk_maint hk_maint_chk u_chk (
     .*,
     .pass_valid (walk.valid),
-    .pass_take  (walk.take),
+    .pass_take  (walk_take),
     .walk_busy  (walk_status[0]),
     .walk_done  (walk_status[1]),
     .walk_offer (u_walk.state == u_walk.WS_OFFER || scrub_valid),

@@ -41,7 +41,15 @@ module hk_dir_pipe_chk
     input logic                     race_replay,
     input logic                     commit_valid,
     input way_t                     p6_wr_way,
-    input dir_entry_t               p6_wr_entry
+    input dir_entry_t               p6_wr_entry,
+    input logic                     m_valid,
+    input logic                     m_take,
+    input logic                     m_ready,
+    input logic                     m_urgent,
+    input logic                     walk_pass,
+    input way_mask_t                walk_candidates,
+    input way_mask_t                p4_shared,
+    input way_mask_t                p4_exclusive
 );
 
   localparam int FLIGHT = 5;
@@ -54,7 +62,12 @@ module hk_dir_pipe_chk
 
   // ---- Arbitration ---------------------------------------------------------
   a_one_grant :
-  assert property (!(q_take && n_take));
+  assert property ($onehot0({q_take, n_take, m_take}));
+  a_m_grant_valid :
+  assert property (m_take |-> m_valid && m_ready);
+  a_m_slot_bound :
+  assert property (m_urgent && m_ready |-> m_take)
+  else $error("maintenance pass waited past its slot bound");
   a_q_grant_valid :
   assert property (q_take |-> q_valid);
   a_n_grant_valid :
@@ -110,14 +123,22 @@ module hk_dir_pipe_chk
   assert property (p4_valid |-> $onehot0(p4_match));
   a_hit_readable :
   assert property (p4_valid |-> (p4_match & p4_uncorrectable) == '0);
+  a_walk_choice :
+  assert property (p4_valid && walk_pass && alloc_kind == ALLOC_VICTIM |-> $onehot(
+      alloc_select
+  ) && (alloc_select & walk_candidates &
+        (p4_shared | p4_exclusive) & ~p4_uncorrectable & ~p4_op.skip) != '0);
+  a_walk_none :
+  assert property (p4_valid && walk_pass |-> alloc_kind inside {ALLOC_VICTIM, ALLOC_NONE});
   a_alloc_usable :
-  assert property (p4_valid && p4_op.kind != LK_INSTALL
+  assert property (p4_valid && p4_op.kind != LK_INSTALL && !walk_pass
                    && (alloc_kind == ALLOC_EMPTY || alloc_kind == ALLOC_VICTIM)
                    |-> $onehot(
       alloc_select
   ) && (alloc_select & (p4_busy | p4_claimed | p4_uncorrectable)) == '0);
   a_claim_held :
-  assert property (p4_valid && p4_op.kind != LK_INSTALL && alloc_kind == ALLOC_CLAIM |-> $onehot(
+  assert property (p4_valid && p4_op.kind != LK_INSTALL && !walk_pass && alloc_kind == ALLOC_CLAIM
+                   |-> $onehot(
       alloc_select
   ) && (alloc_select & p4_busy) != '0 && (alloc_select & (p4_claimed | p4_uncorrectable)) == '0);
   a_none_empty :

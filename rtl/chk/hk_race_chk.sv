@@ -119,7 +119,7 @@ module hk_race_chk
 
   a_kind_built :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid |-> dec_kind inside {LK_REQ, LK_INSTALL})
+      dec_valid |-> dec_kind inside {LK_REQ, LK_INSTALL, LK_MAINT})
   else $error("hk_race: operation kind %0d is not handled", dec_kind);
 
   a_install_miss :

@@ -891,6 +891,11 @@ and clearing sweep, or until reset. Because the stamp is compared for
 equality, a fence that outlives 65,536 FLUSH_DONE writes without a clearing
 sweep may be kept, never cleared early.
 
+A fence takes its stamp when a pass first finds the error, so an upset that
+happened before the FLUSH_DONE write but was found after it also stays fenced.
+To clear every fence, software runs a sweep, flushes the agents, writes
+FLUSH_DONE and then runs a sweep with CLEAR.
+
 ECC scrub
 ---------
 

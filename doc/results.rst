@@ -145,9 +145,12 @@ a weakness found by review, with its reason.
         required 32, so LP64 will miss that target.
    4    The I/O-coherent AXI4 slave is not built. Its ports are present and every ready
         output is low.
-   5    The maintenance unit is not built: no APB registers, error log, interrupt, range
-        clean-and-invalidate, sweep or scrub. A double-bit filter error gives the poisoned
-        response that the requirements ask for, but no log entry.
+   5    The maintenance unit has no tests in ``make test`` yet. Stray and wrong-sender
+        responses (PROTO details 3 and 4) are never logged, because hk_race has no such
+        report yet. A queued walk recall holds its recall tracker from the moment it is
+        queued rather than from when it reaches the head of its line, so a walk over many
+        held lines can hold all 8 reserved trackers while it waits. The P4 range compare
+        and the walk's way choice are not yet timed by ``make synth``.
    6    A response or data message whose htid names a live tracker is taken as that
         tracker's own, whatever its sender (``top/stray_live``, failing). Only an agent
         that breaks the protocol sends one.

@@ -93,12 +93,14 @@ module hk_tracker
   tid_mask_t       wait_m;
   tid_mask_t       ready_m;
   tid_mask_t       parked_m;
+  tid_mask_t       active_m;
 
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       wait_m[i]   = ent_v[i] & (phase_q[i] == PH_WAIT);
       ready_m[i]  = ent_v[i] & (phase_q[i] == PH_READY);
       parked_m[i] = ent_v[i] & (phase_q[i] == PH_PARKED);
+      active_m[i] = ent_v[i] & (phase_q[i] == PH_ACTIVE);
     end
   end
 
@@ -238,11 +240,13 @@ module hk_tracker
   assign cl_ok          = cl_valid & ~trk.rc_valid & cl_head & rec_avail;
 
   // A walk recall starts at once on an idle line, or queues behind the head
-  // exactly as a claim does. A request allocated on an idle line in this cycle
-  // is not in the CAM yet, so it refuses both.
+  // as a claim does. It queues only behind a head that has looked up, which
+  // needs no further tracker, so a queued recall never waits on a miss that
+  // waits for a recall tracker. A request allocated on an idle line in this
+  // cycle is not in the CAM yet, so it refuses both.
   assign wk_hit         = |cam_match | (req_alloc & (req_line == trk.wk_line));
   assign wk_now         = trk.wk_valid & ~wk_hit & rec_avail;
-  assign wk_queue       = trk.wk_valid & cl_head & rec_avail;
+  assign wk_queue       = trk.wk_valid & cl_head & |(head_m & active_m) & rec_avail;
   assign rec_active     = rc_ok | wk_now;
   assign rec_behind     = cl_ok | wk_queue;
   assign rec_alloc      = rec_active | rec_behind;

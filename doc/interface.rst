@@ -836,15 +836,15 @@ per visit. The line's recall then goes one of three ways:
 * The line is not held by a tracker. A recall tracker is allocated, the pass
   writes the way as empty, and the recall tracker sends SnpInv to every holder
   and writes dirty data to memory, as for a filter victim.
-* The line is held by a tracker. A recall tracker is allocated and placed in
-  the line's wait list directly behind the active transaction, ahead of every
-  request already waiting. When it reaches the head, its pass looks the line up
+* The line is held by an active transaction, one that has looked up. A recall
+  tracker is allocated and placed in the line's wait list directly behind the
+  active transaction, ahead of every request already waiting. When it reaches the head, its pass looks the line up
   and, if the filter still holds it, moves the entry into the recall tracker
   and recalls it as above. Otherwise the recall ends with nothing to do.
-* No recall tracker can be allocated, the line's active transaction is being
-  released in that cycle, or the snoop unit cannot take a job. The walk issues
-  the pass again after the next tracker release, or after 16 cycles, whichever
-  comes first.
+* No recall tracker can be allocated, the line's head has not looked up yet
+  or is being released in that cycle, or the snoop unit cannot take a job. The
+  walk issues the pass again after the next tracker release, or after 16
+  cycles, whichever comes first.
 
 A pass that finds no way left to take finishes the set. A walk therefore stays
 on a set until every entry that it must recall has been recalled or has a

@@ -68,7 +68,6 @@ module hk_maint_walk
     OP_SWEEP_LAST = 2'd2
   } last_op_e;
 
-  typedef logic [SET_W:0] set_cursor_t;
   typedef logic [$clog2(RETRY_WAIT+1)-1:0] retry_cnt_t;
 
   // ---- State ------------------------------------------------------------------------
@@ -84,7 +83,7 @@ module hk_maint_walk
   line_t                       hi;
   line_t                       first_line;
   line_t                       cur_line;
-  set_cursor_t                 cur_set;
+  set_t                        cur_set;
   way_mask_t                   skip;
   tid_mask_t                   walk_trk;
   logic        [         15:0] drain_wait;
@@ -124,9 +123,9 @@ module hk_maint_walk
   logic more_lines;
   logic [LINE_W-1:SLICE_W] span;
 
-  assign pass_set   = line_mode ? line_set(cur_line) : cur_set[SET_W-1:0];
+  assign pass_set   = line_mode ? line_set(cur_line) : cur_set;
   assign next_line  = {cur_line[LINE_W-1:SLICE_W] + SLICE_STEP_W'(1), slice_id};
-  assign last_set   = cur_set == set_cursor_t'(NUM_SETS - 1);
+  assign last_set   = cur_set == set_t'(NUM_SETS - 1);
   assign more_lines = next_line <= hi && next_line > cur_line;
   assign span       = hi[LINE_W-1:SLICE_W] - first_line[LINE_W-1:SLICE_W];
 
@@ -247,12 +246,13 @@ module hk_maint_walk
 
         WS_NEXT: begin
           skip <= '0;
+          // The cursor stays on the last set, which WALK_PROGRESS then shows
           if (line_mode) begin
-            cur_line <= next_line;
-            state    <= more_lines ? WS_OFFER : WS_FINISH;
+            if (more_lines) cur_line <= next_line;
+            state <= more_lines ? WS_OFFER : WS_FINISH;
           end else begin
-            cur_set <= cur_set + set_cursor_t'(1);
-            state   <= last_set ? WS_FINISH : WS_OFFER;
+            if (!last_set) cur_set <= cur_set + set_t'(1);
+            state <= last_set ? WS_FINISH : WS_OFFER;
           end
         end
 

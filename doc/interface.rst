@@ -57,7 +57,8 @@ initialization ends.
                        is deasserted
    Memory master       No AR or AW is issued; BREADY and RREADY may be high
    I/O slave           AWREADY, WREADY and ARREADY are low
-   APB                 PREADY is low, so no access completes (section 16)
+   APB                 PREADY is low while rst_n is low. Accesses complete
+                       during the initialization (section 16)
    ==================  =====================================================
 
 The filter holds no usable state after a reset. The agents and the memory

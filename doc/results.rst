@@ -101,8 +101,7 @@ gives what each one covers and its result on this release.
                      undriven or multiply driven net
    ``make test``     The unit testbenches of hk_tracker with hk_retry and of hk_dir_pipe, and the
                      top-level testbench against the C reference model, on fixed seeds under Verilator,
-                     with a subset also under the second simulator. One test fails and is listed
-                     below
+                     with a subset also under the second simulator. Every listed test passes
    ``make mutants``  30 one-line deliberate faults applied to copies of the RTL
                      (``dv/mutants/mutants.tsv``): 25 killed, 2 waived as equivalent,
                      3 open and listed below
@@ -145,30 +144,27 @@ a weakness found by review, with its reason.
         required 32, so LP64 will miss that target.
    4    The I/O-coherent AXI4 slave is not built. Its ports are present and every ready
         output is low.
-   5    The maintenance unit has no tests in ``make test`` yet. Stray and wrong-sender
-        responses (PROTO details 3 and 4) are never logged, because hk_race has no such
-        report yet. A queued walk recall holds its recall tracker from the moment it is
-        queued rather than from when it reaches the head of its line, so a walk over many
-        held lines can hold all 8 reserved trackers while it waits. The P4 range compare
-        and the walk's way choice are not yet timed by ``make synth``.
-   6    A response or data message whose htid names a live tracker is taken as that
-        tracker's own, whatever its sender (``top/stray_live``, failing). Only an agent
-        that breaks the protocol sends one.
+   5    The maintenance unit has no tests in ``make test`` yet. A queued walk recall holds
+        its recall tracker from the moment it is queued rather than from when it reaches the
+        head of its line, so a walk over many held lines can hold all 8 reserved trackers
+        while it waits. The P4 range compare and the walk's way choice are not yet timed by
+        ``make synth``.
+   6    The sender checks on responses and data keep the target groups of an invalidation
+        of several sharers, not each agent. A stray answer from an agent in a snooped group,
+        or a second answer from a snooped agent, is taken and can end the wait early. Only an
+        agent that breaks the protocol sends one.
    7    The formal proofs, the coverage measurement and the layout (``make pnr``) are not
         done in this release.
-   8    The memory master's ``mem_arid``, ``mem_awid``, ``mem_wlast`` and ``mem_wuser`` have no
-        reset and are unknown until their first transfer. Their valid signals are reset, but a
-        netlist started from unknown values would not yet show every control output known.
-   9    The snoop job store (64 jobs, 5,696 bits) is kept in flip-flops outside the RAM
+   8    The snoop job store (64 jobs, 5,696 bits) is kept in flip-flops outside the RAM
         wrapper, above the 4,096-bit size at which the wrapper uses macros.
-   10   Before repair, the worst endpoints of ``make synth`` are at -412 ps: the round-robin
+   9    Before repair, the worst endpoints of ``make synth`` are at -412 ps: the round-robin
         picks of the hk_race send queues, and the P5 recall CAM into the tracker phase
         registers. The second needs the victim line a stage earlier, an interface change.
-   11   The reference model matches a memory write with the oldest queued poisoned write of its
+   10   The reference model matches a memory write with the oldest queued poisoned write of its
         line. When the write buffer merges two poisoned writes, it can report a write that
         never reached memory. ``top/mem_errors`` passes on its listed seeds, but other seeds
         can fail this way.
-   12   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
+   11   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
    ===  ====================================================================================

@@ -14,6 +14,8 @@ rtl/if/hk_msg_if.sv
 rtl/if/hk_mem_if.sv
 rtl/if/hk_atom_if.sv
 rtl/if/hk_err_if.sv
+rtl/if/hk_io_trk_if.sv
+rtl/if/hk_ioev_if.sv
 rtl/if/hk_maint_if.sv
 rtl/if/hk_drain_if.sv
 rtl/hk_sram.sv
@@ -32,6 +34,7 @@ rtl/hk_race_decide.sv
 rtl/hk_race_pick.sv
 rtl/hk_race_queue.sv
 rtl/hk_race_slot.sv
+rtl/hk_race_check.sv
 rtl/hk_race.sv
 rtl/hk_snoop.sv
 rtl/hk_mem_rd.sv
@@ -41,6 +44,9 @@ rtl/hk_dbuf.sv
 rtl/hk_atomic_alu.sv
 rtl/hk_atomic.sv
 rtl/hk_egress.sv
+rtl/hk_io_wr.sv
+rtl/hk_io_rd.sv
+rtl/hk_io.sv
 rtl/hk_maint_apb.sv
 rtl/hk_maint_log.sv
 rtl/hk_maint_walk.sv

@@ -17,8 +17,10 @@ module hk_race
           hk_msg_if.src     dat_out,
           hk_mem_if.race    mem,
           hk_atom_if.race   atom,
+          hk_ioev_if.race   io,
           hk_maint_if.race  maint,
-          hk_err_if.src     err_owner
+          hk_err_if.src     err_owner,
+          hk_err_if.src     err_out
 );
 
   function automatic tid_mask_t tid_bit(logic valid, tid_t tid);
@@ -123,14 +125,14 @@ module hk_race
   logic      unused_tracker;
   tid_mask_t busy;
   tid_mask_t sending;
+  tid_mask_t dat_ok;
   tid_mask_t snp_done;
   tid_mask_t drop_grant;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_lookup = ^{decide.op.claim_way, decide.op.skip, decide.alloc_entry.tag, evt.rsp_hdr,
-                          evt.dat_hdr};
+  assign unused_lookup = ^{decide.op.claim_way, decide.op.skip, decide.alloc_entry.tag, evt.dat_hdr};
   assign unused_memory = ^{mem.rd_poison, mem.rd_err, mem.wr_err, mem.err_line};
-  assign unused_tracker = ^{trk.ent_valid, trk.ent_recall, rsp_out.done, rsp_out.done_tid};
+  assign unused_tracker = ^{trk.ent_valid, rsp_out.done, rsp_out.done_tid};
   assign snp_done = snpjob.done;
 
   // ---- P5 decision ---------------------------------------------------------
@@ -182,6 +184,9 @@ module hk_race
   logic       plan_exec;
   logic       plan_exec_fail;
   logic       plan_snp_post;
+  logic       plan_io;
+  logic       plan_io_merge;
+  logic       plan_io_fail;
 
   tid_mask_t  mem_in;
   tid_mask_t  rd_live;
@@ -267,7 +272,10 @@ module hk_race
       .plan_poison    (plan_poison),
       .plan_exec      (plan_exec),
       .plan_exec_fail (plan_exec_fail),
-      .plan_snp_post  (plan_snp_post)
+      .plan_snp_post  (plan_snp_post),
+      .plan_io        (plan_io),
+      .plan_io_merge  (plan_io_merge),
+      .plan_io_fail   (plan_io_fail)
   );
 
   // ---- Directory write and tracker operations ------------------------------
@@ -358,6 +366,8 @@ module hk_race
       drop_tid     <= drop_read ? req_tid : drop_pend_tid;
       drop_pend    <= drop_load || (drop_pend && drop_read && drop_pend_ok);
       if (drop_load) drop_pend_tid <= drop_pick;
+      // SnpCopy waits for its one ack like an invalidation
+      if (snp_valid && snp_ready && snp_kind == SNP_COPY) load_valid <= 1'b1;
     end
   end
 
@@ -419,6 +429,9 @@ module hk_race
   logic    setup_exec;
   logic    setup_exec_fail;
   logic    setup_snp_post;
+  logic    setup_io;
+  logic    setup_io_merge;
+  logic    setup_io_fail;
 
   // The set-up trackers are also kept one-hot, so no decoder sits in front of
   // the 64 slots. A late read always names the set-up request's tracker.
@@ -457,6 +470,9 @@ module hk_race
       setup_exec       <= 1'b0;
       setup_exec_fail  <= 1'b0;
       setup_snp_post   <= 1'b0;
+      setup_io         <= 1'b0;
+      setup_io_merge   <= 1'b0;
+      setup_io_fail    <= 1'b0;
     end else begin
       setup_req        <= set_req;
       setup_recall     <= set_recall;
@@ -478,6 +494,9 @@ module hk_race
       setup_exec       <= plan_exec;
       setup_exec_fail  <= plan_exec_fail;
       setup_snp_post   <= plan_snp_post;
+      setup_io         <= plan_io;
+      setup_io_merge   <= plan_io_merge;
+      setup_io_fail    <= plan_io_fail;
     end
   end
 
@@ -511,7 +530,9 @@ module hk_race
   tid_mask_t posted_hit;
   tid_mask_t sent_hit;
   tid_mask_t atom_done_hit;
+  tid_mask_t io_merged_hit;
   tid_mask_t loading_hit;
+  logic      rsp_ok;
   logic      rsp_moved;
   logic      rsp_valid;
   tid_t      rsp_tid;
@@ -522,14 +543,15 @@ module hk_race
   assign read_reset_hit = setup_read_reset ? setup_req_hot : '0;
   assign keep_read_hit  = setup_keep_read ? setup_req_hot : '0;
   assign late_read_hit  = rd1_valid ? setup_req_hot : '0;
-  assign fwd_ack_hit    = tid_bit(rsp_valid_in && rsp_opcode == OP_FWD_ACK, rsp_htid);
-  assign comp_ack_hit   = tid_bit(rsp_valid_in && rsp_opcode == OP_COMP_ACK, rsp_htid);
+  assign fwd_ack_hit    = tid_bit(rsp_ok && rsp_opcode == OP_FWD_ACK, rsp_htid);
+  assign comp_ack_hit   = tid_bit(rsp_ok && rsp_opcode == OP_COMP_ACK, rsp_htid);
   assign dat_hit        = tid_bit(dat_valid_in, dat_htid);
   assign rd_done_hit    = tid_bit(rd_done, rd_done_tid);
   assign drop_hit       = tid_bit(drop_valid, drop_tid);
   assign posted_hit     = tid_bit(wr_posted, wr_posted_tid);
   assign sent_hit       = tid_bit(rsp_moved, rsp_tid) | tid_bit(dat_done, dat_done_tid);
   assign atom_done_hit  = tid_bit(atom_done, atom_done_tid);
+  assign io_merged_hit  = tid_bit(io.merged_valid, io.merged_tid);
   assign loading_hit    = tid_bit(load_valid, load_tid) | tid_bit(loaded_valid, loaded_tid);
   assign rsp_moved      = rsp_valid && rsp_ready;
 
@@ -538,18 +560,24 @@ module hk_race
   tid_mask_t want_dat;
   tid_mask_t want_post;
   tid_mask_t want_exec;
+  tid_mask_t want_io;
   tid_mask_t want_rel;
-  tid_mask_t dat_ok;
+  tid_mask_t comp_wait;
+  tid_mask_t fwd_ack_ok;
+  tid_mask_t fwd_dat_ok;
+  tid_mask_t wd_wait;
   tid_mask_t snp_data_done;
   tid_mask_t take_send;
   tid_mask_t take_post;
   tid_mask_t take_exec;
+  tid_mask_t take_io;
   tid_mask_t take_rel;
   opcode_e   send_op       [NUM_TRK];
   logic      send_err      [NUM_TRK];
   cstate_e   send_state    [NUM_TRK];
   logic      send_poison   [NUM_TRK];
   logic      exec_fail     [NUM_TRK];
+  logic      io_fail       [NUM_TRK];
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_slot
     hk_race_slot u_slot (
@@ -577,6 +605,9 @@ module hk_race
         .plan_exec      (setup_exec),
         .plan_exec_fail (setup_exec_fail),
         .plan_snp_post  (setup_snp_post),
+        .plan_io        (setup_io),
+        .plan_io_merge  (setup_io_merge),
+        .plan_io_fail   (setup_io_fail),
         .fwd_ack        (fwd_ack_hit[t]),
         .comp_ack       (comp_ack_hit[t]),
         .dat_beat       (dat_hit[t]),
@@ -588,11 +619,13 @@ module hk_race
         .wr_posted      (posted_hit[t]),
         .sent           (sent_hit[t]),
         .atom_done      (atom_done_hit[t]),
+        .io_merged      (io_merged_hit[t]),
         .ack_zero       (trk.ack_zero[t]),
         .ack_loading    (loading_hit[t]),
         .take_send      (take_send[t]),
         .take_post      (take_post[t]),
         .take_exec      (take_exec[t]),
+        .take_io        (take_io[t]),
         .take_rel       (take_rel[t]),
         .drop_waiting   (drop_waiting[t]),
         .busy           (busy[t]),
@@ -600,10 +633,15 @@ module hk_race
         .want_dat       (want_dat[t]),
         .want_post      (want_post[t]),
         .want_exec      (want_exec[t]),
+        .want_io        (want_io[t]),
         .want_drop      (want_drop[t]),
         .want_rel       (want_rel[t]),
         .dat_ok         (dat_ok[t]),
         .ack_wait       (ack_wait[t]),
+        .comp_wait      (comp_wait[t]),
+        .fwd_ack_ok     (fwd_ack_ok[t]),
+        .fwd_dat_ok     (fwd_dat_ok[t]),
+        .wd_wait        (wd_wait[t]),
         .snp_data_done  (snp_data_done[t]),
         .mem_in         (mem_in[t]),
         .rd_live        (rd_live[t]),
@@ -612,16 +650,43 @@ module hk_race
         .send_err       (send_err[t]),
         .send_state     (send_state[t]),
         .send_poison    (send_poison[t]),
-        .exec_fail      (exec_fail[t])
+        .exec_fail      (exec_fail[t]),
+        .io_fail        (io_fail[t])
     );
   end
 
-  assign evt.dat_ok = dat_ok;
+  // ---- Sender checks -------------------------------------------------------
+  // A response or data beat is taken only from a sender its tracker expects.
+  // Everything else is dropped and reported as a protocol error.
+  hk_race_check u_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_valid  (snp_valid && snp_ready),
+      .job_tid    (snp_tid),
+      .job_targets(snp_targets),
+      .ent_src    (trk.ent_src),
+      .ack_wait   (ack_wait),
+      .ack_zero   (trk.ack_zero),
+      .ack_loading(loading_hit),
+      .comp_wait  (comp_wait),
+      .fwd_ack_ok (fwd_ack_ok),
+      .fwd_dat_ok (fwd_dat_ok),
+      .wd_wait    (wd_wait),
+      .rsp_valid  (rsp_valid_in),
+      .rsp_hdr    (evt.rsp_hdr),
+      .rsp_ok     (rsp_ok),
+      .probe_valid(evt.probe_valid),
+      .probe_hdr  (evt.probe_hdr),
+      .dat_keep   (evt.dat_keep),
+      .dat_hold   (evt.dat_hold),
+      .err_valid  (err_out.valid),
+      .err_rec    (err_out.rec)
+  );
 
   // ---- Ack counting --------------------------------------------------------
   // SnpResp counts on arrival, SnpRespData on its second beat.
-  assign trk.ack_dec_valid[0] = rsp_valid_in && rsp_opcode == OP_SNP_RESP && ack_wait[rsp_htid];
-  assign trk.ack_dec_tid[0] = rsp_htid;
+  assign trk.ack_dec_valid[0] = rsp_ok && rsp_opcode == OP_SNP_RESP;
+  assign trk.ack_dec_tid[0]   = rsp_htid;
   // The data ack is counted a cycle late, which keeps the beat bookkeeping of
   // the slots off the counters. The wait it ends only gets longer.
   logic ack_data_q;
@@ -765,6 +830,30 @@ module hk_race
   assign atom.exec_addr  = {trk.ent_line[exec_tid], trk.ent_word[exec_tid], 3'b000};
   assign atom.exec_fail  = exec_fail[exec_tid];
 
+  // ---- I/O events ------------------------------------------------------------
+  // The I/O unit takes an event in every cycle.
+  logic io_ev_valid;
+  tid_t io_ev_tid;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  tid_mask_t io_loaded;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hk_race_queue u_queue_io (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request  (want_io),
+      .ready    (1'b1),
+      .take     (take_io),
+      .load_mask(io_loaded),
+      .valid    (io_ev_valid),
+      .tid      (io_ev_tid)
+  );
+
+  assign io.ev_valid = io_ev_valid;
+  assign io.ev_tid   = io_ev_tid;
+  assign io.ev_fail  = io_fail[io_ev_tid];
+
   // ---- Release ---------------------------------------------------------------
   // Two round-robin picks, one over even and one over odd trackers, so the two
   // ports never meet on a tracker and neither pick waits on the other.
@@ -862,5 +951,9 @@ module hk_race
   assign trk.rel_valid[1] = rel_valid[1];
   assign trk.rel_tid[0]   = rel_tid[0];
   assign trk.rel_tid[1]   = rel_tid[1];
+  assign io.rel_valid[0]  = rel_valid[0];
+  assign io.rel_valid[1]  = rel_valid[1];
+  assign io.rel_tid[0]    = rel_tid[0];
+  assign io.rel_tid[1]    = rel_tid[1];
 
 endmodule

@@ -53,8 +53,11 @@ bind hk_mem hk_mem_chk u_chk (
     .queue_pop  (u_rd.pop),
     .rd0_valid  (cmd.rd0_valid),
     .rd0_tid    (cmd.rd0_tid),
+    .rd0_line   (cmd.rd0_line),
     .rd1_valid  (cmd.rd1_valid),
     .rd1_tid    (cmd.rd1_tid),
+    .rd1_line   (cmd.rd1_line),
+    .trk_line   (trk.ent_line),
     .drop_valid (cmd.drop_valid),
     .drop_tid   (cmd.drop_tid),
     .rd_done    (cmd.rd_done),
@@ -91,6 +94,13 @@ bind hk_tracker hk_tracker_chk u_chk (
 bind hk_retry hk_retry_chk u_chk (.*);
 
 bind hk_race hk_race_chk u_chk (.*);
+
+bind hk_io hk_io_chk #(
+    .IO_ID_W(IO_ID_W)
+) u_chk (
+    .*,
+    .w_last_exp(u_wr.w_last)
+);
 
 bind hk_maint hk_maint_chk u_chk (
     .*,

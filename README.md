@@ -45,7 +45,7 @@ memory through a 256-bit AXI4 master. The specification is
 | SECDED filter entries, poison on every data path | Built |
 | LP64 variant (four pointers, coarse vector) | Not built |
 | I/O-coherent AXI4 slave | Not built: the ports are present, every ready is low |
-| APB maintenance registers, error log, scrub, sweep | Not built: every access ends with PSLVERR |
+| APB maintenance registers, error log, interrupt, range clean, sweep, scrub | Built, without tests in `make test` yet |
 
 ## Build and test
 
@@ -83,5 +83,6 @@ placement and routing.
 | `dv/` | Unit and top-level testbenches, the C reference model, the test list and the mutants |
 | `model/` | The Murphi protocol models |
 | `doc/` | Specification, protocol models, design review and results |
+| `sw/` | The C register header of the maintenance port |
 | `syn/` | Timing constraints |
 | `tools/` | Tool commands and versions |

@@ -58,7 +58,8 @@ initialization ends.
    Memory master       No AR or AW is issued; BREADY and RREADY may be high
    I/O slave           AWREADY, WREADY and ARREADY are low, BVALID and RVALID
                        are low
-   APB                 PREADY is low, so no access completes (section 16)
+   APB                 PREADY is low while rst_n is low. Accesses complete
+                       during the initialization (section 16)
    ==================  =====================================================
 
 The filter holds no usable state after a reset. The agents, the memory and
@@ -1147,15 +1148,15 @@ per visit. The line's recall then goes one of three ways:
 * The line is not held by a tracker. A recall tracker is allocated, the pass
   writes the way as empty, and the recall tracker sends SnpInv to every holder
   and writes dirty data to memory, as for a filter victim.
-* The line is held by a tracker. A recall tracker is allocated and placed in
-  the line's wait list directly behind the active transaction, ahead of every
-  request already waiting. When it reaches the head, its pass looks the line up
+* The line is held by an active transaction, one that has looked up. A recall
+  tracker is allocated and placed in the line's wait list directly behind the
+  active transaction, ahead of every request already waiting. When it reaches the head, its pass looks the line up
   and, if the filter still holds it, moves the entry into the recall tracker
   and recalls it as above. Otherwise the recall ends with nothing to do.
-* No recall tracker can be allocated, the line's active transaction is being
-  released in that cycle, or the snoop unit cannot take a job. The walk issues
-  the pass again after the next tracker release, or after 16 cycles, whichever
-  comes first.
+* No recall tracker can be allocated, the line's head has not looked up yet
+  or is being released in that cycle, or the snoop unit cannot take a job. The
+  walk issues the pass again after the next tracker release, or after 16
+  cycles, whichever comes first.
 
 A pass that finds no way left to take finishes the set. A walk therefore stays
 on a set until every entry that it must recall has been recalled or has a
@@ -1201,6 +1202,11 @@ before the sweep reaches its set, stays fenced until the next FLUSH_DONE write
 and clearing sweep, or until reset. Because the stamp is compared for
 equality, a fence that outlives 65,536 FLUSH_DONE writes without a clearing
 sweep may be kept, never cleared early.
+
+A fence takes its stamp when a pass first finds the error, so an upset that
+happened before the FLUSH_DONE write but was found after it also stays fenced.
+To clear every fence, software runs a sweep, flushes the agents, writes
+FLUSH_DONE and then runs a sweep with CLEAR.
 
 ECC scrub
 ---------

@@ -128,9 +128,11 @@ a weakness found by review, with its reason.
         miss that target.
    4    The I/O-coherent AXI4 slave is not built. Its ports are present and every ready
         output is low.
-   5    The maintenance unit is not built: no APB registers, error log, interrupt, range
-        clean-and-invalidate, sweep or scrub. A double-bit filter error gives the poisoned
-        response that the requirements ask for, but no log entry.
+   5    The maintenance unit has no tests in ``make test`` yet. A queued walk recall holds
+        its recall tracker from the moment it is queued rather than from when it reaches the
+        head of its line, so a walk over many held lines can hold all 8 reserved trackers
+        while it waits. The P4 range compare and the walk's way choice are not yet timed by
+        ``make synth``.
    6    The sender checks on responses and data keep the target groups of an invalidation
         of several sharers, not each agent. A stray answer from an agent in a snooped group,
         or a second answer from a snooped agent, is taken and can end the wait early. Only an

@@ -813,7 +813,9 @@ still expects W beats, so W beats never arrive ahead of their AW, and W beats fo
 AW order as AXI4 requires. An operation holds at most one general tracker, so
 I/O operations hold at most 16 of the 56 general trackers (``IO_TRK_MAX``)
 and a master that stalls R or B cannot take the trackers agents need. I/O
-operations are never retried.
+operations are never retried. Because a slot is freed only by its response,
+the master must eventually accept every R and B beat without waiting for
+another transfer on this port.
 
 An I/O operation enters the trackers through the request port that agent
 requests use. It takes the port in a cycle in which no agent request is

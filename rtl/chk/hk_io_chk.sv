@@ -127,9 +127,9 @@ module hk_io_chk
   else $error("hk_io: R burst of slot %0d ended after %0d beats", r_end_slot, r_beats + 1);
 
   // ---- Order within an ID ----------------------------------------------------------
-  // Each slot is stamped at acceptance. With at most 16 slots in use, a
-  // six-bit stamp orders any two of them.
-  localparam int STAMP_W = 6;
+  // Each slot is stamped at acceptance. A slot can stay in use while any
+  // number of others come and go, so the stamp is wide enough for a run.
+  localparam int STAMP_W = 32;
 
   typedef logic [STAMP_W-1:0] stamp_t;
 
@@ -139,7 +139,7 @@ module hk_io_chk
   function automatic logic older(stamp_t a, stamp_t b);
     stamp_t d;
     d = b - a;
-    return d != '0 && d < stamp_t'(2 ** (STAMP_W - 1));
+    return d != '0 && !d[STAMP_W-1];
   endfunction
 
   always_ff @(posedge clk) begin

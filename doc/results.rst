@@ -143,8 +143,9 @@ a weakness found by review, with its reason.
    3    The LP64 variant is not built. The package selects it, but the pointer and coarse
         sharer encoding is not written. With 64 agents the fairness bound is 63, above the
         required 32, so LP64 will miss that target.
-   4    The I/O-coherent AXI4 slave is not built. Its ports are present and every ready
-        output is low.
+   4    The I/O-coherent AXI4 slave is built, but no top-level test of the I/O port is in
+        the suite yet. In the listed tests the port is idle, so the I/O paths are checked
+        only by their bound assertions. The synthesis figures above predate the I/O slave.
    5    The maintenance unit is not built: no APB registers, error log, interrupt, range
         clean-and-invalidate, sweep or scrub. A double-bit filter error gives the poisoned
         response that the requirements ask for, but no log entry.

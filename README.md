@@ -28,10 +28,14 @@ memory through a 256-bit AXI4 master. The specification is
                   +---------+     +-----------+                                          |
                   | hk_dbuf |<--->| hk_atomic |------------ AtomicResult ----------------+
                   +---------+     +-----------+
-                       ^
-                       v
+                     ^   ^
+                     |   v
+                     |  +---------+
+                     |  | hk_mem  |<====> AXI4 memory master (256-bit)
+                     |  +---------+
+                     v
                   +---------+
-                  | hk_mem  |<====> AXI4 memory master (256-bit)
+                  | hk_io   |<====> AXI4 I/O slave (256-bit), trackers via hk_tracker
                   +---------+
 ```
 
@@ -44,7 +48,7 @@ memory through a 256-bit AXI4 master. The specification is
 | Three-hop forwarding, victim recall, Retry with age-ordered credit grants | Built |
 | SECDED filter entries, poison on every data path | Built |
 | LP64 variant (four pointers, coarse vector) | Not built |
-| I/O-coherent AXI4 slave | Not built: the ports are present, every ready is low |
+| I/O-coherent AXI4 slave | Built, without top-level tests in this release |
 | APB maintenance registers, error log, scrub, sweep | Not built: every access ends with PSLVERR |
 
 ## Build and test

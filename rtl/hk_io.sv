@@ -12,8 +12,8 @@ module hk_io
     input slice_t slice_id,
     input logic   init_done,
 
-    hk_io_trk_if.io   trk,
-    hk_ioev_if.io  race,
+    hk_io_trk_if.io trk,
+    hk_ioev_if.io race,
     hk_dbuf_wr_if.src dbuf_wr,
     hk_dbuf_rd_if.src dbuf_rd,
 
@@ -106,6 +106,7 @@ module hk_io
   logic      turn_ar;
   logic      ar_fire;
   logic      aw_fire;
+  io_slot_t  ar_slot;
   io_slot_t  aw_slot;
   io_burst_t ar_burst;
   io_burst_t aw_burst;
@@ -122,6 +123,7 @@ module hk_io
     for (int i = 0; i < IO_SLOTS; i++) if (free_m[i]) aw_m = io_mask_t'(1) << i;
   end
 
+  assign ar_slot = slot_index(ar_m);
   assign aw_slot = slot_index(aw_m);
   assign arready = rst_n && init_done && any_free && (two_free || turn_ar || !awvalid);
   assign awready = rst_n && init_done && any_free && (two_free || !turn_ar || !arvalid);
@@ -199,44 +201,79 @@ module hk_io
   assign race.merged_tid   = merged_tid;
 
   // ---- Tracker requests -----------------------------------------------------------------
-  // A write asks once its data is in and every older write with its ID has
-  // released its line. A read asks at once.
-  io_mask_t req_cand;
-  io_mask_t req_grant;
-  io_slot_t req_pick;
-  logic     req_any;
-  logic     req_load;
-  logic     req_valid;
-  io_slot_t req_slot;
-  line_t    req_line;
-  opcode_e  req_opcode;
+  // Reads ask in AR order, from a queue. A write asks once its data is in and
+  // every older write with its ID has released its line. The two take turns.
+  io_slot_t               rdq_slot        [IO_SLOTS];
+  io_slot_t               rdq_wr;
+  io_slot_t               rdq_rd;
+  logic     [IO_SLOT_W:0] rdq_count;
+  logic                   rdq_any;
+  logic                   rdq_push;
+  logic                   rdq_pop;
+  io_mask_t               wr_cand;
+  io_mask_t               wr_grant;
+  io_slot_t               wr_pick;
+  logic                   wr_any;
+  logic                   turn_wr;
+  logic                   take_read;
+  io_slot_t               req_pick;
+  logic                   req_any;
+  logic                   req_load;
+  logic                   req_valid;
+  io_slot_t               req_slot;
+  line_t                  req_line;
+  opcode_e                req_opcode;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  io_mask_t req_grant_unused;
+  io_mask_t               wr_grant_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int i = 0; i < IO_SLOTS; i++) begin
-      req_cand[i] = slot_v[i] && !asked[i]
-          && (!slot_wr[i] || (data_in[i] && (ahead[i] & ~released) == '0));
+      wr_cand[i] = slot_v[i] && slot_wr[i] && !asked[i] && data_in[i]
+          && (ahead[i] & ~released) == '0;
     end
   end
 
   hk_race_pick #(
       .WIDTH(IO_SLOTS),
       .IDX_W(IO_SLOT_W)
-  ) u_req_pick (
+  ) u_wr_pick (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(req_cand),
-      .take   (req_load),
-      .grant  (req_grant),
-      .index  (req_pick),
-      .any    (req_any)
+      .request(wr_cand),
+      .take   (req_load && !take_read),
+      .grant  (wr_grant),
+      .index  (wr_pick),
+      .any    (wr_any)
   );
 
-  assign req_grant_unused = req_grant;
-  assign req_load         = req_any && (!req_valid || trk.admit);
+  assign wr_grant_unused = wr_grant;
+  assign rdq_any         = rdq_count != '0;
+  assign rdq_push        = ar_fire && !ar_burst.bad;
+  assign take_read       = rdq_any && (!wr_any || !turn_wr);
+  assign req_any         = rdq_any || wr_any;
+  assign req_pick        = take_read ? rdq_slot[rdq_rd] : wr_pick;
+  assign req_load        = req_any && (!req_valid || trk.admit);
+  assign rdq_pop         = req_load && take_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdq_wr    <= '0;
+      rdq_rd    <= '0;
+      rdq_count <= '0;
+      turn_wr   <= 1'b0;
+    end else begin
+      if (rdq_push) rdq_wr <= rdq_wr + 1'b1;
+      if (rdq_pop) rdq_rd <= rdq_rd + 1'b1;
+      rdq_count <= rdq_count + (IO_SLOT_W + 1)'(rdq_push) - (IO_SLOT_W + 1)'(rdq_pop);
+      if (req_load && rdq_any && wr_any) turn_wr <= take_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rdq_push) rdq_slot[rdq_wr] <= ar_slot;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

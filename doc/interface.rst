@@ -795,6 +795,10 @@ below hold between I/O operations.
   because a write starts its lookup only after the previous write with that ID
   has released its line. B responses for one ID leave in AW order. Writes with
   different IDs proceed in parallel and are unordered.
+* Reads enter the trackers in the order AR accepted them, whatever their IDs,
+  so two reads of one line are committed in AR order. A write enters once its
+  last W beat is in and the rule above allows, and writes with different IDs
+  may enter in any order.
 * Reads and writes are unordered with each other, even with one ID. A read
   accepted after the B of a write to its line returns that write's data or a
   later value.

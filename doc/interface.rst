@@ -911,6 +911,10 @@ below hold between I/O operations.
   because a write starts its lookup only after the previous write with that ID
   has released its line. B responses for one ID leave in AW order. Writes with
   different IDs proceed in parallel and are unordered.
+* Reads enter the trackers in the order AR accepted them, whatever their IDs,
+  so two reads of one line are committed in AR order. A write enters once its
+  last W beat is in and the rule above allows, and writes with different IDs
+  may enter in any order.
 * Reads and writes are unordered with each other, even with one ID. A read
   accepted after the B of a write to its line returns that write's data or a
   later value.
@@ -929,7 +933,9 @@ still expects W beats, so W beats never arrive ahead of their AW, and W beats fo
 AW order as AXI4 requires. An operation holds at most one general tracker, so
 I/O operations hold at most 16 of the 56 general trackers (``IO_TRK_MAX``)
 and a master that stalls R or B cannot take the trackers agents need. I/O
-operations are never retried.
+operations are never retried. Because a slot is freed only by its response,
+the master must eventually accept every R and B beat without waiting for
+another transfer on this port.
 
 An I/O operation enters the trackers through the request port that agent
 requests use. It takes the port in a cycle in which no agent request is

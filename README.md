@@ -28,10 +28,14 @@ memory through a 256-bit AXI4 master. The specification is
                   +---------+     +-----------+                                          |
                   | hk_dbuf |<--->| hk_atomic |------------ AtomicResult ----------------+
                   +---------+     +-----------+
-                       ^
-                       v
+                     ^   ^
+                     |   v
+                     |  +---------+
+                     |  | hk_mem  |<====> AXI4 memory master (256-bit)
+                     |  +---------+
+                     v
                   +---------+
-                  | hk_mem  |<====> AXI4 memory master (256-bit)
+                  | hk_io   |<====> AXI4 I/O slave (256-bit), trackers via hk_tracker
                   +---------+
 ```
 

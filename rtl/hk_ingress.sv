@@ -73,7 +73,6 @@ module hk_ingress
       err_rec_q.cls       <= (opcode_bad || slice_bad) ? ERR_PROTO : ERR_POISON;
       err_rec_q.detail    <= (slice_bad && !opcode_bad) ? PE_SLICE : PE_OPCODE;
       err_rec_q.line      <= addr_line(in_flit.addr);
-      err_rec_q.set       <= line_set(addr_line(in_flit.addr));
       err_rec_q.src_valid <= 1'b1;
       err_rec_q.src       <= ERR_SRC_W'(in_flit.src);
     end

@@ -210,7 +210,6 @@ module hk_mem
     err.rec           = '0;
     err.rec.cls       = rd_err ? ERR_MEM_RD : ERR_MEM_WR;
     err.rec.line      = cmd.err_line;
-    err.rec.set       = line_set(cmd.err_line);
     err.rec.src_valid = 1'b1;
     err.rec.src       = rd_err ? ERR_SRC_W'(rd_err_id) : ERR_SRC_W'(wr_err_pend_id);
   end

@@ -992,7 +992,6 @@ module hk_race
     err_owner.rec.cls       = ERR_PROTO;
     err_owner.rec.detail    = PE_OWNER;
     err_owner.rec.line      = owner_err_line;
-    err_owner.rec.set       = line_set(owner_err_line);
     err_owner.rec.src_valid = 1'b1;
     err_owner.rec.src       = ERR_SRC_W'(owner_err_src);
   end

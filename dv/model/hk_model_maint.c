@@ -52,6 +52,8 @@ typedef struct {
   int        cap_fences;
   int        stamp;
   long long  walk_recalls;
+  long long  ambiguous;
+  int        atomic_line;
   long long  moves;
   long long  left_by_agents;
   long long  recalled_at_done;
@@ -122,6 +124,8 @@ static int walk_recall(hkm_event *e) {
 void hkm_maint_recall_taken(int line) {
   mt_item *it = item(line);
   mt.walk_recalls++;
+  if (mt.atomic_line == line) mt.ambiguous++;
+  mt.atomic_line = -1;
   if (it) {
     it->walk_recall = 1;
     it->released = 0;
@@ -170,7 +174,9 @@ void hkm_maint_fenced(int line) {
 // as the walk's recall. Both snoop every holder, and if it was the Atomic, its
 // later miss writes the same line, which replaces the recall's write.
 int hkm_maint_atomic_or_walk(const hkm_htxn *t) {
-  return t->op == OP_ATOMIC && in_scope(t->line);
+  if (t->op != OP_ATOMIC || !in_scope(t->line)) return 0;
+  mt.atomic_line = t->line;
+  return 1;
 }
 
 // A commit of state I that no waiting request explains is a walk recall
@@ -248,6 +254,8 @@ int hkm_maint_walk(int cycle, int kind, long long first, long long last, int cle
   mt.last = (uint64_t)last;
   mt.start_cycle = cycle;
   mt.walk_recalls = 0;
+  mt.ambiguous = 0;
+  mt.atomic_line = -1;
   mt.moves = 0;
   mt.left_by_agents = 0;
   mt.recalled_at_done = 0;
@@ -352,9 +360,9 @@ int hkm_maint_walk_done(int cycle, int fence_met, int cleared) {
     }
     if (hkm.lines[it->line].dir.st != DIR_I) mt.cached_at_done++;
   }
-  printf("MODEL WALK kind=%d held=%d walk_recalls=%lld recalled=%lld dropped_by_agents=%lld "
-         "cached_again=%lld moved=%lld fences_cleared=%lld\n",
-         mt.kind, mt.n_items, mt.walk_recalls, mt.recalled_at_done, mt.left_by_agents,
+  printf("MODEL WALK kind=%d held=%d walk_recalls=%lld (%lld as likely Atomics) recalled=%lld "
+         "dropped_by_agents=%lld cached_again=%lld moved=%lld fences_cleared=%lld\n",
+         mt.kind, mt.n_items, mt.walk_recalls, mt.ambiguous, mt.recalled_at_done, mt.left_by_agents,
          mt.cached_at_done, mt.moves, mt.fences_cleared);
   mt.kind = WALK_NONE;
   return (int)(hkm.errors - before);
@@ -367,13 +375,15 @@ int hkm_maint_flush(int cycle) {
 }
 
 // Walk figures: 0 lines held at the command, 1 walk recalls, 2 lines recalled
-// by the walk, 3 lines dropped by their agents first
+// by the walk, 3 lines dropped by their agents first, 4 walk recalls that a
+// waiting Atomic would also explain
 long long hkm_maint_count(int id) {
   switch (id) {
     case 0:  return mt.n_items;
     case 1:  return mt.walk_recalls;
     case 2:  return mt.recalled_at_done;
     case 3:  return mt.left_by_agents;
+    case 4:  return mt.ambiguous;
     default: return -1;
   }
 }

@@ -84,8 +84,9 @@ task automatic walk_start(bit [31:0] cmd, longint first, longint last);
 endtask
 
 task automatic walk_finish(int limit, output bit [31:0] status);
-  int        started;
-  bit [31:0] recalls;
+  int            started;
+  bit     [31:0] recalls;
+  longint        committed;
   started = cycle;
   forever begin
     apb_read(R_WALK_STATUS, status);
@@ -97,13 +98,13 @@ task automatic walk_finish(int limit, output bit [31:0] status);
   if (status[0]) fail($sformatf("walk status %08h has BUSY and DONE", status));
   model_add(hkm_maint_walk_done(cycle - 1, int'(status[2]), int'(status[3])));
 
-  // Every recall the model saw was started or queued by the walk
+  // Every recall the model saw was started or queued by the walk, but for
+  // those that a waiting Atomic's own commit explains as well
   apb_read(R_WALK_RECALLS, recalls);
-  if (longint'(recalls[23:0]) < hkm_maint_count(1))
-    log_fault(
-        $sformatf(
-        "WALK_RECALLS %0d below the %0d walk recalls committed", recalls[23:0], hkm_maint_count(1)
-        ));
+  committed = hkm_maint_count(1) - hkm_maint_count(4);
+  if (longint'(recalls[23:0]) < committed)
+    log_fault($sformatf(
+              "WALK_RECALLS %0d below the %0d walk recalls committed", recalls[23:0], committed));
   $display(
       "tb_top: walk op %0d done in %0d cycles, status %08h, %0d walk recalls, WALK_RECALLS %0d",
       status[5:4], cycle - started, status, hkm_maint_count(1), recalls[23:0]);

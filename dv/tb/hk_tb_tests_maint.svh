@@ -20,6 +20,14 @@ import "DPI-C" function int hkm_maint_flush(input int cycle);
 import "DPI-C" function longint hkm_maint_count(input int id);
 import "DPI-C" function int hkm_maint_regs_check();
 
+// Random traffic runs on the lower half of the agents, and directed steps use
+// the upper half, whose agents then go idle between commands
+localparam int DIRECTED = NUM_AGENTS / 2;
+
+function automatic int dir_agent(int k);
+  return DIRECTED + k;
+endfunction
+
 // ---- Port watches ----------------------------------------------------------------------
 // IDs of the latest memory error responses, and the tracker of the latest
 // SnpInv for one watched line
@@ -260,13 +268,6 @@ task automatic quiet_background(int first_set);
   active_agents   = DIRECTED;
 endtask
 
-// Random traffic runs on the lower half of the agents, and directed steps use
-// the upper half, whose agents then go idle between commands
-localparam int DIRECTED = NUM_AGENTS / 2;
-
-function automatic int dir_agent(int k);
-  return DIRECTED + k;
-endfunction
 
 // ---- Register test ----------------------------------------------------------------------------
 task automatic check_reset_values(string when, int skip = -1);

@@ -23,6 +23,7 @@ typedef struct {
   int line;
   int left;
   int walk_recall;
+  int atomic;
   int released;
   long long need;
 } mt_item;
@@ -125,11 +126,12 @@ void hkm_maint_recall_taken(int line) {
   mt_item *it = item(line);
   mt.walk_recalls++;
   if (mt.atomic_line == line) mt.ambiguous++;
-  mt.atomic_line = -1;
   if (it) {
     it->walk_recall = 1;
+    it->atomic = mt.atomic_line == line;
     it->released = 0;
   }
+  mt.atomic_line = -1;
 }
 
 void hkm_maint_recall_released(int line) {
@@ -346,6 +348,9 @@ int hkm_maint_walk_done(int cycle, int fence_met, int cleared) {
     }
     if (it->walk_recall) {
       mt.recalled_at_done++;
+      // A recall that a waiting Atomic's commit explains as well may be that
+      // Atomic, which the walk does not wait for
+      if (it->atomic && !it->released) continue;
       if (!it->released) {
         snprintf(seen, sizeof seen, "recall of line %llx still waiting for answers",
                  (unsigned long long)addr);

@@ -170,4 +170,11 @@ a weakness found by review, with its reason.
    11   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
+   12   During a walk, the reference model cannot tell a walk recall from an Atomic that hits
+        the same line, because both commit state I and snoop every holder. It takes the
+        walk's recall, and leaves such recalls out of the ``WALK_RECALLS`` bound and out of
+        the check that every walk recall has ended at DONE. It also stamps a fence when the
+        test injects the upset, where the design stamps it when a pass finds it, so the
+        fence tests let a pass find each upset before the next FLUSH_DONE write. Queued
+        writes of one line that memory already holds are taken as merged.
    ===  ====================================================================================

@@ -165,7 +165,4 @@ a weakness found by review, with its reason.
    10   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
-   11   From a random initial state, the hk_race checker of the LP64 build reports a decision
-        for a tracker that is already decided at the first clock edge, while reset is asserted
-        (``top64/rand_init`` seed 2, failing). Other seeds and the FM32 build pass.
    ===  ====================================================================================

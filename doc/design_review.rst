@@ -45,10 +45,10 @@ The table below lists the faults of the first review.
         visible                                                     line only after the write is in the write buffer
    6    Miss starves when every way of its set is       Unbounded   The miss claims a held way and queues a recall     top/set_full,
         busy                                            wait        behind that line's active transaction              pipeline model
-   7    Same-ID I/O reads hold a full set               Deadlock    An I/O read releases its line once its data is     Not built (I/O unit)
+   7    Same-ID I/O reads hold a full set               Deadlock    An I/O read releases its line once its data is     top/io_set_reads
                                                                     in the data buffer
-   8    Same-ID I/O writes hold lines in the same       Deadlock    A write looks up only after the previous write     Not built (I/O unit)
-        loop                                                        with the same ID has released its line
+   8    Same-ID I/O writes hold lines in the same       Deadlock    A write looks up only after the previous write     top/io_set_writes,
+        loop                                                        with the same ID has released its line             top/io_same_id
    9    Memory read error written back as good data     Corruption  Poison bit per data-buffer line, RUSER and WUSER   top/mem_errors
                                                                     carry poison
    10   Clearing a poisoned way loses coherence         Coherence   A fenced way stays fenced until reset or a         top/dir_ecc, top/fenced_set
@@ -86,6 +86,40 @@ the plan.
                                                         coherence   other misses claim another way or wait             pipeline model
    5    Grants rotate by requester, so a retried        Fairness    One grant-queue entry per Retry, depth set by an   top/grant_order, top/fairness,
         request waits behind 93 completions                         8-request limit per agent                          unit tracker
-   6    A stalled I/O read channel takes every          Unbounded   I/O holds at most 16 general trackers, with AR     Not built (I/O unit)
+   6    A stalled I/O read channel takes every          Unbounded   I/O holds at most 16 general trackers, with AR     top/io_rready_stall
         general tracker                                 wait        and AW held off at the limit
+   ===  ==============================================  ==========  =================================================  ==============================
+
+Review of the I/O, maintenance and LP64 work
+============================================
+
+A further review took the requirements, the plan and the specification as they
+stood once the FM32 path was built, before the I/O port, the maintenance unit
+and the LP64 encoding were designed. It showed the five faults in the table
+below, and each fix is part of that work.
+
+.. table:: Review of the I/O, maintenance and LP64 work
+
+   ===  ==============================================  ==========  =================================================  ==============================
+   No.  Failing case                                    Severity    Fix                                                Covered by
+   ===  ==============================================  ==========  =================================================  ==============================
+   16   An LP64 invalidation of a coarse entry can      Coherence   The LP64 ack count holds 0 to 64. Only             top64/coarse_all_acks (Atomic
+        need 64 acks, which a counter sized for 63                  ReadUnique and CleanUnique leave out the           and victim recall); the I/O
+        loads as 0                                                  requester; Atomics, I/O writes, victim recalls     write case is not yet run
+                                                                    and walk recalls snoop every agent of every
+                                                                    set group
+   17   I/O reads, I/O writes and range cleans in a     Stale data  An I/O read or write that misses in such a set     top/maint_range_fenced
+        set with a fenced way treat memory as           or lost     gets SLVERR, changes nothing and writes no
+        current                                         write       memory; range and sweep status report that a
+                                                                    fenced way was met, and it is logged
+   18   A maintenance walk cannot finish a full set     Incomplete  The walk stays on a set until every entry to       top/maint_sweep_full,
+        in one pass, and a held line replays its        clean or    recall is recalled or has a recall queued          top/maint_range_hot
+        recall forever                                  unbounded   behind its active transaction; done waits for
+                                                        walk        every queued recall and its memory write
+   19   A double-bit upset after the flush write and    Coherence   Fences carry a sequence number; the flush          top/maint_fence_flush
+        before the sweep reaches its set is cleared                 write captures it, and the sweep clears only
+        by that sweep                                               ways fenced before it
+   20   LP64: WriteBack from a coarse sharer clears     Coherence   In coarse mode a WriteBack or Evict from a         top64/wb_coarse_cross
+        a group bit with live copies in the group                   recorded sharer leaves the group bits
+                                                                    unchanged
    ===  ==============================================  ==========  =================================================  ==============================

@@ -58,7 +58,8 @@ initialization ends.
    Memory master       No AR or AW is issued; BREADY and RREADY may be high
    I/O slave           AWREADY, WREADY and ARREADY are low, BVALID and RVALID
                        are low
-   APB                 PREADY is low, so no access completes (section 16)
+   APB                 PREADY is low while rst_n is low. Accesses complete
+                       during the initialization (section 16)
    ==================  =====================================================
 
 The filter holds no usable state after a reset. The agents, the memory and
@@ -686,14 +687,15 @@ that have not answered, which would take one bit per tracker and agent. Each
 tracker keeps the agent of a snoop that went to one agent only, and for an
 invalidation of several agents the groups of four agents (eight in LP64) that
 it went to. Answers are counted against the ack count. A forward, an owner's
-recall and an invalidation of a single sharer are therefore checked exactly,
-and a second answer from their agent is dropped once the count is zero. An
-invalidation of several sharers has these limits:
+recall and an invalidation of a single sharer are therefore checked against
+their one agent, and a second answer from it is dropped once the first has
+been counted. The checks have these limits:
 
-* A SnpResp or SnpRespData from an agent that was not snooped but shares a
-  group with one that was is taken.
+* A SnpResp or SnpRespData from an agent that was not snooped, but shares a
+  group with one that was, is taken by an invalidation of several sharers.
 * A second answer from a snooped agent is taken while other answers are still
-  owed.
+  owed, or in the few cycles after its first answer arrives, before that
+  answer is counted.
 
 Each such message takes the place of an answer still owed, so the tracker can
 end its wait before that answer arrives. Only an agent that breaks the agent
@@ -702,16 +704,86 @@ rules of section 8 sends one.
 LP64 variant
 ============
 
-In LP64 an entry in pointer mode records up to four sharers as 6-bit pointers
-with valid bits. A fifth sharer converts the entry to coarse mode, in which
-group bit *g* is set when any of agents 8g to 8g+7 may hold the line. An entry
-returns to pointer mode when it becomes E or I. Invalidations of a coarse entry
-go to every agent of every set group, the requester excepted, and the home
-counts an ack from each. In coarse mode an Evict cannot clear a group bit, so
-the filter stays safe but imprecise. A group bit cannot show that the
-requester of a CleanUnique still holds its copy, so a CleanUnique that finds a
-coarse entry is served as ReadUnique, with data. The LP64 sharer encoding is not built in
-this release.
+Sharer field
+------------
+
+In LP64 the sharer field of an entry is 29 bits wide and is either in pointer
+mode, in which up to four slots each record one sharer, or in coarse mode, in
+which eight group bits each cover eight agents. The table below gives its
+layout, with bit 0 the least significant bit of the field.
+
+.. table:: LP64 sharer field
+
+   ============  ==========  =============================================================
+   Field         Bits        Meaning
+   ============  ==========  =============================================================
+   mode          28          0 in pointer mode, 1 in coarse mode
+   slot k valid  7k+6        Pointer mode: slot k (k = 0 to 3) records a sharer
+   slot k agent  7k+5:7k     Pointer mode: the agent recorded in slot k
+   group g       g           Coarse mode: any of agents 8g to 8g+7 may hold the line
+                             (g = 0 to 7). Bits 27:8 are zero
+   ============  ==========  =============================================================
+
+Every bit that is not in use is zero. A slot that is not valid is all zero. An
+E entry has a zero sharer field, which is pointer mode with no valid slot, and
+an S entry has a zero owner. An I entry is zero throughout.
+
+In pointer mode an agent is recorded as a sharer when it is in a valid slot.
+A new sharer takes the free slot with the lowest number, and
+slots are never moved. A removed sharer's slot is cleared and the other slots
+keep their places. An S entry whose last valid slot is cleared becomes I. When
+a ReadShared is forwarded from an E owner, the committed S entry has the owner
+in slot 0 and R in slot 1. A ReadShared from an agent that is already recorded
+leaves the field unchanged.
+
+A ReadShared that finds an S entry with four valid slots, none of them R's,
+converts the entry to coarse mode. The group bit of each of the four recorded
+agents and that of R are set, and the rest of the field is zero. In coarse mode
+a ReadShared sets R's group bit. An entry leaves coarse mode only when it is
+committed as E or I, and it is then in pointer mode.
+
+Requests on a coarse entry
+--------------------------
+
+A group bit records only that its agents may hold the line. In the table of
+section 7.1, R is taken as a sharer of a coarse entry when its group bit is
+set, with the exceptions below.
+
+* A CleanUnique is served as an upgrade (Comp) only when R is in a valid slot
+  of a pointer-mode entry. A CleanUnique that finds a coarse entry is served
+  as ReadUnique: the memory read is issued at the lookup, every agent of every
+  set group but R is invalidated, and R receives CompData E.
+* An Evict or WriteBack from an agent whose group bit is set gets Comp, or
+  CompDBID with its WriteData dropped, and nothing is committed, so the group
+  bits stay as they were. An Evict or WriteBack from an agent whose group bit
+  is clear is stale, as in section 7.1.
+
+A coarse S entry can therefore remain with no holder until it is recalled as
+a victim or meets a ReadUnique, CleanUnique or Atomic.
+
+Invalidation and acks
+---------------------
+
+The table below gives the agents that each invalidation snoops. Forwarding
+snoops and SnpCopy go to the E owner, as in FM32.
+
+.. table:: LP64 invalidation targets
+
+   ==================================  =======================  =============================================
+   Operation on an S entry             Pointer mode             Coarse mode
+   ==================================  =======================  =============================================
+   ReadUnique, CleanUnique             Every valid slot but R   Every agent of every set group but R
+   Atomic                              Every valid slot         Every agent of every set group, R included
+   Victim recall, I/O write,           Every valid slot         Every agent of every set group
+   maintenance recall
+   ==================================  =======================  =============================================
+
+Every agent snooped answers, whether or not it holds the line (rule 4 of
+section 8), and the home counts one ack for each. A coarse invalidation with
+*n* group bits set therefore waits for 8n acks, or 8n - 1 for a ReadUnique or
+CleanUnique whose requester lies in a set group, and the count runs from 0 to
+64. The home sends at most one snoop per cycle, and the snoops of one
+operation go in no specified order.
 
 I/O port
 ========
@@ -839,6 +911,10 @@ below hold between I/O operations.
   because a write starts its lookup only after the previous write with that ID
   has released its line. B responses for one ID leave in AW order. Writes with
   different IDs proceed in parallel and are unordered.
+* Reads enter the trackers in the order AR accepted them, whatever their IDs,
+  so two reads of one line are committed in AR order. A write enters once its
+  last W beat is in and the rule above allows, and writes with different IDs
+  may enter in any order.
 * Reads and writes are unordered with each other, even with one ID. A read
   accepted after the B of a write to its line returns that write's data or a
   later value.
@@ -857,7 +933,9 @@ still expects W beats, so W beats never arrive ahead of their AW, and W beats fo
 AW order as AXI4 requires. An operation holds at most one general tracker, so
 I/O operations hold at most 16 of the 56 general trackers (``IO_TRK_MAX``)
 and a master that stalls R or B cannot take the trackers agents need. I/O
-operations are never retried.
+operations are never retried. Because a slot is freed only by its response,
+the master must eventually accept every R and B beat without waiting for
+another transfer on this port.
 
 An I/O operation enters the trackers through the request port that agent
 requests use. It takes the port in a cycle in which no agent request is
@@ -1076,15 +1154,15 @@ per visit. The line's recall then goes one of three ways:
 * The line is not held by a tracker. A recall tracker is allocated, the pass
   writes the way as empty, and the recall tracker sends SnpInv to every holder
   and writes dirty data to memory, as for a filter victim.
-* The line is held by a tracker. A recall tracker is allocated and placed in
-  the line's wait list directly behind the active transaction, ahead of every
-  request already waiting. When it reaches the head, its pass looks the line up
+* The line is held by an active transaction, one that has looked up. A recall
+  tracker is allocated and placed in the line's wait list directly behind the
+  active transaction, ahead of every request already waiting. When it reaches the head, its pass looks the line up
   and, if the filter still holds it, moves the entry into the recall tracker
   and recalls it as above. Otherwise the recall ends with nothing to do.
-* No recall tracker can be allocated, the line's active transaction is being
-  released in that cycle, or the snoop unit cannot take a job. The walk issues
-  the pass again after the next tracker release, or after 16 cycles, whichever
-  comes first.
+* No recall tracker can be allocated, the line's head has not looked up yet
+  or is being released in that cycle, or the snoop unit cannot take a job. The
+  walk issues the pass again after the next tracker release, or after 16
+  cycles, whichever comes first.
 
 A pass that finds no way left to take finishes the set. A walk therefore stays
 on a set until every entry that it must recall has been recalled or has a
@@ -1130,6 +1208,11 @@ before the sweep reaches its set, stays fenced until the next FLUSH_DONE write
 and clearing sweep, or until reset. Because the stamp is compared for
 equality, a fence that outlives 65,536 FLUSH_DONE writes without a clearing
 sweep may be kept, never cleared early.
+
+A fence takes its stamp when a pass first finds the error, so an upset that
+happened before the FLUSH_DONE write but was found after it also stays fenced.
+To clear every fence, software runs a sweep, flushes the agents, writes
+FLUSH_DONE and then runs a sweep with CLEAR.
 
 ECC scrub
 ---------
@@ -1214,10 +1297,29 @@ corrections, fences and fence clears commit nothing.
 
 The filter's error injection works on the RAM model's rows. Set *s* is kept in
 bank ``s[2:0]``, row ``s[10:3]``, and way *w* in way group ``w / 3`` of that
-bank, at row bits ``74k+73`` down to ``74k`` for ``k = w mod 3`` (FM32; bits 255
-to 222 are zero). In a way's 74-bit word, bits 73 to 8 hold the entry (tag
-73:47, state 46:45, sharers 44:13, owner 12:8), bit 7 is the overall parity,
-which makes the word's parity even, and bits 6 to 0 are the Hamming check bits.
-Flipping any two bits of a word gives an uncorrectable error. A fence entry
-is a valid code word with state 3, the stamp in tag bits 15:0, and every other
-entry bit zero.
+bank. The table below gives where way ``k = w mod 3`` and its fields sit in the
+row, with the bits above the third way zero. In each way's word, bit 7 is the
+overall parity, which makes the word's parity even, and bits 6 to 0 are the
+Hamming check bits. Flipping any two bits of a word gives an uncorrectable
+error. A fence entry is a valid code word with state 3, the stamp in tag bits
+15:0, and every other entry bit zero.
+
+.. table:: Filter row layout
+
+   ================  ===============  ===============
+   Field             FM32             LP64
+   ================  ===============  ===============
+   Way k in the row  74k+73 : 74k     72k+71 : 72k
+   Unused row bits   255 : 222        255 : 216
+   Entry             73 : 8           71 : 8
+   Tag               73 : 47          71 : 45
+   State             46 : 45          44 : 43
+   Sharers           44 : 13          42 : 14
+   Owner             12 : 8           13 : 8
+   Overall parity    7                7
+   Hamming bits      6 : 0            6 : 0
+   ================  ===============  ===============
+
+Field bits are given within the way's word. Bit *i* of the LP64 sharer field
+(section 14.1) is bit 14 + *i* of the word, and bit *i* of the FM32 sharer
+vector, agent *i*, is bit 13 + *i*.

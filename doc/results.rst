@@ -34,56 +34,54 @@ The warm and overload figures are not targets of the requirements, which set
 the cold-miss condition, but they are printed beside it. Their causes are
 given in section 4.
 
+The table below gives the same figures for the LP64 build, measured by the
+same tests on the LP64 testbench build. The fairness test there runs with all
+64 agents.
+
+.. table:: Performance targets, LP64
+
+   ==============================================  ==========  ========  =====================
+   Figure                                          Target      Measured  Test
+   ==============================================  ==========  ========  =====================
+   Header accepted to memory read issued           7 cycles    3         top64/latency
+   Header accepted to first snoop at the port      7 cycles    7         top64/latency
+   Header accepted to first forwarding snoop       7 cycles    7         top64/latency
+   Completions a request waits behind after its    32          62        top64/fairness (missed)
+   first Retry, all agents ReadUnique one line
+   AXI read data busy, streaming cold misses       90%         100%      top64/stream
+   AXI read data busy, warm streaming              90%         66%       top64/stream (missed)
+   AXI read data busy, overload past 56 misses     90%         49%       top64/stream (missed)
+   ==============================================  ==========  ========  =====================
+
+The I/O port has no performance target. ``make io_throughput`` runs
+``top/io_throughput``, which streams 600 full-line reads and then 600
+full-line writes, eight IDs in turn, to lines no agent holds, against the
+50-cycle memory model. Each figure is the share of cycles, from the first
+address handshake to the last response, that carry an R or a W beat. The table
+below gives the figures of that run.
+
+.. table:: I/O port throughput, FM32
+
+   ==============================================  ========  ======================
+   Figure                                          Measured  Test
+   ==============================================  ========  ======================
+   I/O read data busy, full-line reads             44%       top/io_throughput
+   I/O write data busy, full-line writes           50%       top/io_throughput
+   ==============================================  ========  ======================
+
 Synthesis
 =========
 
 The full FM32 design is synthesized by ``make synth`` for the ASAP7 slow
 corner (RVT cells, the fakeram7 macros as black boxes) at 425 MHz (2,353 ps),
 with the constraints of ``syn/hk_top.sdc``. The table below gives the figures
-of that run.
+of that run, beside those of the previous release.
 
-.. table:: Synthesis, FM32, slow corner
+.. table:: Synthesis, slow corner
 
-   ==================================================  =====================================
-   Figure                                              Value
-   ==================================================  =====================================
-   Cells                                               223,475
-   Registers                                           55,996
-   Area                                                126,140 square micrometres, of which
-                                                       95,647 are macros
-   Macros                                              32 fakeram7_256x256 (filter),
-                                                       4 fakeram7_64x256 (data buffer),
-                                                       1 fakeram7_64x256 (atomic operands)
-   Clock at the layout estimate                        Met, 7 ps to spare after trading
-                                                       spare time for area
-   Spare time of a build for speed (estimate)          734 ps
-   Worst endpoint before repair (ideal clock,          -412 ps
-   wires by fan-out)
-   ==================================================  =====================================
-
-Synthesis trades any spare time for area, so the slack at the layout estimate
-is always near zero when the clock is met. The speed-build figure is the
-better measure of margin. Before the timing changes of this release it was
-477 ps, and the worst endpoints before repair were at -894 ps.
-
-The worst paths before repair are the table below. None has been through
-placement, so the release's layout run (``make pnr``, not run yet) decides
-whether they close.
-
-.. table:: Worst paths before repair
-
-   ==============================================================  ==========
-   Path                                                            Slack (ps)
-   ==============================================================  ==========
-   hk_race data send pick, round-robin pointer to itself           -412
-   hk_race execute pick, round-robin pointer to itself             -399
-   hk_race send set-up to hk_tracker phase registers               -396
-   ==============================================================  ==========
-
-At the layout estimate the latest paths run from the memory read queue head
-to the write buffer RAM, through the atomic adder, and from the P5 decision
-into the tracker's wait-list pointers.
-
+   ==================================================  ======================  ======================
+   Figure                                              This release            Previous release
+   ==================================================  ======================  ===============
 Verification
 ============
 
@@ -96,28 +94,30 @@ gives what each one covers and its result on this release.
    Target            Content and result
    ================  ==================================================================================
    ``make lint``     Verilator ``-Wall`` with and without the bound checkers, and slang, on the FM32
-                     build. No warning; each waiver in the source carries its reason
-   ``make elab``     The synthesis tool's lint of the whole design with the chip rules: no latch, loop,
-                     undriven or multiply driven net
+                     and LP64 builds. No warning; each waiver in the source carries its reason
+   ``make elab``     The synthesis tool's lint of the whole design with the chip rules, on both
+                     builds: no latch, loop, undriven or multiply driven net
    ``make test``     The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
                      and of hk_dir_pipe, and the top-level testbench against the C reference model on
                      the FM32 build (``top``) and the LP64 build (``top64``), on fixed seeds under
-                     Verilator, with a subset also under the second simulator. Every FM32 test passes,
-                     and the LP64 tests fail as listed below
+                     Verilator, with a subset also under the second simulator. Seven tests fail and
+                     are listed below
    ``make mutants``  30 one-line deliberate faults applied to copies of the RTL
                      (``dv/mutants/mutants.tsv``): 25 killed, 2 waived as equivalent,
-                     3 open and listed below
+                     3 open and listed below. The three rows drawn later for the I/O unit
+                     (35 to 37) were run on their own and all three were killed, one by the
+                     I/O unit's checker and two by the cycle watchdog
    ================  ==================================================================================
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64
-on the LP64 build), a
-network model that delays and reorders every message, including FwdData, and
-an AXI memory model of 50-cycle latency with reordering and error injection.
-The C reference model is written from the specification as guarded rules over
-the home, the agents and a message multiset. Each cycle it selects the rules
-that explain the traffic seen at the ports, several per cycle, and a monitor
-bound to the directory pipeline gives it every commit, which must equal the
-model's entry, LP64 pointer slots and coarse group bits included. It checks exclusive ownership, filter coverage, every data value
+on the LP64 build), a network model that delays and reorders every message,
+including FwdData, and an AXI memory model of 50-cycle latency with reordering
+and error injection. The C reference model is written from the specification
+as guarded rules over the home, the agents and a message multiset. Each cycle
+it selects the rules that explain the traffic seen at the ports, several per
+cycle, and a monitor bound to the directory pipeline gives it every commit,
+which must equal the model's entry, LP64 pointer slots and coarse group bits
+included. It checks exclusive ownership, filter coverage, every data value
 against the last value written and the Retry and grant order.
 
 The protocol models (``make model``, outside continuous integration) are
@@ -142,15 +142,17 @@ a weakness found by review, with its reason.
         67% or 50%. One header per cycle is required, so the design is not changed.
    2    Overload past 56 outstanding misses reaches 50% (``top/stream``). Each retried
         request costs a Retry and a CreditGrant on the outbound link.
-   3    The LP64 variant is not built. The package selects it, but the pointer and coarse
-        sharer encoding is not written, so the tests of the LP64 testbench build (``top64``)
-        fail. With 64 agents the fairness bound is 63, above the required 32, so LP64 will
-        miss that target.
+   3    LP64 misses the fairness target: ``top64/fairness``, with all 64 agents, measures
+        62 against the required 32. With one request per agent on the line and grants in
+        age order, the specification's bound for 64 agents is 63, so the design is not
+        changed.
    4    The I/O-coherent AXI4 slave is not built. Its ports are present and every ready
         output is low.
-   5    The maintenance unit is not built: no APB registers, error log, interrupt, range
-        clean-and-invalidate, sweep or scrub. A double-bit filter error gives the poisoned
-        response that the requirements ask for, but no log entry.
+   5    The maintenance unit has no tests in ``make test`` yet. A queued walk recall holds
+        its recall tracker from the moment it is queued rather than from when it reaches the
+        head of its line, so a walk over many held lines can hold all 8 reserved trackers
+        while it waits. The P4 range compare and the walk's way choice are not yet timed by
+        ``make synth``.
    6    The sender checks on responses and data keep the target groups of an invalidation
         of several sharers, not each agent. A stray answer from an agent in a snooped group,
         or a second answer from a snooped agent, is taken and can end the wait early. Only an
@@ -159,10 +161,27 @@ a weakness found by review, with its reason.
         done in this release.
    8    The snoop job store (64 jobs, 5,696 bits) is kept in flip-flops outside the RAM
         wrapper, above the 4,096-bit size at which the wrapper uses macros.
-   9    Before repair, the worst endpoints of ``make synth`` are at -412 ps: the round-robin
-        picks of the hk_race send queues, and the P5 recall CAM into the tracker phase
-        registers. The second needs the victim line a stage earlier, an interface change.
+   9    Before repair, the worst endpoint of ``make synth`` is at -426 ps, in the tracker's
+        wait-list links after a release, and runs of intermediate versions moved it between
+        -348 and -786 ps on other paths (section 2). No path has been shown to have margin
+        before layout.
    10   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
+   11   The I/O unit's own checker fires in ``top/io_random`` (seeds 1 to 3),
+        ``top/io_backpressure`` and ``top/io_reset``: a B leaves ahead of an older write with
+        its ID (``a_b_order``), and a write looks up before the older write with its ID
+        released its line (``a_lookup_order``). Run on past the checker, the reference model
+        found no error at the ports in those tests, and with the checker's later revision,
+        which stamps each slot with a run-long count, the same tests pass.
+   12   In ``top/io_random`` seed 6 an I/O read sends its SnpCopy while an agent ReadShared
+        accepted 186 cycles earlier, and never retried, still waits on the line. The
+        request commits after the read, against the order of the line's wait list.
+   13   The random I/O master never has two writes with different IDs outstanding to one
+        line. Their order is free, and when neither snoops, nothing at the ports shows
+        which went first, so the reference model could not check the final value.
+   14   With several I/O reads of one owned line outstanding, the reference model may give
+        a SnpCopy to a read other than the one the design served with it. It then accepts,
+        for a read whose copy went elsewhere, any value the line held while unowned during
+        the read, without checking that an already answered read matches the copy.
    ===  ====================================================================================

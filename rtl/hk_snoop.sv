@@ -8,8 +8,20 @@ module hk_snoop
     input logic            clk,
     input logic            rst_n,
           hk_snpjob_if.snp job,
+          hk_trk_if.snp    trk,
           hk_msg_if.src    snp_out
 );
+
+  // A stored or prefetched job keeps only its kind and compact targets. Its
+  // line, requester and txn are read from its tracker when it moves to the
+  // issue slot. The tracker holds them until the job is done, and a job
+  // reaches the issue slot through the prefetch slot at least a cycle after
+  // hk_race issued it, when a recall tracker's fields are written.
+  typedef struct packed {
+    snp_kind_e kind;
+    sharers_t  targets;
+    logic      skip;
+  } job_code_t;
 
   typedef struct packed {
     snp_kind_e kind;
@@ -26,6 +38,11 @@ module hk_snoop
     return p;
   endfunction
 
+  // At most one agent left
+  function automatic logic agent_single(agent_vec_t x);
+    return (x & (agent_prefix_or(x) << 1)) == '0;
+  endfunction
+
   function automatic opcode_e snoop_opcode(snp_kind_e kind);
     case (kind)
       SNP_FWD_S: return OP_SNP_FWD_SHARED;
@@ -36,42 +53,59 @@ module hk_snoop
     endcase
   endfunction
 
+  // peer is the requester: the agent a forward names, or the one an
+  // invalidation leaves out. Only forwards carry it.
+  function automatic job_info_t make_info(snp_kind_e kind, line_t line, agent_t peer, txn_t txn);
+    logic fwd;
+    job_info_t info;
+    fwd          = kind inside {SNP_FWD_S, SNP_FWD_U};
+    info.kind    = kind;
+    info.line    = line;
+    info.fwd_id  = fwd ? peer : '0;
+    info.fwd_txn = fwd ? txn : '0;
+    return info;
+  endfunction
+
   // ---- Incoming job --------------------------------------------------------
-  job_info_t job_info;
-  logic      job_live;
-  logic      job_empty;
+  job_code_t  job_code;
+  agent_t     job_peer;
+  agent_vec_t job_targets;
+  logic       job_live;
+  logic       job_empty;
 
-  always_comb begin
-    job_info.kind    = job.kind;
-    job_info.line    = job.line;
-    job_info.fwd_id  = (job.kind == SNP_INV) ? '0 : job.fwd_id;
-    job_info.fwd_txn = (job.kind == SNP_INV) ? '0 : job.fwd_txn;
-  end
+  assign job_code.kind    = job.kind;
+  assign job_code.targets = job.targets;
+  assign job_code.skip    = job.skip;
+  assign job_peer         = (job.kind inside {SNP_FWD_S, SNP_FWD_U}) ? job.fwd_id : job.skip_id;
+  assign job_targets      = sh_targets(job.targets, job.skip, job.skip_id);
 
-  assign job_live  = job.valid && (job.targets != '0);
-  assign job_empty = job.valid && (job.targets == '0);
-  assign job.ready = 1'b1;
+  assign job_live         = job.valid && !sh_empty(job.targets);
+  assign job_empty        = job.valid && sh_empty(job.targets);
+  assign job.ready        = 1'b1;
 
   // ---- Job slots -----------------------------------------------------------
-  // active_*: the job being sent, one target per cycle. next_*: a job already
-  // taken from the store, so the store's 64-way pick never sits in front of
-  // the target encoder.
+  // active_*: the job being sent, one target per cycle, with its targets
+  // expanded. next_*: a job already taken from the store, still compact, so
+  // the store's 64-way pick never sits in front of the tracker select or the
+  // target expansion. next_hot_q names its tracker one-hot.
   logic       active_valid_q;
   tid_t       active_tid_q;
   job_info_t  active_info_q;
   agent_vec_t active_targets_q;
+  logic       active_last_q;
 
   logic       next_valid_q;
   tid_t       next_tid_q;
-  job_info_t  next_info_q;
-  agent_vec_t next_targets_q;
+  tid_mask_t  next_hot_q;
+  job_code_t  next_code_q;
 
   tid_mask_t  stored_q;
-  job_info_t  store_info_q     [NUM_TRK];
-  agent_vec_t store_targets_q  [NUM_TRK];
+  job_code_t  store_code_q     [NUM_TRK];
   tid_mask_t  done_q;
 
   // ---- Active job ----------------------------------------------------------
+  // active_last_q marks the job's last target. It is kept as a flag, so the
+  // link's ready does not wait for a search of the remaining targets.
   agent_vec_t active_first;
   agent_vec_t active_rest;
   agent_t     active_dst;
@@ -90,7 +124,7 @@ module hk_snoop
   end
 
   assign active_sent   = snp_out.valid && snp_out.ready;
-  assign active_finish = active_sent && (active_rest == '0);
+  assign active_finish = active_sent && active_last_q;
   assign active_free   = !active_valid_q || active_finish;
 
   always_comb begin
@@ -111,18 +145,17 @@ module hk_snoop
   // picks. The pick is held in a select register, and the job is moved from
   // the store by that register, so the search and the 64-way job select do
   // not meet in one cycle.
-  logic       stored_any;
-  tid_mask_t  pick;
-  tid_t       pick_tid;
-  logic       pick_any;
-  logic       sel_valid_q;
-  tid_mask_t  sel_q;
-  tid_t       sel_tid_q;
-  logic       sel_load;
-  job_info_t  sel_info;
-  agent_vec_t sel_targets;
-  logic       store_to_next;
-  logic       job_to_store;
+  logic      stored_any;
+  tid_mask_t pick;
+  tid_t      pick_tid;
+  logic      pick_any;
+  logic      sel_valid_q;
+  tid_mask_t sel_q;
+  tid_t      sel_tid_q;
+  logic      sel_load;
+  job_code_t sel_code;
+  logic      store_to_next;
+  logic      job_to_store;
 
   hk_race_pick u_pick (
       .clk    (clk),
@@ -159,15 +192,32 @@ module hk_snoop
   end
 
   always_comb begin
-    sel_info    = '0;
-    sel_targets = '0;
+    sel_code = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
-      if (sel_q[t]) begin
-        sel_info    = sel_info | store_info_q[t];
-        sel_targets = sel_targets | store_targets_q[t];
+      if (sel_q[t]) sel_code = sel_code | store_code_q[t];
+    end
+  end
+
+  // ---- Prefetched job's tracker fields -------------------------------------
+  line_t      next_line;
+  agent_t     next_peer;
+  txn_t       next_txn;
+  agent_vec_t next_targets;
+
+  always_comb begin
+    next_line = '0;
+    next_peer = '0;
+    next_txn  = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (next_hot_q[t]) begin
+        next_line = next_line | trk.ent_line[t];
+        next_peer = next_peer | trk.ent_src[t];
+        next_txn  = next_txn | trk.ent_txn[t];
       end
     end
   end
+
+  assign next_targets = sh_targets(next_code_q.targets, next_code_q.skip, next_peer);
 
   // ---- Moves ---------------------------------------------------------------
   // A new job skips the store only when nothing older waits, which keeps the
@@ -214,31 +264,32 @@ module hk_snoop
   end
 
   always_ff @(posedge clk) begin
-    if (active_sent) active_targets_q <= active_rest;
     if (next_to_active) begin
       active_tid_q     <= next_tid_q;
-      active_info_q    <= next_info_q;
-      active_targets_q <= next_targets_q;
+      active_info_q    <= make_info(next_code_q.kind, next_line, next_peer, next_txn);
+      active_targets_q <= next_targets;
+      active_last_q    <= agent_single(next_targets);
     end else if (job_to_active) begin
       active_tid_q     <= job.tid;
-      active_info_q    <= job_info;
-      active_targets_q <= job.targets;
+      active_info_q    <= make_info(job.kind, job.line, job_peer, job.fwd_txn);
+      active_targets_q <= job_targets;
+      active_last_q    <= agent_single(job_targets);
+    end else if (active_sent) begin
+      active_targets_q <= active_rest;
+      active_last_q    <= agent_single(active_rest);
     end
 
     if (store_to_next) begin
-      next_tid_q     <= sel_tid_q;
-      next_info_q    <= sel_info;
-      next_targets_q <= sel_targets;
+      next_tid_q  <= sel_tid_q;
+      next_hot_q  <= sel_q;
+      next_code_q <= sel_code;
     end else if (job_to_next) begin
-      next_tid_q     <= job.tid;
-      next_info_q    <= job_info;
-      next_targets_q <= job.targets;
+      next_tid_q  <= job.tid;
+      next_hot_q  <= tid_mask_t'(1) << job.tid;
+      next_code_q <= job_code;
     end
 
-    if (job_to_store) begin
-      store_info_q[job.tid]    <= job_info;
-      store_targets_q[job.tid] <= job.targets;
-    end
+    if (job_to_store) store_code_q[job.tid] <= job_code;
   end
 
   assign job.done = done_q;

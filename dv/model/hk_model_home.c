@@ -209,7 +209,10 @@ static void entry_set(int line, const hkm_entry *e) {
   hkm_line *ln = &hkm.lines[line];
   int set = hkm_set_of(line);
   if (ln->dir.st == DIR_I && e->st != DIR_I) hkm.set_count[set]++;
-  if (ln->dir.st != DIR_I && e->st == DIR_I) hkm.set_count[set]--;
+  if (ln->dir.st != DIR_I && e->st == DIR_I) {
+    hkm.set_count[set]--;
+    hkm_maint_left(line);
+  }
   ln->dir = *e;
   if (e->st == DIR_I) entry_clear(&ln->dir);
   touch_set(set);
@@ -415,6 +418,7 @@ static void mem_post(int line, const hkm_val *v, int poison, int known) {
   ln->mem = *v;
   ln->mem_poison = poison;
   ln->mem_known = known;
+  hkm_maint_posted(line);
 }
 
 // ---- Transaction progress -----------------------------------------------------------------
@@ -425,13 +429,16 @@ static void try_release(int ti) {
   if (t->state != H_ACTIVE) return;
   if (t->snp_todo || t->ack_wait || t->compack_wait || t->wdata_wait) return;
   if (t->d.resp_op != OP_NONE && (!t->resp_sent || t->resp_beats > 0)) return;
+  if (t->kind == K_IO && !hkm_io_may_release(ti)) return;
   ln = &hkm.lines[t->line];
   if (ln->active == ti) ln->active = -1;
   if (t->tid >= 0 && hkm.tid_map[t->tid] == ti) hkm.tid_map[t->tid] = -1;
+  if (t->kind == K_RECALL) hkm_maint_recall_released(t->line);
   if (t->kind == K_REQ) {
     q_remove(t->line, ti);
     if (hkm.home_req[t->agent][t->txn] == ti) hkm.home_req[t->agent][t->txn] = -1;
   }
+  if (t->kind == K_IO) hkm_io_released(ti);
   hkm_trace("home releases %s line=%llx tid=%d", dec_name(t->d.dec),
             (unsigned long long)ln->addr, t->tid);
   tx_free(ti);
@@ -905,7 +912,8 @@ static int home_retry(hkm_event *e) {
   hkm_areq *ar;
   const char *rule = "home Retry";
 
-  if (ti >= 0 && hkm.tx[ti].kind == K_REQ && hkm.tx[ti].state == H_ACTIVE) rebind_away(ti);
+  if (ti >= 0 && hkm.tx[ti].kind == K_REQ && hkm.tx[ti].state == H_ACTIVE && !rebind_away(ti))
+    hkm_io_take_lookup(ti);
   if (ti < 0 || hkm.tx[ti].kind != K_REQ || !waiting(&hkm.tx[ti])) {
     hkm_why("a request from agent %d txn %u waiting for a tracker", a, h->txn);
     return 0;
@@ -1135,6 +1143,8 @@ static int home_response(hkm_event *e) {
   }
   if (t->tid < 0) claim_tid(ti, (int)h->htid);
   ln = &hkm.lines[t->line];
+  if (h->op == OP_COMP_DATA && ln->cur_known && !hkm_beat_eq(&ln->cur, (int)h->beat, e->data))
+    hkm_io_explain(t->line, (int)h->beat, e->data);
 
   // Header
   field(rule, "src", 0, h->src);
@@ -1214,6 +1224,11 @@ static int home_snoop(hkm_event *e) {
     }
   }
   if (ti < 0 || !((hkm.tx[ti].snp_todo >> a) & 1u)) {
+    int io = hkm_io_snoop_bind(line, a, h);
+    if (io >= 0) ti = io;
+  }
+  if (ti < 0 || !((hkm.tx[ti].snp_todo >> a) & 1u)) {
+    if (hkm_maint_snoop_fix(e)) return home_snoop(e);
     hkm_why("a transaction with tid %u on line %llx that snoops agent %d", h->htid,
             (unsigned long long)(h->addr >> 6), a);
     return 0;
@@ -1273,6 +1288,11 @@ int hkm_home_send(hkm_event *e) {
       char rule[48];
       p->sent |= 1u << h->beat;
       memcpy(p->data[h->beat], e->data, sizeof p->data[0]);
+      if (p->has_exp && !p->exp_any && memcmp(p->exp[h->beat], e->data, sizeof e->data) != 0 &&
+          h->op == OP_COMP_DATA && hkm_io_explain(p->line, (int)h->beat, e->data) &&
+          hkm_beat_eq(&hkm.lines[p->line].cur, 1 - (int)h->beat, p->data[1 - h->beat])) {
+        memcpy(p->exp, hkm.lines[p->line].cur.w, sizeof p->exp);
+      }
       if (p->has_exp && !p->exp_any && memcmp(p->exp[h->beat], e->data, sizeof e->data) != 0) {
         hkm_val want;
         memcpy(want.w, p->exp, sizeof want.w);
@@ -1300,11 +1320,11 @@ int hkm_home_send(hkm_event *e) {
     case OP_SNP_INV:
     case OP_SNP_FWD_SHARED:
     case OP_SNP_FWD_UNIQUE:
+    case OP_SNP_COPY:
       return home_snoop(e);
     default:
       snprintf(seen, sizeof seen, "%s (opcode %u) to agent %d", hkm_op_name((int)h->op), h->op, a);
       hkm_error("home message", "a message the home may send", seen);
-      if (h->op == OP_SNP_COPY) hkm_msg_sent(hkm.home, a, h, hkm_line_get(h->addr >> 6), e->data);
       return 1;
   }
 }
@@ -1405,13 +1425,15 @@ int hkm_home_commit(hkm_event *e) {
     hkm_dec dc;
     if (!waiting(&hkm.tx[c])) continue;
     decide(&hkm.tx[c], &dc);
-    if (dc.changed && entry_eq(&dc.entry, &seen_e)) {
+    if (dc.changed && entry_eq(&dc.entry, &seen_e) && !hkm_maint_atomic_or_walk(&hkm.tx[c])) {
       found = c;
       d = dc;
       break;
     }
     if (hkm.tx[c].credit) break;
   }
+  if (found < 0 && hkm_maint_walk_commit(e)) return 1;
+  if (found < 0 && hkm_io_commit_bind(line, &seen_e, e->tid)) return 1;
   if (found < 0) {
     int c = ln->qhead;
     while (c >= 0 && !waiting(&hkm.tx[c])) c = hkm.tx[c].qnext;
@@ -1459,11 +1481,14 @@ int hkm_home_victim(hkm_event *e) {
             hkm.tx[ln->active].tid);
     return 0;
   }
-  if (hkm.installs[set] <= 0) {
+  if (hkm.installs[set] > 0) {
+    hkm.installs[set]--;
+  } else if (hkm_maint_recall_allowed(line)) {
+    hkm_maint_recall_taken(line);
+  } else {
     hkm_why("a line installed in set %d in the same write", set);
     return 0;
   }
-  hkm.installs[set]--;
 
   // An install pass run by the recall may show the recall tracker on both
   // lines: the request then takes its tracker from its first message.
@@ -1554,6 +1579,8 @@ int hkm_home_mem_write(hkm_event *e) {
   hkm_line *ln = &hkm.lines[line];
   int i = pw_match(ln, e);
 
+  if (i < 0 && hkm_io_mem_write_bind(line, e)) i = pw_match(ln, e);
+
   // An Atomic's write can leave before its AtomicResult.
   if (i < 0) {
     int ti = ln->active;
@@ -1609,6 +1636,7 @@ int hkm_home_mem_write(hkm_event *e) {
 
   // Older queued writes to the line were replaced in the write buffer.
   hkm.stat[HKM_STAT_COALESCED_WRITES] += i;
+  hkm_maint_written(line, i + 1);
   ln->phys = e->val;
   ln->phys_poison = e->poison;
   ln->phys_written = 1;
@@ -1626,6 +1654,7 @@ int hkm_home_fence(hkm_event *e) {
   hkm_line *ln = &hkm.lines[line];
   int set = hkm_set_of(line);
   hkm.fenced[set]++;
+  hkm_maint_fenced(line);
   if (ln->dir.st != DIR_I) {
     hkm_entry empty;
     entry_clear(&empty);
@@ -1652,13 +1681,14 @@ void hkm_home_end_cycle(void) {
     hkm.installs[set] = 0;
   }
   hkm.n_touched_sets = 0;
+  hkm_io_end_cycle();
 }
 
 void hkm_home_final(void) {
   char seen[256];
   for (int ti = 0; ti < hkm.cap_tx; ti++) {
     hkm_htxn *t = &hkm.tx[ti];
-    if (t->state == H_FREE) continue;
+    if (t->state == H_FREE || t->kind == K_IO) continue;
     if (t->kind == K_BAD) {
       if (t->lenient) continue;
       snprintf(seen, sizeof seen, "bad request from agent %d txn %d never answered", t->agent, t->txn);
@@ -1702,4 +1732,38 @@ void hkm_home_final(void) {
     snprintf(seen, sizeof seen, "%d grants owed, head agent %d", hkm.gq_len, hkm.gq[hkm.gq_head]);
     hkm_error("final grants", "no grant owed", seen);
   }
+}
+
+// ---- Entry points for the I/O rules -----------------------------------------------------------
+
+int hkm_tx_new(void) {
+  return tx_new();
+}
+
+void hkm_tx_claim(int ti, int tid) {
+  claim_tid(ti, tid);
+}
+
+void hkm_tx_release(int ti) {
+  try_release(ti);
+}
+
+int hkm_tx_waiting(int ti) {
+  return waiting(&hkm.tx[ti]);
+}
+
+uint64_t hkm_entry_holders(const hkm_entry *e) {
+  return holders(e);
+}
+
+void hkm_entry_write(int line, const hkm_entry *e) {
+  entry_set(line, e);
+}
+
+void hkm_entry_text(const hkm_entry *e, char *buf, size_t len) {
+  entry_str(e, buf, len);
+}
+
+void hkm_post_write(int line, const hkm_val *v, int poison, int known) {
+  mem_post(line, v, poison, known);
 }

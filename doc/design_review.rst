@@ -103,9 +103,9 @@ below, and each fix is part of that work.
    ===  ==============================================  ==========  =================================================  ==============================
    No.  Failing case                                    Severity    Fix                                                Covered by
    ===  ==============================================  ==========  =================================================  ==============================
-   16   An LP64 invalidation of a coarse entry can      Coherence   The LP64 ack count holds 0 to 64. Only
-        need 64 acks, which a counter sized for 63                  ReadUnique and CleanUnique leave out the
-        loads as 0                                                  requester; Atomics, I/O writes, victim recalls
+   16   An LP64 invalidation of a coarse entry can      Coherence   The LP64 ack count holds 0 to 64. Only             top64/coarse_all_acks (Atomic
+        need 64 acks, which a counter sized for 63                  ReadUnique and CleanUnique leave out the           and victim recall); the I/O
+        loads as 0                                                  requester; Atomics, I/O writes, victim recalls     write case is not yet run
                                                                     and walk recalls snoop every agent of every
                                                                     set group
    17   I/O reads, I/O writes and range cleans in a     Stale data  An I/O read or write that misses in such a set     top/maint_range_fenced
@@ -119,7 +119,7 @@ below, and each fix is part of that work.
    19   A double-bit upset after the flush write and    Coherence   Fences carry a sequence number; the flush          top/maint_fence_flush
         before the sweep reaches its set is cleared                 write captures it, and the sweep clears only
         by that sweep                                               ways fenced before it
-   20   LP64: WriteBack from a coarse sharer clears     Coherence   In coarse mode a WriteBack or Evict from a
+   20   LP64: WriteBack from a coarse sharer clears     Coherence   In coarse mode a WriteBack or Evict from a         top64/wb_coarse_cross
         a group bit with live copies in the group                   recorded sharer leaves the group bits
                                                                     unchanged
    ===  ==============================================  ==========  =================================================  ==============================

@@ -34,6 +34,25 @@ The warm and overload figures are not targets of the requirements, which set
 the cold-miss condition, but they are printed beside it. Their causes are
 given in section 4.
 
+The table below gives the same figures for the LP64 build, measured by the
+same tests on the LP64 testbench build. The fairness test there runs with all
+64 agents.
+
+.. table:: Performance targets, LP64
+
+   ==============================================  ==========  ========  =====================
+   Figure                                          Target      Measured  Test
+   ==============================================  ==========  ========  =====================
+   Header accepted to memory read issued           7 cycles    3         top64/latency
+   Header accepted to first snoop at the port      7 cycles    7         top64/latency
+   Header accepted to first forwarding snoop       7 cycles    7         top64/latency
+   Completions a request waits behind after its    32          62        top64/fairness (missed)
+   first Retry, all agents ReadUnique one line
+   AXI read data busy, streaming cold misses       90%         100%      top64/stream
+   AXI read data busy, warm streaming              90%         66%       top64/stream (missed)
+   AXI read data busy, overload past 56 misses     90%         49%       top64/stream (missed)
+   ==============================================  ==========  ========  =====================
+
 The I/O port has no performance target. ``make io_throughput`` runs
 ``top/io_throughput``, which streams 600 full-line reads and then 600
 full-line writes, eight IDs in turn, to lines no agent holds, against the
@@ -78,10 +97,11 @@ gives what each one covers and its result on this release.
                      and LP64 builds. No warning; each waiver in the source carries its reason
    ``make elab``     The synthesis tool's lint of the whole design with the chip rules, on both
                      builds: no latch, loop, undriven or multiply driven net
-   ``make test``     The unit testbenches of hk_tracker with hk_retry and of hk_dir_pipe, and the
-                     top-level testbench against the C reference model, on fixed seeds under Verilator,
-                     with a subset also under the second simulator. Seven tests fail and are
-                     listed below
+   ``make test``     The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
+                     and of hk_dir_pipe, and the top-level testbench against the C reference model on
+                     the FM32 build (``top``) and the LP64 build (``top64``), on fixed seeds under
+                     Verilator, with a subset also under the second simulator. Seven tests fail and
+                     are listed below
    ``make mutants``  30 one-line deliberate faults applied to copies of the RTL
                      (``dv/mutants/mutants.tsv``): 25 killed, 2 waived as equivalent,
                      3 open and listed below. The three rows drawn later for the I/O unit
@@ -90,14 +110,14 @@ gives what each one covers and its result on this release.
    ================  ==================================================================================
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64
-on the LP64 build), a
-network model that delays and reorders every message, including FwdData, and
-an AXI memory model of 50-cycle latency with reordering and error injection.
-The C reference model is written from the specification as guarded rules over
-the home, the agents and a message multiset. Each cycle it selects the rules
-that explain the traffic seen at the ports, several per cycle, and a monitor
-bound to the directory pipeline gives it every commit, which must equal the
-model's entry, LP64 pointer slots and coarse group bits included. It checks exclusive ownership, filter coverage, every data value
+on the LP64 build), a network model that delays and reorders every message,
+including FwdData, and an AXI memory model of 50-cycle latency with reordering
+and error injection. The C reference model is written from the specification
+as guarded rules over the home, the agents and a message multiset. Each cycle
+it selects the rules that explain the traffic seen at the ports, several per
+cycle, and a monitor bound to the directory pipeline gives it every commit,
+which must equal the model's entry, LP64 pointer slots and coarse group bits
+included. It checks exclusive ownership, filter coverage, every data value
 against the last value written and the Retry and grant order.
 
 The protocol models (``make model``, outside continuous integration) are
@@ -122,10 +142,10 @@ a weakness found by review, with its reason.
         67% or 50%. One header per cycle is required, so the design is not changed.
    2    Overload past 56 outstanding misses reaches 50% (``top/stream``). Each retried
         request costs a Retry and a CreditGrant on the outbound link.
-   3    The LP64 variant is not built. The package selects it, but the pointer and coarse
-        sharer encoding is not written, so the tests of the LP64 testbench build (``top64``)
-        fail. With 64 agents the fairness bound is 63, above the required 32, so LP64 will
-        miss that target.
+   3    LP64 misses the fairness target: ``top64/fairness``, with all 64 agents, measures
+        62 against the required 32. With one request per agent on the line and grants in
+        age order, the specification's bound for 64 agents is 63, so the design is not
+        changed.
    4    The I/O-coherent AXI4 slave is not built. Its ports are present and every ready
         output is low.
    5    The maintenance unit has no tests in ``make test`` yet. A queued walk recall holds
@@ -145,26 +165,22 @@ a weakness found by review, with its reason.
         wait-list links after a release, and runs of intermediate versions moved it between
         -348 and -786 ps on other paths (section 2). No path has been shown to have margin
         before layout.
-   10   The reference model matches a memory write with the oldest queued poisoned write of its
-        line. When the write buffer merges two poisoned writes, it can report a write that
-        never reached memory. ``top/mem_errors`` passes on its listed seeds, but other seeds
-        can fail this way.
    10   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
-   12   The I/O unit's own checker fires in ``top/io_random`` (seeds 1 to 3),
+   11   The I/O unit's own checker fires in ``top/io_random`` (seeds 1 to 3),
         ``top/io_backpressure`` and ``top/io_reset``: a B leaves ahead of an older write with
         its ID (``a_b_order``), and a write looks up before the older write with its ID
         released its line (``a_lookup_order``). Run on past the checker, the reference model
         found no error at the ports in those tests, and with the checker's later revision,
         which stamps each slot with a run-long count, the same tests pass.
-   13   In ``top/io_random`` seed 6 an I/O read sends its SnpCopy while an agent ReadShared
+   12   In ``top/io_random`` seed 6 an I/O read sends its SnpCopy while an agent ReadShared
         accepted 186 cycles earlier, and never retried, still waits on the line. The
         request commits after the read, against the order of the line's wait list.
-   14   The random I/O master never has two writes with different IDs outstanding to one
+   13   The random I/O master never has two writes with different IDs outstanding to one
         line. Their order is free, and when neither snoops, nothing at the ports shows
         which went first, so the reference model could not check the final value.
-   15   With several I/O reads of one owned line outstanding, the reference model may give
+   14   With several I/O reads of one owned line outstanding, the reference model may give
         a SnpCopy to a read other than the one the design served with it. It then accepts,
         for a read whose copy went elsewhere, any value the line held while unowned during
         the read, without checking that an already answered read matches the copy.

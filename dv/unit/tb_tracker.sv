@@ -266,7 +266,7 @@ module tb_tracker;
       "park": begin
         n_sets     = 1;
         n_tags     = 40;
-        req_pct    = 12;
+        req_pct    = 20;
         rel_min    = 300;
         rel_max    = 500;
         rc_rel_min = 100;
@@ -760,6 +760,13 @@ module tb_tracker;
       six4     = line_set_ix[m_lidx[int'(pipe_op[3].tid)]];
       claimed4 = model_claimed(six4);
       busy4    = model_busy(six4) | claimed4;
+      // The way the lookup in P5 takes in this cycle is left out, as the
+      // pipeline's same-set wait would keep the two lookups apart.
+      if (plan_six == six4 && (plan == 2 || plan == 3)) begin
+        busy4[plan_way]    = 1'b1;
+        claimed4[plan_way] = 1'b1;
+      end
+      if (hold_do && hold_six == six4) busy4[hold_way] = 1'b1;
       for (int w = 0; w < WAYS; w++) if (dir_v[six4][w] && !busy4[w]) cands4.push_back(w);
       if (cands4.size() == 0) begin
         for (int w = 0; w < WAYS; w++) if (dir_v[six4][w] && !claimed4[w]) cands4.push_back(w);

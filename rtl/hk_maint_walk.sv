@@ -53,13 +53,14 @@ module hk_maint_walk
   typedef enum logic [3:0] {
     WS_IDLE   = 4'd0,
     WS_FIRST  = 4'd1,
-    WS_MODE   = 4'd2,
-    WS_OFFER  = 4'd3,
-    WS_RESULT = 4'd4,
-    WS_RETRY  = 4'd5,
-    WS_NEXT   = 4'd6,
-    WS_FINISH = 4'd7,
-    WS_DRAIN  = 4'd8
+    WS_SPAN   = 4'd2,
+    WS_MODE   = 4'd3,
+    WS_OFFER  = 4'd4,
+    WS_RESULT = 4'd5,
+    WS_RETRY  = 4'd6,
+    WS_NEXT   = 4'd7,
+    WS_FINISH = 4'd8,
+    WS_DRAIN  = 4'd9
   } walk_state_e;
 
   typedef enum logic [1:0] {
@@ -71,34 +72,38 @@ module hk_maint_walk
   typedef logic [$clog2(RETRY_WAIT+1)-1:0] retry_cnt_t;
 
   // ---- State ------------------------------------------------------------------------
-  walk_state_e                 state;
-  last_op_e                    last_op;
-  mnt_op_e                     mop;
-  logic                        done;
-  logic                        fence_met;
-  logic                        cleared;
-  logic                        line_mode;
-  logic        [RECALLS_W-1:0] recall_count;
-  line_t                       lo;
-  line_t                       hi;
-  line_t                       first_line;
-  line_t                       cur_line;
-  set_t                        cur_set;
-  way_mask_t                   skip;
-  tid_mask_t                   walk_trk;
-  logic        [         15:0] drain_wait;
-  retry_cnt_t                  retry_cnt;
+  walk_state_e                    state;
+  last_op_e                       last_op;
+  mnt_op_e                        mop;
+  logic                           done;
+  logic                           fence_met;
+  logic                           cleared;
+  logic                           line_mode;
+  logic        [   RECALLS_W-1:0] recall_count;
+  line_t                          lo;
+  line_t                          hi;
+  line_t                          first_line;
+  logic                           empty_range;
+  logic                           no_lines;
+  logic        [LINE_W-1:SLICE_W] span;
+  line_t                          cur_line;
+  line_t                          next_line;
+  set_t                           cur_set;
+  way_mask_t                      skip;
+  tid_mask_t                      walk_trk;
+  logic        [            15:0] drain_wait;
+  retry_cnt_t                     retry_cnt;
 
   // ---- Registered results -------------------------------------------------------------
   // The P5 result is taken a cycle late, which keeps the tracker CAM off the
   // walk's state.
-  logic                        res_q;
-  walk_res_e                   res_kind_q;
-  way_t                        res_way_q;
-  tid_t                        res_tid_q;
-  logic                        fence_left_q;
-  way_t                        fence_way_q;
-  logic                        fence_cleared_q;
+  logic                           res_q;
+  walk_res_e                      res_kind_q;
+  way_t                           res_way_q;
+  tid_t                           res_tid_q;
+  logic                           fence_left_q;
+  way_t                           fence_way_q;
+  logic                           fence_cleared_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) res_q <= 1'b0;
@@ -117,17 +122,20 @@ module hk_maint_walk
   // ---- Cursor -------------------------------------------------------------------------
   // Set mode counts sets 0 to 2,047. Line mode steps through this slice's
   // lines of the range, 16 lines apart.
+  // The range set-up and the line step take one add or compare per cycle.
+  // next_line trails cur_line by a cycle, and at least two cycles pass
+  // between a step and the next use of it.
   set_t pass_set;
-  line_t next_line;
   logic last_set;
   logic more_lines;
-  logic [LINE_W-1:SLICE_W] span;
 
   assign pass_set   = line_mode ? line_set(cur_line) : cur_set;
-  assign next_line  = {cur_line[LINE_W-1:SLICE_W] + SLICE_STEP_W'(1), slice_id};
   assign last_set   = cur_set == set_t'(NUM_SETS - 1);
   assign more_lines = next_line <= hi && next_line > cur_line;
-  assign span       = hi[LINE_W-1:SLICE_W] - first_line[LINE_W-1:SLICE_W];
+
+  always_ff @(posedge clk) begin
+    next_line <= {cur_line[LINE_W-1:SLICE_W] + SLICE_STEP_W'(1), slice_id};
+  end
 
   // ---- Releases ---------------------------------------------------------------------------
   tid_mask_t rel_m;
@@ -169,6 +177,9 @@ module hk_maint_walk
       lo           <= '0;
       hi           <= '0;
       first_line   <= '0;
+      empty_range  <= 1'b0;
+      no_lines     <= 1'b0;
+      span         <= '0;
       cur_line     <= '0;
       cur_set      <= '0;
       skip         <= '0;
@@ -195,9 +206,16 @@ module hk_maint_walk
 
         // First line of this slice at or above the start
         WS_FIRST: begin
-          state <= WS_MODE;
+          state       <= WS_SPAN;
+          empty_range <= hi < lo;
           if (line_slice(lo) <= slice_id) first_line <= {lo[LINE_W-1:SLICE_W], slice_id};
           else first_line <= {lo[LINE_W-1:SLICE_W] + SLICE_STEP_W'(1), slice_id};
+        end
+
+        WS_SPAN: begin
+          state    <= WS_MODE;
+          no_lines <= first_line > hi || first_line < lo;
+          span     <= hi[LINE_W-1:SLICE_W] - first_line[LINE_W-1:SLICE_W];
         end
 
         // Fewer than 2,048 lines of this slice: walk the lines
@@ -205,7 +223,7 @@ module hk_maint_walk
           cur_line <= first_line;
           if (mop != MNT_RANGE) begin
             state <= WS_OFFER;
-          end else if (hi < lo || first_line > hi || first_line < lo) begin
+          end else if (empty_range || no_lines) begin
             state <= WS_FINISH;
           end else begin
             state     <= WS_OFFER;

@@ -108,8 +108,8 @@ below, and each fix is part of that work.
         loads as 0                                                  requester; Atomics, I/O writes, victim recalls
                                                                     and walk recalls snoop every agent of every
                                                                     set group
-   17   I/O reads, I/O writes and range cleans in a     Stale data  An I/O read or write that misses in such a set     top/maint_range_fenced
-        set with a fenced way treat memory as           or lost     gets SLVERR, changes nothing and writes no
+   17   I/O reads, I/O writes and range cleans in a     Stale data  An I/O read or write that misses in such a set     top/maint_range_fenced,
+        set with a fenced way treat memory as           or lost     gets SLVERR, changes nothing and writes no         top/io_fenced
         current                                         write       memory; range and sweep status report that a
                                                                     fenced way was met, and it is logged
    18   A maintenance walk cannot finish a full set     Incomplete  The walk stays on a set until every entry to       top/maint_sweep_full,

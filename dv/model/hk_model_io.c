@@ -55,6 +55,7 @@ typedef struct {
 
   // Read data
   int       rbeats;
+  int       looked;
   int       exact;
   io_cand   ex;
   io_cand   cand[MAX_CAND];
@@ -260,6 +261,43 @@ static int by_age(int line, int *out, int cap) {
 
 #define MAX_LINE_OPS 64
 
+// ---- Read order -------------------------------------------------------------------------
+// Reads enter the trackers in AR order, so the reads of one line look up in
+// that order. A read is looked once the port has shown that it looked up,
+// and from then on it gains no candidate value.
+static int unlooked(const io_op *o) {
+  return o->used && !o->write && !o->cross && o->state == IOS_FLOAT && !o->looked && o->rbeats == 0;
+}
+
+static const io_op *older_unlooked(const io_op *o) {
+  const io_op *best = NULL;
+  for (int i = 0; i < n_ops; i++) {
+    const io_op *p = &ops[i];
+    if (p == o || p->line != o->line || p->seq > o->seq || !unlooked(p)) continue;
+    if (!best || p->seq < best->seq) best = p;
+  }
+  return best;
+}
+
+// Every older read of the line looked up before this one did.
+static void mark_older_looked(const io_op *o) {
+  for (int i = 0; i < n_ops; i++) {
+    io_op *p = &ops[i];
+    if (p != o && p->line == o->line && p->seq < o->seq && unlooked(p)) p->looked = 1;
+  }
+}
+
+// The oldest read of the line that is younger than o and has not looked up
+static int next_unlooked(const io_op *o) {
+  int best = -1;
+  for (int i = 0; i < n_ops; i++) {
+    const io_op *p = &ops[i];
+    if (p->line != o->line || p->seq < o->seq || p == o || !unlooked(p)) continue;
+    if (best < 0 || p->seq < ops[best].seq) best = i;
+  }
+  return best;
+}
+
 // ---- Decisions ---------------------------------------------------------------------------
 // A read copies from an E owner with SnpCopy or reads memory and changes
 // nothing. A write invalidates every holder and leaves the line I. Either one
@@ -290,7 +328,15 @@ static void decide(const io_op *o, const hkm_entry *e, hkm_dec *d) {
 // its line.
 static int order_ready(const io_op *o) {
   if (o->state != IOS_FLOAT || o->cross) return 0;
-  if (!o->write) return o->rbeats == 0;
+  if (!o->write) {
+    const io_op *p = older_unlooked(o);
+    if (o->rbeats > 0 || o->looked) return 0;
+    if (p) {
+      hkm_why("%s looks up after the older %s", io_name(o), io_name(p));
+      return 0;
+    }
+    return 1;
+  }
   if (o->wbeats <= o->len) {
     hkm_why("the last W beat of %s before its lookup", io_name(o));
     return 0;
@@ -526,12 +572,10 @@ int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {
   hkm_dec d;
   int age[MAX_LINE_OPS];
   int n = by_age(line, age, MAX_LINE_OPS);
-  // A read with no candidate value found the line E and must have taken a
-  // copy, so it takes a SnpCopy before a read that may have read memory.
-  for (int k = 0; k < 2 * n; k++) {
-    int i = age[k % n];
+  // Of the reads, only the oldest one that has not looked up can take it.
+  for (int k = 0; k < n; k++) {
+    int i = age[k];
     io_op *o = &ops[i];
-    if (!o->write && (o->ncand == 0) != (k < n)) continue;
     if (!order_ready(o)) {
       hkm_trace("I/O %s not ready for %s: %s", io_name(o), hkm_op_name((int)h->op), hkm.why);
       continue;
@@ -565,23 +609,6 @@ int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {
         int ti = take_over(i, (int)h->htid);
         if (ti >= 0) return ti;
       }
-    }
-  }
-
-  // Every read is bound: a read holding an earlier copy and not yet
-  // answered may be this copy's, the earlier one having served a read that
-  // has already returned the same line.
-  if (h->op == OP_SNP_COPY && ln->active < 0) {
-    for (int k = 0; k < n; k++) {
-      io_op *o = &ops[age[k]];
-      if (o->write || !o->exact || o->rbeats > 0 || o->state != IOS_APPLIED) continue;
-      decide(o, &ln->dir, &d);
-      if (d.snp_op != (int)h->op || !((d.snp_to >> agent) & 1u)) continue;
-      o->exact = 0;
-      o->state = IOS_FLOAT;
-      io_stat[IO_STAT_MOVED_LOOKUPS]++;
-      hkm_trace("I/O %s moves to a later SnpCopy", io_name(o));
-      return lookup(age[k], &d, (int)h->htid, &ln->dir);
     }
   }
   return -1;
@@ -738,7 +765,8 @@ static void add_cand(io_op *o, const hkm_line *ln, int fenced) {
 
 static void sample(io_op *o) {
   hkm_line *ln = &hkm.lines[o->line];
-  if (o->write || o->cross || o->rbeats > 0 || ln->active >= 0) return;
+  if (o->write || o->cross || o->rbeats > 0 || o->looked || ln->active >= 0) return;
+  if (o->state != IOS_FLOAT) return;
   if (ln->dir.st == DIR_E) return;
   add_cand(o, ln, ln->dir.st == DIR_I && fenced_set(o->line));
 }
@@ -830,11 +858,15 @@ static int take_exact(int i, int lo, int hi, int offset, const uint64_t *data, i
     io_op *p = &ops[j];
     if (j == i || !p->used || p->write || p->line != o->line || !p->exact || p->rbeats > 0) continue;
     if (p->state != IOS_APPLIED || !cand_fits(o, &p->ex, lo, hi, offset, data, resp)) continue;
+    // The copy can only be o's if p looked up earlier without a snoop and o
+    // is the next read of the line in AR order.
+    if (p->seq > o->seq || p->ncand == 0 || next_unlooked(p) != i) continue;
     o->exact = 1;
     o->ex = p->ex;
     o->state = IOS_APPLIED;
     p->exact = 0;
     p->state = IOS_FLOAT;
+    p->looked = 1;
     io_stat[IO_STAT_MOVED_LOOKUPS]++;
     hkm_trace("I/O %s takes the copied data of %s", io_name(o), io_name(p));
     return 1;
@@ -843,23 +875,54 @@ static int take_exact(int i, int lo, int hi, int offset, const uint64_t *data, i
 }
 
 // The read the model bound to a SnpCopy still being answered returns data
-// first: the copy belongs to another read of the line that has returned
-// nothing yet, and this read took its data from memory earlier.
+// first, so it read the line without a snoop before the copy was taken. The
+// copy then belongs to the next read of the line in AR order.
 static int give_copy_away(int i) {
   io_op *o = &ops[i];
+  int j;
+  io_op *p;
+  if (o->ncand == 0) return 0;
+  j = next_unlooked(o);
+  if (j < 0) return 0;
+  p = &ops[j];
+  hkm.tx[o->ti].io = j;
+  p->state = IOS_ACTIVE;
+  p->ti = o->ti;
+  o->state = IOS_FLOAT;
+  o->looked = 1;
+  o->ti = -1;
+  io_stat[IO_STAT_MOVED_LOOKUPS]++;
+  hkm_trace("I/O %s gives its SnpCopy to %s", io_name(o), io_name(p));
+  return 1;
+}
+
+// A read bound to a copy that returns a value it sampled earlier read the
+// line without a snoop. Its copy moves to the next read in AR order, and a
+// copy held by that read moves on in turn. A copy that no unanswered read
+// can take is no fit.
+static int pass_copy_on(int i) {
+  io_op *o = &ops[i];
+  io_cand carry = o->ex;
   int age[MAX_LINE_OPS];
   int n = by_age(o->line, age, MAX_LINE_OPS);
-  for (int k = 0; k < n; k++) {
+  int k = 0;
+  while (k < n && age[k] != i) k++;
+  for (k++; k < n; k++) {
     io_op *p = &ops[age[k]];
-    if (age[k] == i || p->write || !order_ready(p)) continue;
-    hkm.tx[o->ti].io = age[k];
-    p->state = IOS_ACTIVE;
-    p->ti = o->ti;
-    o->state = IOS_FLOAT;
-    o->ti = -1;
-    io_stat[IO_STAT_MOVED_LOOKUPS]++;
-    hkm_trace("I/O %s gives its SnpCopy to %s", io_name(o), io_name(p));
-    return 1;
+    io_cand held;
+    if (p->write || p->cross || p->looked) continue;
+    if (p->rbeats > 0 || p->state == IOS_ACTIVE) return 0;
+    if (p->state == IOS_FLOAT) {
+      p->exact = 1;
+      p->ex = carry;
+      p->state = IOS_APPLIED;
+      hkm_trace("I/O %s passes its SnpCopy to %s", io_name(o), io_name(p));
+      return 1;
+    }
+    if (!p->exact) return 0;
+    held = p->ex;
+    p->ex = carry;
+    carry = held;
   }
   return 0;
 }
@@ -918,6 +981,7 @@ static int read_beat(hkm_event *e) {
       // the line at a moment it was not owned
       if (!fits && o->rbeats == 0) {
         for (int k = 0; k < o->ncand && !fits; k++) fits = cand_fits(o, &o->cand[k], lo, hi, offset, e->data, resp);
+        if (fits && !pass_copy_on(i)) fits = 0;
         if (fits) {
           int n = 0;
           for (int k = 0; k < o->ncand; k++) {
@@ -925,6 +989,7 @@ static int read_beat(hkm_event *e) {
           }
           o->ncand = n;
           o->exact = 0;
+          o->looked = 1;
           io_stat[IO_STAT_MOVED_LOOKUPS]++;
           hkm_trace("I/O %s read the line without its SnpCopy", io_name(o));
         }
@@ -953,6 +1018,7 @@ static int read_beat(hkm_event *e) {
       hkm_error(rule, want, seen);
     }
   }
+  if (o->rbeats == 0 && !o->cross) mark_older_looked(o);
   o->rbeats++;
   io_stat[IO_STAT_R_BEATS]++;
   if (o->rbeats > o->len) hkm_trace("I/O last R beat resp=%d for %s", resp, io_name(o));

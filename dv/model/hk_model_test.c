@@ -2466,6 +2466,50 @@ static void sc_io_read_copy(void) {
   tick();
 }
 
+// Two reads of one line, the older accepted while the line was still in
+// memory, then two copies from the owner with a store between them. Reads
+// look up in AR order, so the first copy is the older read's.
+static void io_two_copies(unsigned long long l, const line_t *v1, const line_t *v2) {
+  io_ar(1, l << 6, 1, 5, 1);
+  tick();
+  read_miss(0, RU, 1, 5, l);
+  store(0, l, v1);
+  tick();
+  io_ar(2, l << 6, 1, 5, 1);
+  tick();
+  msg(HOME, 0, mk(SNP_COPY, 0, 0, 0, 20, l), NULL);
+  {
+    hdr_t h = mk(SNP_RESP_DATA, 0, 0, 0, 20, l);
+    h.state = M;
+    msg(0, HOME, h, v1->w);
+  }
+  tick();
+  store(0, l, v2);
+  tick();
+  msg(HOME, 0, mk(SNP_COPY, 0, 0, 0, 21, l), NULL);
+  {
+    hdr_t h = mk(SNP_RESP_DATA, 0, 0, 0, 21, l);
+    h.state = M;
+    msg(0, HOME, h, v2->w);
+  }
+  tick();
+}
+
+static void sc_io_reads_in_ar_order(void) {
+  unsigned long long l = lineaddr(40, 25);
+  line_t v1 = pattern(40);
+  line_t v2 = pattern(41);
+  io_two_copies(l, &v1, &v2);
+  io_r(2, &v2.w[0], 0, 0);
+  tick();
+  io_r(2, &v2.w[4], 0, 1);
+  tick();
+  io_r(1, &v1.w[0], 0, 0);
+  tick();
+  io_r(1, &v1.w[4], 0, 1);
+  tick();
+}
+
 static void sc_io_full_write_shared(void) {
   unsigned long long l = lineaddr(33, 21);
   line_t v0 = initial(l);
@@ -2597,6 +2641,22 @@ static void bad_io_stale_read(void) {
   io_read_line(1, l, &v0, 0);
 }
 
+// The younger read returns the first copy.
+static void bad_io_read_order(void) {
+  unsigned long long l = lineaddr(41, 25);
+  line_t v1 = pattern(42);
+  line_t v2 = pattern(43);
+  io_two_copies(l, &v1, &v2);
+  io_r(2, &v1.w[0], 0, 0);
+  tick();
+  io_r(2, &v1.w[4], 0, 1);
+  tick();
+  io_r(1, &v2.w[0], 0, 0);
+  tick();
+  io_r(1, &v2.w[4], 0, 1);
+  tick();
+}
+
 static void bad_io_b_before_acks(void) {
   unsigned long long l = lineaddr(39, 24);
   line_t vw = pattern(39);
@@ -2716,12 +2776,14 @@ static const scenario_t scenarios[] = {
   {"bad_stray_missing",             bad_stray_missing,                0, 32},
   {"io_read_memory",                sc_io_read_memory,                1, 32},
   {"io_read_copy",                  sc_io_read_copy,                  1, 32},
+  {"io_reads_in_ar_order",          sc_io_reads_in_ar_order,          1, 32},
   {"io_full_write_shared",          sc_io_full_write_shared,          1, 32},
   {"io_partial_dirty",              sc_io_partial_dirty,              1, 32},
   {"io_quiet_write",                sc_io_quiet_write,                1, 32},
   {"io_fenced_and_crossing",        sc_io_fenced_and_crossing,        1, 32},
   {"io_write_before_evict",         sc_io_write_before_evict,         1, 32},
   {"bad_io_stale_read",             bad_io_stale_read,                0, 32},
+  {"bad_io_read_order",             bad_io_read_order,                0, 32},
   {"bad_io_b_before_acks",          bad_io_b_before_acks,             0, 32},
   {"bad_io_same_id_order",          bad_io_same_id_order,             0, 32}
 };

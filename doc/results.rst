@@ -158,14 +158,20 @@ a weakness found by review, with its reason.
         released its line (``a_lookup_order``). Run on past the checker, the reference model
         found no error at the ports in those tests, and with the checker's later revision,
         which stamps each slot with a run-long count, the same tests pass.
-   13   In ``top/io_random`` seed 6 an I/O read sends its SnpCopy while an agent ReadShared
-        accepted 186 cycles earlier, and never retried, still waits on the line. The
-        request commits after the read, against the order of the line's wait list.
-   14   The random I/O master never has two writes with different IDs outstanding to one
+   13   The random I/O master never has two writes with different IDs outstanding to one
         line. Their order is free, and when neither snoops, nothing at the ports shows
         which went first, so the reference model could not check the final value.
-   15   With several I/O reads of one owned line outstanding, the reference model may give
-        a SnpCopy to a read other than the one the design served with it. It then accepts,
-        for a read whose copy went elsewhere, any value the line held while unowned during
-        the read, without checking that an already answered read matches the copy.
+   14   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
+        that has not shown a lookup, in AR order. A read that looked up without a snoop
+        shows it only by its data, so until then it is checked against any value the line
+        held unowned while it was outstanding, and a copy later moved on to the next read
+        does not narrow that read's earlier values.
+   15   ``top/io_backpressure`` seed 1 fails at cycle 11555: line 0x19da11 commits I (tid 9)
+        while the model expects the credited ReadUnique from agent 24 to commit E. The line
+        has no I/O traffic at that point, and the model before the change to SnpCopy order
+        fails the same way. The cause is not yet found.
+   16   ``top/io_same_id`` seed 1 fails at cycle 25979: agent 4 sends ReadShared on line
+        0x1f60c81, which the model records it as holding in S since cycle 25255. The line
+        has no I/O traffic at that point, and the model before the change to SnpCopy order
+        fails the same way. The cause is not yet found.
    ===  ====================================================================================

@@ -23,7 +23,7 @@ figures of the FM32 build with the test that measured each one.
    Header accepted to memory read issued           7 cycles    3         top/latency
    Header accepted to first snoop at the port      7 cycles    7         top/latency
    Header accepted to first forwarding snoop       7 cycles    7         top/latency
-   Completions a request waits behind after its    32          31        top/fairness
+   Completions a request waits behind after its    32          30        top/fairness
    first Retry, all agents ReadUnique one line
    AXI read data busy, streaming cold misses       90%         100%      top/stream
    AXI read data busy, warm streaming              90%         66%       top/stream (missed)

@@ -73,7 +73,7 @@ list and what was not run are in [doc/results.rst](doc/results.rst).
 | --- | --- | --- | --- |
 | Header accepted to memory read issued | 7 cycles | 3 | `make test` (top/latency) |
 | Header accepted to first snoop at the port | 7 cycles | 7 | `make test` (top/latency) |
-| Completions waited behind after the first Retry | 32 | 31 | `make test` (top/fairness) |
+| Completions waited behind after the first Retry | 32 | 30 | `make test` (top/fairness) |
 | AXI read data busy, streaming cold misses | 90% | 100% | `make test` (top/stream) |
 | Clock at the slow corner, layout estimate | 425 MHz | missed by 127 ps, on the maintenance walk | `make synth` |
 

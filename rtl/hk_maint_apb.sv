@@ -130,10 +130,19 @@ module hk_maint_apb
   end
 
   // A walk command is refused while a walk runs or when it names both walks.
-  logic cmd_refused;
+  // PADDR and PWDATA hold from the setup phase on, so their decode is taken
+  // from a register loaded every cycle, which keeps the ports off the path to
+  // PSLVERR. It holds no state of its own and needs no reset.
+  logic decode_error_q;
+  logic cmd_word_q;
 
-  assign cmd_refused      = (word == A_WALK_CMD) && (walk_status[0] || (pwdata[0] && pwdata[1]));
-  assign write_error      = (access == ACC_NONE) || (access == ACC_RO) || cmd_refused;
+  always_ff @(posedge clk) begin
+    decode_error_q <= (access == ACC_NONE) || (access == ACC_RO)
+        || ((word == A_WALK_CMD) && pwdata[0] && pwdata[1]);
+    cmd_word_q <= word == A_WALK_CMD;
+  end
+
+  assign write_error      = decode_error_q || (cmd_word_q && walk_status[0]);
   assign read_error       = access == ACC_NONE;
   assign write_now        = rst_n && access_phase && pwrite && !write_error;
 

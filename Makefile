@@ -65,7 +65,7 @@ io_throughput:
 # ---- Mutants --------------------------------------------------------------------
 # Each row of dv/mutants/mutants.tsv is a deliberate test bug, applied to a copy.
 mutants:
-	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --parallel 4
+	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --parallel 8
 
 # ---- Elaboration -----------------------------------------------------------------
 elab: $(addprefix elab-,$(VARIANTS))

@@ -12,46 +12,28 @@ Performance targets
 ===================
 
 The targets are measured by the top-level testbench under ``make test``, and
-each test prints its figure in a ``TARGET`` line. The table below gives the
-figures of the FM32 build with the test that measured each one.
+each test prints its figure in a ``TARGET`` line. The FM32 build runs as the
+testbench ``top`` and the LP64 build as ``top64``, with 64 agents. The table
+below gives the figures of both builds with the test that measured each one.
 
-.. table:: Performance targets, FM32
+.. table:: Performance targets
 
-   ==============================================  ==========  ========  =====================
-   Figure                                          Target      Measured  Test
-   ==============================================  ==========  ========  =====================
-   Header accepted to memory read issued           7 cycles    3         top/latency
-   Header accepted to first snoop at the port      7 cycles    7         top/latency
-   Header accepted to first forwarding snoop       7 cycles    7         top/latency
-   Completions a request waits behind after its    32          30        top/fairness
-   first Retry, all agents ReadUnique one line
-   AXI read data busy, streaming cold misses       90%         100%      top/stream
-   AXI read data busy, warm streaming              90%         66%       top/stream (missed)
-   AXI read data busy, overload past 56 misses     90%         50%       top/stream (missed)
-   ==============================================  ==========  ========  =====================
+   ==============================================  ==========  ========  ========  =====================
+   Figure                                          Target      FM32      LP64      Test
+   ==============================================  ==========  ========  ========  =====================
+   Header accepted to memory read issued           7 cycles    3         3         latency
+   Header accepted to first snoop at the port      7 cycles    7         7         latency
+   Header accepted to first forwarding snoop       7 cycles    7         7         latency
+   Completions a request waits behind after its    32          30        62        fairness (LP64
+   first Retry, all agents ReadUnique one line                                     missed)
+   AXI read data busy, streaming cold misses       90%         100%      100%      stream
+   AXI read data busy, warm streaming              90%         66%       66%       stream (missed)
+   AXI read data busy, overload past 56 misses     90%         50%       50%       stream (missed)
+   ==============================================  ==========  ========  ========  =====================
 
 The warm and overload figures are not targets of the requirements, which set
-the cold-miss condition, but they are printed beside it. Their causes are
-given in section 4.
-
-The table below gives the same figures for the LP64 build, measured by the
-same tests on the LP64 testbench build. The fairness test there runs with all
-64 agents.
-
-.. table:: Performance targets, LP64
-
-   ==============================================  ==========  ========  =====================
-   Figure                                          Target      Measured  Test
-   ==============================================  ==========  ========  =====================
-   Header accepted to memory read issued           7 cycles    3         top64/latency
-   Header accepted to first snoop at the port      7 cycles    7         top64/latency
-   Header accepted to first forwarding snoop       7 cycles    7         top64/latency
-   Completions a request waits behind after its    32          62        top64/fairness (missed)
-   first Retry, all agents ReadUnique one line
-   AXI read data busy, streaming cold misses       90%         100%      top64/stream
-   AXI read data busy, warm streaming              90%         66%       top64/stream (missed)
-   AXI read data busy, overload past 56 misses     90%         49%       top64/stream (missed)
-   ==============================================  ==========  ========  =====================
+the cold-miss condition, but they are printed beside it. Their causes, and the
+reason for the LP64 fairness figure, are given in section 4.
 
 The I/O port has no performance target. ``make io_throughput`` runs
 ``top/io_throughput``, which streams 600 full-line reads and then 600
@@ -72,16 +54,48 @@ below gives the figures of that run.
 Synthesis
 =========
 
-The full FM32 design is synthesized by ``make synth`` for the ASAP7 slow
-corner (RVT cells, the fakeram7 macros as black boxes) at 425 MHz (2,353 ps),
-with the constraints of ``syn/hk_top.sdc``. The table below gives the figures
-of that run, beside those of the previous release.
+Both variants of the full design are synthesized by ``make synth``, one run
+each (``make synth-fm32`` and ``make synth-lp64``), for the ASAP7 slow corner
+(RVT cells, the fakeram7 macros as black boxes) at 425 MHz (2,353 ps), with the
+constraints of ``syn/hk_top.sdc``. The table below gives the figures of both.
 
 .. table:: Synthesis, slow corner
 
    ==================================================  ======================  ======================
-   Figure                                              This release            Previous release
-   ==================================================  ======================  ===============
+   Figure                                              FM32                    LP64
+   ==================================================  ======================  ======================
+   Cells                                               @FM_CELLS@              @LP_CELLS@
+   Registers                                           @FM_REGS@               @LP_REGS@
+   Area (square micrometres)                           @FM_AREA@               @LP_AREA@
+   Area of the macros (square micrometres)             95,647                  95,647
+   Clock at the layout estimate                        @FM_CLK@                @LP_CLK@
+   Worst endpoint before repair (ideal clock,          @FM_WNS@                @LP_WNS@
+   wires by fan-out)
+   ==================================================  ======================  ======================
+
+Both variants use the same macros: 32 fakeram7_256x256 for the filter, four
+fakeram7_64x256 for the data buffer and one for the atomic operands. An LP64
+filter row holds three 72-bit ways in 216 of its 256 bits. Synthesis trades
+any spare time for area, so the slack at the layout estimate is near zero
+whenever the clock is met.
+
+The worst endpoints before repair sit behind nets of 60 to 70 loads that
+synthesis leaves unbuffered until repair, so they measure how much repair has
+to do rather than a path that the layout estimate misses. The figure moved by
+some 200 ps between runs of designs that differed only in other units. The
+table below gives the worst path of each variant. None has been through
+placement, so the release's layout run (``make pnr``, not run yet) decides
+whether they close.
+
+.. table:: Worst paths before repair
+
+   =======  ==============================================================  ==========
+   Variant  Path                                                            Slack (ps)
+   =======  ==============================================================  ==========
+   FM32     @FM_PATH@                                                       @FM_WNS@
+   LP64     @LP_PATH@                                                       @LP_WNS@
+   =======  ==============================================================  ==========
+
 Verification
 ============
 
@@ -99,32 +113,39 @@ gives what each one covers and its result on this release.
                      builds: no latch, loop, undriven or multiply driven net
    ``make test``     The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
                      and of hk_dir_pipe, and the top-level testbench against the C reference model on
-                     the FM32 build (``top``) and the LP64 build (``top64``), on fixed seeds under
-                     Verilator, with a subset also under the second simulator. Seven tests fail and
-                     are listed below
-   ``make mutants``  30 one-line deliberate faults applied to copies of the RTL
-                     (``dv/mutants/mutants.tsv``): 25 killed, 2 waived as equivalent,
-                     3 open and listed below. The three rows drawn later for the I/O unit
-                     (35 to 37) were run on their own and all three were killed, one by the
-                     I/O unit's checker and two by the cycle watchdog
+                     both builds, on fixed seeds under Verilator, with a subset also under the second
+                     simulator. @TEST_RESULT@
+   ``make mutants``  @MUT_RESULT@
    ================  ==================================================================================
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64
 on the LP64 build), a network model that delays and reorders every message,
-including FwdData, and an AXI memory model of 50-cycle latency with reordering
-and error injection. The C reference model is written from the specification
-as guarded rules over the home, the agents and a message multiset. Each cycle
-it selects the rules that explain the traffic seen at the ports, several per
-cycle, and a monitor bound to the directory pipeline gives it every commit,
-which must equal the model's entry, LP64 pointer slots and coarse group bits
-included. It checks exclusive ownership, filter coverage, every data value
-against the last value written and the Retry and grant order.
+including FwdData, an AXI memory model of 50-cycle latency with reordering and
+error injection, an AXI I/O master with random IDs, bursts, strobes and
+backpressure, and an APB master. The C reference model is written from the
+specification as guarded rules over the home, the agents, the I/O operations
+and a message multiset. Each cycle it selects the rules that explain the
+traffic seen at the ports, several per cycle, and a monitor bound to the
+directory pipeline gives it every commit, which must equal the model's entry,
+LP64 pointer slots and coarse group bits included. It checks exclusive
+ownership, filter coverage, every data value returned to an agent or on the
+I/O port against the last value written, the Retry and grant order, and at the
+end of each range clean or sweep that every line cached at its start was
+recalled with its dirty data in memory. The maintenance tests check every
+register, every error class's log record and the interrupt.
 
 The protocol models (``make model``, outside continuous integration) are
-described in ``doc/models.rst``.
+described in ``doc/models.rst``. They were not rerun for this release, and
+their pipeline model still describes the recall search in P5, where the RTL now
+makes it in P4 and registers the result.
 
 Not run in this release: the formal proofs, coverage measurement, the layout
-and equivalence of ``make pnr``, and a simulation of the synthesized netlist.
+and equivalence of ``make pnr``, and a simulation of the synthesized netlist
+in continuous integration. One gate-level run was made by hand: the
+synthesized FM32 netlist of the coherent path, started from unknown values in
+the second simulator, left reset with every control output known (only
+``mem_awaddr``, ``mem_wdata`` and ``mem_araddr`` stayed unknown). It is not
+repeatable from a make target yet and predates the I/O and maintenance units.
 
 Known issues
 ============
@@ -137,57 +158,53 @@ a weakness found by review, with its reason.
    ===  ====================================================================================
    No.  Issue and reason
    ===  ====================================================================================
-   1    Warm streaming reaches 66% AXI read data busy (``top/stream``). Once agents evict,
-        every miss needs three or four flits on each one-flit link, which caps read data at
-        67% or 50%. One header per cycle is required, so the design is not changed.
-   2    Overload past 56 outstanding misses reaches 50% (``top/stream``). Each retried
-        request costs a Retry and a CreditGrant on the outbound link.
+   1    Warm streaming reaches 66% AXI read data busy (``top/stream``, ``top64/stream``).
+        Once agents evict, every miss needs three or four flits on each one-flit link,
+        which caps read data at 67% or 50%. One header per cycle is required, so the
+        design is not changed.
+   2    Overload past 56 outstanding misses reaches 50% (``top/stream``,
+        ``top64/stream``). Each retried request costs a Retry and a CreditGrant on the
+        outbound link.
    3    LP64 misses the fairness target: ``top64/fairness``, with all 64 agents, measures
         62 against the required 32. With one request per agent on the line and grants in
         age order, the specification's bound for 64 agents is 63, so the design is not
         changed.
-   4    The I/O-coherent AXI4 slave is not built. Its ports are present and every ready
-        output is low.
-   5    The maintenance unit has no tests in ``make test`` yet. A queued walk recall holds
-        its recall tracker from the moment it is queued rather than from when it reaches the
-        head of its line, so a walk over many held lines can hold all 8 reserved trackers
-        while it waits. The P4 range compare and the walk's way choice are not yet timed by
-        ``make synth``.
-   6    The sender checks on responses and data keep the target groups of an invalidation
-        of several sharers, not each agent. A stray answer from an agent in a snooped group,
-        or a second answer from a snooped agent, is taken and can end the wait early. Only an
-        agent that breaks the protocol sends one.
+   4    The timing of the review's worst paths was changed twice: the hk_race send picks
+        now choose a registered winner per group of eight trackers, the victim line is
+        searched in P4 with the P5 decisions formed from registers, and the response
+        sender check is registered. Those paths left the worst ten, but the worst endpoint
+        before repair did not gain margin (section 2), and no layout has been run.
+   5    A queued walk recall holds its recall tracker from the moment it is queued, not
+        only from when it reaches the head of its line as the maintenance work asked. To
+        keep a walk over held lines from taking every recall tracker while it waits, a
+        recall queues only behind a transaction that has looked up, and a refused pass is
+        retried after the next tracker release or 16 cycles, a retry with no hard bound.
+   6    The sender checks on responses and data keep, for an invalidation of several
+        sharers, the groups of agents it went to, not each agent. A stray answer from an
+        agent in a snooped group, or a second answer from a snooped agent, is taken and can
+        end the wait early. Only an agent that breaks the protocol sends one.
    7    The formal proofs, the coverage measurement and the layout (``make pnr``) are not
         done in this release.
-   8    The snoop job store (64 jobs, 5,696 bits) is kept in flip-flops outside the RAM
-        wrapper, above the 4,096-bit size at which the wrapper uses macros.
-   9    Before repair, the worst endpoint of ``make synth`` is at -426 ps, in the tracker's
-        wait-list links after a release, and runs of intermediate versions moved it between
-        -348 and -786 ps on other paths (section 2). No path has been shown to have margin
-        before layout.
-   10   Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
+   8    Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
-   11   The I/O unit's own checker fires in ``top/io_random`` (seeds 1 to 3),
-        ``top/io_backpressure`` and ``top/io_reset``: a B leaves ahead of an older write with
-        its ID (``a_b_order``), and a write looks up before the older write with its ID
-        released its line (``a_lookup_order``). Run on past the checker, the reference model
-        found no error at the ports in those tests, and with the checker's later revision,
-        which stamps each slot with a run-long count, the same tests pass.
-   13   The random I/O master never has two writes with different IDs outstanding to one
+   9    The random I/O master never has two writes with different IDs outstanding to one
         line. Their order is free, and when neither snoops, nothing at the ports shows
         which went first, so the reference model could not check the final value.
-   14   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
+   10   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
         that has not shown a lookup, in AR order. A read that looked up without a snoop
         shows it only by its data, so until then it is checked against any value the line
-        held unowned while it was outstanding, and a copy later moved on to the next read
-        does not narrow that read's earlier values.
-   15   ``top/io_backpressure`` seed 1 fails at cycle 11555: line 0x19da11 commits I (tid 9)
-        while the model expects the credited ReadUnique from agent 24 to commit E. The line
-        has no I/O traffic at that point, and the model before the change to SnpCopy order
-        fails the same way. The cause is not yet found.
-   16   ``top/io_same_id`` seed 1 fails at cycle 25979: agent 4 sends ReadShared on line
-        0x1f60c81, which the model records it as holding in S since cycle 25255. The line
-        has no I/O traffic at that point, and the model before the change to SnpCopy order
-        fails the same way. The cause is not yet found.
+        held unowned while it was outstanding.
+   11   During a walk, the reference model cannot tell a walk recall from an Atomic that hits
+        the same line, because both commit state I and snoop every holder. It takes the
+        walk's recall, and leaves such recalls out of the ``WALK_RECALLS`` bound and out of
+        the check that every walk recall has ended at DONE. It also stamps a fence when the
+        test injects the upset, where the design stamps it when a pass finds it, so the
+        fence tests let a pass find each upset before the next FLUSH_DONE write.
+   12   Review row 16 is run for the Atomic and the victim recall of a line with all eight
+        LP64 groups set (``top64/coarse_all_acks``), but not for the I/O write, and the I/O
+        tests run on the FM32 build only.
+   13   hk_race (about 870 lines) and hk_tracker (about 670 lines) are above the size at
+        which a module is split.
+   @FAIL_ROWS@
    ===  ====================================================================================

@@ -11,45 +11,48 @@ memory through a 256-bit AXI4 master. The specification is
 ## Block diagram
 
 ```
-              inbound link (REQ, RSP, DAT)                outbound link (RSP, SNP, DAT)
-                        |                                              ^
-                        v                                              |
-                  +-----------+   requests    +-----------+      +-----------+
-                  | hk_ingress|-------------->| hk_tracker|      | hk_egress |<----------+
-                  +-----------+               | hk_retry  |      +-----------+           |
-                    |       | responses       +-----------+        ^   ^   ^             |
-                    |       v                   |  lookups         |   |   |             |
-                    |  +---------+  decisions +-------------+      |   |   |  snoops     |
-                    |  | hk_race |<---------->| hk_dir_pipe |      |   |  +----------+   |
-                    |  +---------+            | filter RAMs |      |   +--| hk_snoop |   |
-                    |   |   |   |             +-------------+      |      +----------+   |
-                    |   |   |   +--------------------------------- + responses, CompData |
-            data    v   |   v                                                            |
-                  +---------+     +-----------+                                          |
-                  | hk_dbuf |<--->| hk_atomic |------------ AtomicResult ----------------+
-                  +---------+     +-----------+
-                     ^   ^
-                     |   v
-                     |  +---------+
-                     |  | hk_mem  |<====> AXI4 memory master (256-bit)
-                     |  +---------+
-                     v
-                  +---------+
-                  | hk_io   |<====> AXI4 I/O slave (256-bit), trackers via hk_tracker
-                  +---------+
+        inbound link (REQ, RSP, DAT)                    outbound link (RSP, SNP, DAT)
+                  |                                                  ^
+                  v                                                  |
+            +-----------+   requests    +-----------+          +-----------+
+            | hk_ingress|-------------->| hk_tracker|          | hk_egress |<------------+
+            +-----------+               | hk_retry  |          +-----------+             |
+              |       | responses       +-----------+            ^   ^   ^               |
+              |       v                   |  lookups  ^          |   |   |               |
+              |  +---------+  decisions +-------------+  walks   |   |   |  snoops       |
+              |  | hk_race |<---------->| hk_dir_pipe |<------+  |   |  +----------+     |
+              |  +---------+            | filter RAMs |       |  |   +--| hk_snoop |     |
+              |   |   |   |             +-------------+       |  |      +----------+     |
+              |   |   |   +-------------------------------------+  responses, CompData  |
+      data    v   |   v                                       |                          |
+            +---------+     +-----------+                     |                          |
+            | hk_dbuf |<--->| hk_atomic |---------------------|---- AtomicResult --------+
+            +---------+     +-----------+                     |
+             ^   ^   ^                                        |
+             |   |   v                                  +-----------+
+             |   | +---------+                          | hk_maint  |<====> APB registers, irq
+             |   | | hk_mem  |<====> AXI4 memory master | error log |
+             |   | +---------+       (256-bit)          +-----------+
+             |   v
+            +---------+
+            | hk_io   |<====> AXI4 I/O slave (256-bit), operations through hk_tracker
+            +---------+
 ```
 
 ## Features
 
-| Feature | State in this release |
+The table below gives the state of each feature in this release.
+
+| Feature | State |
 | --- | --- |
 | FM32 variant, full-map sharer vector | Built |
+| LP64 variant, four pointers overflowing to a coarse vector of eight groups | Built |
 | Requests ReadShared, ReadUnique, CleanUnique, WriteBack, Evict, Atomic | Built |
 | Three-hop forwarding, victim recall, Retry with age-ordered credit grants | Built |
 | SECDED filter entries, poison on every data path | Built |
-| LP64 variant (four pointers, coarse vector) | Built; linted, elaborated and synthesized, its 64-agent top-level tests are not yet in the test list |
-| I/O-coherent AXI4 slave | Not built: the ports are present, every ready is low |
-| APB maintenance registers, error log, interrupt, range clean, sweep, scrub | Built, without tests in `make test` yet |
+| Sender checks on responses and data, with protocol error reports | Built |
+| I/O-coherent AXI4 slave | Built |
+| APB maintenance registers, error log, interrupt, range clean, sweep, scrub | Built |
 
 ## Build and test
 

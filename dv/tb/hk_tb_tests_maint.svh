@@ -952,6 +952,85 @@ task automatic t_maint_scrub();
   finish_test();
 endtask
 
+// ---- Queue overflow ---------------------------------------------------------------------------
+// More reports than the queue holds, none popped. Each stray drains from its
+// holding register before the next, so only the queue-full drops count.
+localparam int OVERFLOW_REPORTS = 12;
+
+function automatic longint overflow_line(int index);
+  return mk_line(70 + index, 310 + 7 * index);
+endfunction
+
+task automatic t_maint_overflow();
+  bit        [31:0] value;
+  err_head_t        r;
+  int               dropped;
+  net_delay_max = 3;
+  need("dropped_strays");
+  start();
+  settle(5);
+  reg_expect(R_ERR_QUEUE, 32'hFFFF_000F, 32'h0, "ERR_QUEUE before the strays");
+
+  // Stray CompAcks while no tracker is live, well apart
+  for (int i = 0; i < OVERFLOW_REPORTS; i++) begin
+    send_stray(dir_agent(i), OP_COMP_ACK, NUM_TRK - 1 - i, 9 + i, overflow_line(i), 64'h0);
+    settle(20);
+  end
+
+  // Queue full, the rest counted as overflow, every report counted by class
+  dropped = OVERFLOW_REPORTS - LOG_DEPTH;
+  apb_read(R_ERR_QUEUE, value);
+  $display("tb_top: ERR_QUEUE %08h after %0d reports", value, OVERFLOW_REPORTS);
+  expect_field("ERR_QUEUE.COUNT after the strays", value[3:0], LOG_DEPTH);
+  expect_field("ERR_QUEUE.OVERFLOW after the strays", value[31:16], dropped);
+  reg_expect(R_ERR_COUNT0 + 4 * EC_PROTO, 32'hFFFF, 32'(OVERFLOW_REPORTS), "ERR_COUNT5");
+  for (int c = 0; c < ERR_CLASSES; c++)
+    if (c != EC_PROTO)
+      reg_expect(R_ERR_COUNT0 + 4 * c, 32'hFFFF, 32'h0, "ERR_COUNT of other classes");
+  reg_expect(R_ERR_STATUS, 32'hFFFF_FFFF, 32'(1) << EC_PROTO, "ERR_STATUS after the strays");
+  if (irq) fail("irq high with ERR_ENABLE clear");
+
+  // Head record is the first stray, read without popping
+  apb_read(R_ERR_HEAD_INFO, value);
+  expect_field("head VALID before the clear", value[31], 1);
+  expect_field("head DETAIL before the clear", value[6:4], PK_STRAY);
+  expect_field("head CLASS before the clear", value[2:0], EC_PROTO);
+
+  // Clearing OVERFLOW leaves the records and the counters
+  apb_write(R_ERR_CLEAR, ERR_CLEAR_OVERFLOW);
+  apb_read(R_ERR_QUEUE, value);
+  expect_field("ERR_QUEUE.OVERFLOW after ERR_CLEAR", value[31:16], 0);
+  expect_field("ERR_QUEUE.COUNT after ERR_CLEAR", value[3:0], LOG_DEPTH);
+  reg_expect(R_ERR_COUNT0 + 4 * EC_PROTO, 32'hFFFF, 32'(OVERFLOW_REPORTS),
+             "ERR_COUNT5 after clearing OVERFLOW");
+
+  // Records in report order, the first eight strays
+  for (int i = 0; i < LOG_DEPTH; i++) begin
+    string what;
+    what = $sformatf("record %0d", i);
+    log_pop(r);
+    expect_field({what, " VALID"}, r.valid, 1);
+    expect_field({what, " class"}, r.cls, EC_PROTO);
+    expect_field({what, " detail"}, r.detail, PK_STRAY);
+    expect_field({what, " line"}, r.line, overflow_line(i));
+    expect_field({what, " source valid"}, r.src_valid, 1);
+    expect_field({what, " source"}, r.src, dir_agent(i));
+    expect_unnamed(what, r);
+    apb_read(R_ERR_QUEUE, value);
+    expect_field({what, " COUNT after its pop"}, value[3:0], LOG_DEPTH - 1 - i);
+    expect_field({what, " OVERFLOW after its pop"}, value[31:16], 0);
+  end
+
+  // Empty queue: head fields read as 0
+  reg_expect(R_ERR_QUEUE, 32'hFFFF_FFFF, 32'h0, "ERR_QUEUE once emptied");
+  reg_expect(R_ERR_HEAD_INFO, 32'hFFFF_FFFF, 32'h0, "ERR_HEAD_INFO once emptied");
+  reg_expect(R_ERR_HEAD_ADDR_LO, 32'hFFFF_FFFF, 32'h0, "ERR_HEAD_ADDR_LO once emptied");
+  reg_expect(R_ERR_HEAD_ADDR_HI, 32'hFFFF_FFFF, 32'h0, "ERR_HEAD_ADDR_HI once emptied");
+  reg_expect(R_ERR_HEAD_CODE, 32'hFFFF_FFFF, 32'h0, "ERR_HEAD_CODE once emptied");
+  log_faults_end();
+  finish_test();
+endtask
+
 // ---- Dispatch ---------------------------------------------------------------------------------------
 task automatic run_maint_test(string name);
   case (name)
@@ -964,6 +1043,7 @@ task automatic run_maint_test(string name);
     "maint_fence_flush":  t_maint_fence_flush();
     "maint_range_fenced": t_maint_range_fenced();
     "maint_scrub":        t_maint_scrub();
+    "maint_overflow":     t_maint_overflow();
     default:              fail($sformatf("unknown test %s", name));
   endcase
 endtask

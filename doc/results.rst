@@ -183,11 +183,14 @@ a weakness found by review, with its reason.
         held unowned while it was outstanding, and a copy later moved on to the next read
         does not narrow that read's earlier values.
    15   ``top/io_backpressure`` seed 1 fails at cycle 11555: line 0x19da11 commits I (tid 9)
-        while the model expects the credited ReadUnique from agent 24 to commit E. The line
-        has no I/O traffic at that point, and the model before the change to SnpCopy order
-        fails the same way. The cause is not yet found.
+        while the model expects the credited ReadUnique from agent 24, accepted at cycle
+        11540, to commit E. The commit is that of an I/O write to the line accepted on AW
+        at cycle 11543, and the model before the change to SnpCopy order fails the same
+        way. The cause is not yet found.
    16   ``top/io_same_id`` seed 1 fails at cycle 25979: agent 4 sends ReadShared on line
-        0x1f60c81, which the model records it as holding in S since cycle 25255. The line
-        has no I/O traffic at that point, and the model before the change to SnpCopy order
-        fails the same way. The cause is not yet found.
+        0x1f60c81, which it holds in S. The test ends with one ReadShared command per agent
+        on its own line, sent whatever the agent holds. Agent 4 took S on that line at
+        cycle 25255 with a ReadShared of the random phase, retried and sent again with a
+        credit at cycle 25200, after the random phase had ended. The model is right to
+        reject the request, so the fault is in the test, not in the design.
    ===  ====================================================================================

@@ -594,13 +594,16 @@ task automatic t_maint_errors();
   run_cmd(dir_agent(11), OP_READ_SHARED, line);
   snp_watch_line = line;
   snp_watch_htid = -1;
-  net_extra[OP_SNP_RESP] = 300;
+  // Only the snooped agents are slowed, so the stray answer arrives first
+  net_extra_src[dir_agent(10)] = 300;
+  net_extra_src[dir_agent(11)] = 300;
   send_cmd(dir_agent(12), OP_READ_UNIQUE, line);
   while (snp_watch_htid < 0) @(negedge clk);
   repeat (5) @(negedge clk);
   send_stray(dir_agent(13), OP_SNP_RESP, snp_watch_htid, 0, line, 64'h0);
   log_take(EC_PROTO, '0, 2000, r, have);
-  net_extra[OP_SNP_RESP] = 0;
+  net_extra_src[dir_agent(10)] = 0;
+  net_extra_src[dir_agent(11)] = 0;
   expect_field("PROTO SENDER detail", r.detail, PK_SENDER);
   expect_field("PROTO SENDER line", r.line, line);
   expect_field("PROTO SENDER source", r.src, dir_agent(13));

@@ -64,12 +64,12 @@ constraints of ``syn/hk_top.sdc``. The table below gives the figures of both.
    ==================================================  ======================  ======================
    Figure                                              FM32                    LP64
    ==================================================  ======================  ======================
-   Cells                                               @FM_CELLS@              @LP_CELLS@
-   Registers                                           @FM_REGS@               @LP_REGS@
-   Area (square micrometres)                           @FM_AREA@               @LP_AREA@
+   Cells                                               288,876                 291,354
+   Registers                                           71,466                  73,246
+   Area (square micrometres)                           134,635                 135,308
    Area of the macros (square micrometres)             95,647                  95,647
-   Clock at the layout estimate                        @FM_CLK@                @LP_CLK@
-   Worst endpoint before repair (ideal clock,          @FM_WNS@                @LP_WNS@
+   Clock at the layout estimate                        Met, 40 ps to spare     Met, 18 ps to spare
+   Worst endpoint before repair (ideal clock,          -534 ps                 -564 ps
    wires by fan-out)
    ==================================================  ======================  ======================
 
@@ -81,8 +81,9 @@ whenever the clock is met.
 
 The worst endpoints before repair sit behind nets of 60 to 70 loads that
 synthesis leaves unbuffered until repair, so they measure how much repair has
-to do rather than a path that the layout estimate misses. The figure moved by
-some 200 ps between runs of designs that differed only in other units. The
+to do rather than a path that the layout estimate misses. In FM32 it was
+-1,265 ps on the same path in a run made before two small changes in other
+units. The
 table below gives the worst path of each variant. None has been through
 placement, so the release's layout run (``make pnr``, not run yet) decides
 whether they close.
@@ -92,8 +93,10 @@ whether they close.
    =======  ==============================================================  ==========
    Variant  Path                                                            Slack (ps)
    =======  ==============================================================  ==========
-   FM32     @FM_PATH@                                                       @FM_WNS@
-   LP64     @LP_PATH@                                                       @LP_WNS@
+   FM32     Grant reservation count (hk_retry) to the tracker wait-list     -534
+            links
+   LP64     I/O AWLEN input through the burst check to the I/O slot     -564
+            release flags
    =======  ==============================================================  ==========
 
 Verification
@@ -169,11 +172,13 @@ a weakness found by review, with its reason.
         62 against the required 32. With one request per agent on the line and grants in
         age order, the specification's bound for 64 agents is 63, so the design is not
         changed.
-   4    The timing of the review's worst paths was changed twice: the hk_race send picks
-        now choose a registered winner per group of eight trackers, the victim line is
-        searched in P4 with the P5 decisions formed from registers, and the response
-        sender check is registered. Those paths left the worst ten, but the worst endpoint
-        before repair did not gain margin (section 2), and no layout has been run.
+   4    Two changes were made for the worst paths of the previous release: the hk_race send
+        picks now choose a registered winner per group of eight trackers, and the victim
+        line is searched in P4 with the P5 decisions formed from registers (the response
+        sender check is registered as well). Those paths left the worst ten, and both
+        variants meet the clock at the layout estimate, but the worst endpoint before
+        repair is still -534 ps in FM32 and -564 ps in LP64 (``make synth``, section 2), on
+        other paths. No layout has been run, so no path is shown to close.
    5    A queued walk recall holds its recall tracker from the moment it is queued, not
         only from when it reaches the head of its line as the maintenance work asked. To
         keep a walk over held lines from taking every recall tracker while it waits, a
@@ -204,7 +209,15 @@ a weakness found by review, with its reason.
    12   Review row 16 is run for the Atomic and the victim recall of a line with all eight
         LP64 groups set (``top64/coarse_all_acks``), but not for the I/O write, and the I/O
         tests run on the FM32 build only.
-   13   hk_race (about 870 lines) and hk_tracker (about 670 lines) are above the size at
-        which a module is split.
-   @FAIL_ROWS@
+   13   hk_race (about 870 lines of logic) and hk_tracker (about 630) are above the size
+        at which a module is split.
+   14   ``top/io_backpressure`` seed 1 fails (listed as known). An agent ReadUnique accepted
+        at the link waits in the inbound request buffer while an I/O write to its line
+        enters the trackers and commits first. The specification orders requests to one
+        line by their acceptance in one place and, for I/O operations, by the order the
+        trackers take them in another. The design follows the second and the reference
+        model the first, so the specification must settle which order holds.
+   15   ``top/io_same_id`` seed 1 fails (listed as known) through a fault of the test: its
+        closing ReadShared commands are sent whatever the agent holds, and in this seed
+        agent 4 still holds its line in S from the random traffic.
    ===  ====================================================================================

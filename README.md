@@ -62,23 +62,27 @@ The test command, which continuous integration runs through `.ci/run`, is:
 make lint elab test mutants
 ```
 
-Lint and elaboration check both variants. `make model` runs the protocol
-models (outside continuous integration) and `make synth` synthesizes both
-variants of the full design. The tools behind each step are listed
-in [tools/README.rst](tools/README.rst).
+The variant is chosen by defining `HK_LP64` for the whole build (LP64), or
+not (FM32). Lint, elaboration and synthesis run on both variants, and
+`make test` runs the top-level tests on both, as the testbenches `top` (32
+agents) and `top64` (64 agents). `make model` runs the protocol models
+(outside continuous integration) and `make synth` synthesizes both variants of
+the full design. The tools behind each step are listed in
+[tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-The figures below are those of the FM32 build. The full tables, the known-issues
-list and what was not run are in [doc/results.rst](doc/results.rst).
+The table below gives the figures of both variants. The full tables, the
+known-issues list and what was not run are in
+[doc/results.rst](doc/results.rst).
 
-| Figure | Target | Measured | Make target |
-| --- | --- | --- | --- |
-| Header accepted to memory read issued | 7 cycles | 3 | `make test` (top/latency) |
-| Header accepted to first snoop at the port | 7 cycles | 7 | `make test` (top/latency) |
-| Completions waited behind after the first Retry | 32 | 30 | `make test` (top/fairness) |
-| AXI read data busy, streaming cold misses | 90% | 100% | `make test` (top/stream) |
-| Clock at the slow corner, layout estimate | 425 MHz | missed by 127 ps, on the maintenance walk | `make synth` |
+| Figure | Target | FM32 | LP64 | Make target |
+| --- | --- | --- | --- | --- |
+| Header accepted to memory read issued | 7 cycles | 3 | 3 | `make test` (latency) |
+| Header accepted to first snoop at the port | 7 cycles | 7 | 7 | `make test` (latency) |
+| Completions waited behind after the first Retry | 32 | @FM_FAIR@ | @LP_FAIR@ (missed) | `make test` (fairness) |
+| AXI read data busy, streaming cold misses | 90% | 100% | 100% | `make test` (stream) |
+| Clock at the slow corner, layout estimate | 425 MHz | met, 40 ps to spare | met, 18 ps to spare | `make synth` |
 
 The layout (`make pnr`) has not been run, so the clock is not yet shown after
 placement and routing.

@@ -209,8 +209,8 @@ a weakness found by review, with its reason.
    12   Review row 16 is run for the Atomic and the victim recall of a line with all eight
         LP64 groups set (``top64/coarse_all_acks``), but not for the I/O write, and the I/O
         tests run on the FM32 build only.
-   13   hk_race (about 870 lines of logic) and hk_tracker (about 630) are above the size
-        at which a module is split.
+   13   hk_race, at about 870 lines of logic, is above the size at which a module is
+        split, and is not split yet.
    14   ``top/io_backpressure`` seed 1 fails (listed as known). An agent ReadUnique accepted
         at the link waits in the inbound request buffer while an I/O write to its line
         enters the trackers and commits first. The specification orders requests to one

@@ -117,8 +117,16 @@ gives what each one covers and its result on this release.
    ``make test``     The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
                      and of hk_dir_pipe, and the top-level testbench against the C reference model on
                      both builds, on fixed seeds under Verilator, with a subset also under the second
-                     simulator. @TEST_RESULT@
-   ``make mutants``  @MUT_RESULT@
+                     simulator. In a clean clone, 167 runs passed and the two listed in section
+                     4 failed
+   ``make mutants``  40 one-line deliberate faults applied to copies of the RTL
+                     (``dv/mutants/mutants.tsv``), three of them drawn for the I/O unit
+                     and three for the maintenance unit. A full run on the merged design
+                     killed 29, with 2 waived as equivalent and 3 open and listed below.
+                     Two more survived there and were then dealt with: row 39 got the test
+                     ``top/maint_overflow``, and row 15's line number was brought back to
+                     the line it was drawn on. Run again on their own, rows 15, 38 and 39
+                     were killed
    ================  ==================================================================================
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64

@@ -80,7 +80,7 @@ known-issues list and what was not run are in
 | --- | --- | --- | --- | --- |
 | Header accepted to memory read issued | 7 cycles | 3 | 3 | `make test` (latency) |
 | Header accepted to first snoop at the port | 7 cycles | 7 | 7 | `make test` (latency) |
-| Completions waited behind after the first Retry | 32 | @FM_FAIR@ | @LP_FAIR@ (missed) | `make test` (fairness) |
+| Completions waited behind after the first Retry | 32 | 30 | 62 (missed) | `make test` (fairness) |
 | AXI read data busy, streaming cold misses | 90% | 100% | 100% | `make test` (stream) |
 | Clock at the slow corner, layout estimate | 425 MHz | met, 40 ps to spare | met, 18 ps to spare | `make synth` |
 

@@ -119,14 +119,11 @@ gives what each one covers and its result on this release.
                      both builds, on fixed seeds under Verilator, with a subset also under the second
                      simulator. In a clean clone, 167 runs passed and the two listed in section
                      4 failed
-   ``make mutants``  40 one-line deliberate faults applied to copies of the RTL
+   ``make mutants``  36 one-line deliberate faults applied to copies of the RTL
                      (``dv/mutants/mutants.tsv``), three of them drawn for the I/O unit
-                     and three for the maintenance unit. A full run on the merged design
-                     killed 29, with 2 waived as equivalent and 3 open and listed below.
-                     Two more survived there and were then dealt with: row 39 got the test
-                     ``top/maint_overflow``, and row 15's line number was brought back to
-                     the line it was drawn on. Run again on their own, rows 15, 38 and 39
-                     were killed
+                     and three for the maintenance unit. In a clean clone, 31 were killed,
+                     2 survived as waived equivalents and 3 survived as open rows listed
+                     below
    ================  ==================================================================================
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64

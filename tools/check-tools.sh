@@ -4,7 +4,7 @@
 # ============================================================================
 set -u
 status=0
-for c in gatesyn poppy; do
+for c in gatesyn poppy eqcheck; do
   if ! command -v "$c" >/dev/null 2>&1; then
     echo "missing tool: $c"
     status=1

@@ -33,6 +33,10 @@ ELAB_CMD = $(GATESYN) lint --top hk_top --rules chip --no-latches \
 ALT_SIM      = $(POPPY) sim
 ALT_SIM_RAND = --two-state=random:1 --two-state-module hk_top
 
+# ---- Mutant equivalence --------------------------------------------------------
+# Sequential equivalence from reset of one unit against its mutated copy.
+MUTANT_EQUIV = CELL_LIBS="$(SYN_CELL_LIBS)" bash tools/mutant_equiv.sh
+
 # ---- Synthesis ---------------------------------------------------------------------
 # $(1) is the output folder, $(2) the macros that select the variant.
 SYNTH_RUN = $(GATESYN) tools/synth.tcl $(1) $(foreach d,$(2),-define $(d)) \

@@ -20,7 +20,7 @@ include tools/tools.mk
 PHONY_VARIANTS = $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS)) \
                  $(addprefix synth-,$(VARIANTS))
 
-.PHONY: all lint test model-test elab synth model mutants io_throughput clean $(PHONY_VARIANTS)
+.PHONY: all lint test model-test elab synth model mutants mutant-equiv io_throughput clean $(PHONY_VARIANTS)
 
 all: lint test elab
 
@@ -66,6 +66,13 @@ io_throughput:
 # Each row of dv/mutants/mutants.tsv is a deliberate test bug, applied to a copy.
 mutants:
 	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --parallel 8
+
+# A mutant listed as equivalent is proved equal to its unit from reset. The
+# caller names the unit, the mutated copy and the output folder.
+MUTANT_EQUIV_SRC = $(shell cat rtl/hk.f) dv/mutants/hk_mem_wbuf_view.sv
+
+mutant-equiv:
+	$(MUTANT_EQUIV) $(EQUIV_OUT) $(EQUIV_TOP) $(CURDIR) $(EQUIV_CANDIDATE) $(MUTANT_EQUIV_SRC)
 
 # ---- Elaboration -----------------------------------------------------------------
 elab: $(addprefix elab-,$(VARIANTS))

@@ -238,7 +238,11 @@ module hk_dir_pipe
   end
 
   // ---- Filter RAMs ---------------------------------------------------------
-  group_row_t ram_rdata[BANKS][WAY_GROUPS];
+  group_row_t                  ram_rdata [BANKS][WAY_GROUPS];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the checker reads the macro enables.
+  logic       [WAY_GROUPS-1:0] ram_enable[BANKS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic bank_write;
@@ -255,6 +259,7 @@ module hk_dir_pipe
 
       assign ram_ce = !init_done || (bank_write && p6_group_write[g]) || bank_read;
       assign ram_we = !init_done || bank_write;
+      assign ram_enable[b][g] = ram_ce;
 
       hk_sram #(
           .DEPTH(ROWS),

@@ -4,8 +4,10 @@
 # ============================================================================
 """Every row of the table is a deliberate test bug. A mutant is killed when its
 catching test fails (an assertion, a model error or the cycle watchdog). A
-mutant that does not build, or whose old text is no longer on its line, is
-reported as such and counts as neither killed nor survived."""
+row whose test is 'equiv TOP' is instead proved equal to the original unit
+TOP from reset. A mutant that does not build, whose old text is no longer on
+its line, or whose proof gives no answer, is reported as such and fails the
+run."""
 import argparse
 import concurrent.futures
 import os
@@ -32,6 +34,20 @@ def find_line(lines, number, old):
     return min(places, key=lambda place: abs(place - number))
 
 
+def prove_equal(top, work, repo):
+    """A row whose test is 'equiv TOP' is proved equal to the original unit
+    from reset. A difference is a survivor, and no answer is a failed run."""
+    result = subprocess.run(["make", "-s", "mutant-equiv", f"EQUIV_TOP={top}",
+                             f"EQUIV_OUT={os.path.join(work, 'equiv')}",
+                             f"EQUIV_CANDIDATE={work}"],
+                            cwd=repo, capture_output=True, text=True)
+    with open(os.path.join(work, "equiv.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode == 0:
+        return "equivalent"
+    return "survived" if result.returncode == 1 else "no-answer"
+
+
 def run_one(row, out, repo):
     ident, path, line, _kind, old, new, test = row[:7]
     work = os.path.join(out, f"m{ident}")
@@ -53,6 +69,8 @@ def run_one(row, out, repo):
     lines[number - 1] = indent + new
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
+    if test.startswith("equiv "):
+        return ident, prove_equal(test.split()[1], work, repo)
     tb, name, seed = test.split()
     with open(os.path.join(work, "one.list"), "w") as handle:
         handle.write(f"{tb} {name} {seed}\n")
@@ -87,12 +105,13 @@ def main():
             note = " (waived)" if ident in waived else " (listed as known)" if ident in known else ""
             print(f"mutant {ident}: {verdict}{note}", flush=True)
     killed = sum(v == "killed" for v in results.values())
+    equivalent = sum(v == "equivalent" for v in results.values())
     survived = [i for i, v in results.items() if v == "survived"]
     open_survivors = [i for i in survived if i not in waived and i not in known]
-    broken = [i for i, v in results.items() if v in ("no-build", "line-gone")]
-    print(f"mutants: {killed} killed, {len(survived)} survived "
+    broken = [i for i, v in results.items() if v in ("no-build", "line-gone", "no-answer")]
+    print(f"mutants: {killed} killed, {equivalent} proved equivalent, {len(survived)} survived "
           f"({len(waived & set(survived))} waived, {len(known & set(survived))} listed as known), "
-          f"{len(broken)} not run (no build or line gone)")
+          f"{len(broken)} not run (no build, line gone or no answer)")
     sys.exit(1 if open_survivors or broken else 0)
 
 if __name__ == "__main__":

@@ -49,7 +49,9 @@ module hk_dir_pipe_chk
     input logic                     walk_pass,
     input way_mask_t                walk_candidates,
     input way_mask_t                p4_shared,
-    input way_mask_t                p4_exclusive
+    input way_mask_t                p4_exclusive,
+    input logic        [WAY_GROUPS-1:0] ram_enable    [BANKS],
+    input logic        [WAY_GROUPS-1:0] p6_group_write
 );
 
   localparam int FLIGHT = 5;
@@ -76,6 +78,18 @@ module hk_dir_pipe_chk
   assert property (!init_done |-> !take);
   a_write_wins :
   assert property (take && write_any |-> take_bank != write_bank);
+
+  // ---- Macro activity ---------------------------------------------------------
+  // A macro is enabled only to initialize, to read the bank taken in P1, or
+  // to write a way group that the P6 row changes.
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_use
+    for (genvar g = 0; g < WAY_GROUPS; g++) begin : g_group_use
+      a_ram_enable_used :
+      assert property (ram_enable[b][g] |-> !init_done || (take && take_bank == b) ||
+                       (write_any && write_bank == b && p6_group_write[g]))
+      else $error("filter macro %0d.%0d enabled with no use", b, g);
+    end
+  end
 
   // ---- Same-set interlock ----------------------------------------------------
   logic [FLIGHT-1:0] flight_valid;

@@ -35,6 +35,9 @@ rtl/hk_race_pick.sv
 rtl/hk_race_queue.sv
 rtl/hk_race_slot.sv
 rtl/hk_race_check.sv
+rtl/hk_race_effect.sv
+rtl/hk_race_progress.sv
+rtl/hk_race_send.sv
 rtl/hk_race.sv
 rtl/hk_snoop.sv
 rtl/hk_mem_rd.sv

@@ -123,3 +123,27 @@ below, and each fix is part of that work.
         a group bit with live copies in the group                   recorded sharer leaves the group bits
                                                                     unchanged
    ===  ==============================================  ==========  =================================================  ==============================
+
+Walk against victim recalls
+===========================
+
+Once the walk was built, its use of the recall trackers was worked through by
+hand on the case in the table below. The case was not given to a separate
+reviewer. The fix is part of the walk and of the tracker's recall allocation.
+
+.. table:: Walk against victim recalls
+
+   ===  ==============================================  ==========  =================================================  ==============================
+   No.  Failing case                                    Severity    Fix                                                Covered by
+   ===  ==============================================  ==========  =================================================  ==============================
+   21   A walk reaches a set whose twelve ways are all  Unbounded   A pass refused for want of a recall tracker takes  top/maint_walk_bound,
+        held and claimed, with all eight recall         walk        the walk's claim, which keeps the next free        assertions a_claim_idle,
+        trackers busy (eight of the claims). Each                   recall tracker for the walk; each tracker given    a_walk_granted and
+        tracker released first goes through the                     to the walk starts a victims' turn; a walk recall  a_victim_turn
+        install of its claim, then to the victim                    queues behind its line's head whether or not the
+        recall of a miss in another set that reaches                head has looked up; a refused pass is issued
+        its decision first, and the walk's pass is                  again at once. A walk pass waits at most
+        refused again. When a claim's install pass                  A + L + 50 cycles
+        heads a line, the walk was also refused
+        because that head had not looked up
+   ===  ==============================================  ==========  =================================================  ==============================

@@ -1154,15 +1154,17 @@ per visit. The line's recall then goes one of three ways:
 * The line is not held by a tracker. A recall tracker is allocated, the pass
   writes the way as empty, and the recall tracker sends SnpInv to every holder
   and writes dirty data to memory, as for a filter victim.
-* The line is held by an active transaction, one that has looked up. A recall
-  tracker is allocated and placed in the line's wait list directly behind the
-  active transaction, ahead of every request already waiting. When it reaches the head, its pass looks the line up
-  and, if the filter still holds it, moves the entry into the recall tracker
-  and recalls it as above. Otherwise the recall ends with nothing to do.
-* No recall tracker can be allocated, the line's head has not looked up yet
-  or is being released in that cycle, or the snoop unit cannot take a job. The
-  walk issues the pass again after the next tracker release, or after 16
-  cycles, whichever comes first.
+* The line is held by a tracker. A recall tracker is allocated and placed in
+  the line's wait list directly behind the line's head, whether or not the head
+  has looked up, and ahead of every request already waiting. When it reaches
+  the head, its pass looks the line up and, if the filter still holds it, moves
+  the entry into the recall tracker and recalls it as above. Otherwise the
+  recall ends with nothing to do.
+* No recall tracker can be given to the walk, the line's head is being
+  released in that cycle, or a request for the line is being allocated in that
+  cycle. The pass is refused and the walk issues it again at once. A pass
+  refused for want of a recall tracker takes the walk's claim on the recall
+  trackers (section 16.7).
 
 A pass that finds no way left to take finishes the set. A walk therefore stays
 on a set until every entry that it must recall has been recalled or has a
@@ -1236,22 +1238,72 @@ offer a request in every cycle, maintenance therefore takes at most one slot
 in 16, and a ready maintenance pass gets a slot within 16 cycles of its set
 leaving the pipeline.
 
+Each pass takes at most 24 cycles from the result of the previous one: up to
+16 for its slot, six through the pipeline and two to return its result. A
+refused pass is issued again at once.
+
+A walk takes its recall trackers from the pool that serves the victim recalls
+and claims of agent misses (section 9.5), and the walk's claim keeps it from
+being starved there. A walk pass refused for want of a recall tracker takes the
+claim. The claim is held until a walk pass is given a recall tracker, finds no
+way left to take in its set, or finds that the snoop unit cannot take its job.
+While the claim is held and the victims' turn below is not running, one free
+recall tracker is kept for the walk, so a victim recall or claim is given a
+recall tracker only when a second one is free. A pass refused because its
+line's head is released, or a request for its line is allocated, in the cycle
+of its decision keeps the claim.
+
+The victims' turn begins when the walk is given a recall tracker while a victim
+recall or claim refused for want of one has not yet been given one. It ends
+when a victim recall or claim is given a recall tracker, or when two of the 8
+reserved recall trackers have been released since it began. During the turn
+the claim keeps nothing, and the walk is given a recall tracker only when a
+second one is free.
+
+Two lifetimes set the bounds below. L is the longest life of a recall tracker,
+from its allocation on an idle line or its arrival at the head of its line's
+wait list to its release. A recall tracker lives for one snoop round trip to
+the line's holders, plus the time to post a dirty line to the write buffer. A
+is the longest time a transaction spends at the head of its line, from its
+acceptance on an idle line or the release of its predecessor to its own
+release. A recall queued behind a head is therefore released within A + L of
+its allocation, and every recall tracker busy in some cycle is released within
+A + L of that cycle.
+
+The wait of a walk pass is measured from the write of WALK_CMD, or from the
+cycle in which WALK_RECALLS.COUNT last changed, to the cycle in which
+WALK_RECALLS.COUNT next changes. It is measured only while WALK_PROGRESS.SET
+names one set throughout and that set holds a way that the walk must still
+take. The wait is at most
+
+  A + L + 50 cycles
+
+which is one pass (24 cycles), the release that the claim keeps (A + L from the
+refusal, also when a victims' turn must end first), one cycle to keep it and
+one more pass. Each pass refused because its line's head is released, or a
+request for its line allocated, in the cycle of its decision adds 24 cycles.
+
+Victim recalls and claims keep a bound against the walk too. The walk holds one
+claim at a time and a claim keeps one recall tracker. While victim recalls or
+claims wait, the walk is given at most one of any two recall trackers that are
+released, because each recall tracker given to the walk starts a victims'
+turn. A walk therefore delays a victim recall or claim by at most one recall
+tracker release for each one that victims are given. Among themselves, victim
+recalls and claims are given recall trackers in the order in which their
+passes reach the decision stage, with no bound for one of many stated.
+
 A walk's duration is set by the turnover of the recall trackers. A walk that
 visits V sets and recalls or queues R entries issues V + R passes, plus one
-for each refusal. Each pass takes at most 24 cycles from the result of the
-previous one: up to 16 for its slot, six through the pipeline and two to
-return its result. A refused pass waits for the next tracker release. A recall
-tracker lives for one snoop round trip to the line's holders, plus the time to
-post a dirty line to the write buffer. With L the longest such lifetime, A the
-longest remaining life of a transaction that a queued recall waits behind, and
-B the longest write response time, the walk ends within
+for each refusal. With B the longest write response time, a walk that leaves
+the 8 reserved recall trackers to itself ends within
 
   24 (V + R) + L (R / 8 + 1) + A + B cycles
 
-as long as agent traffic leaves the 8 reserved recall trackers to the walk.
-Victim recalls of agent misses compete for the same trackers and lengthen the
-walk by their own turnover. A sweep over full sets has V = 2,048 and R up to
-24,576.
+and, with victim recalls and claims competing for the recall trackers, within
+
+  24 V + (A + L + 50) R + A + L + B cycles
+
+A sweep over full sets has V = 2,048 and R up to 24,576.
 
 Reset
 -----

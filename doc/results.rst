@@ -185,10 +185,13 @@ a weakness found by review, with its reason.
         repair is still -534 ps in FM32 and -564 ps in LP64 (``make synth``, section 2), on
         other paths. No layout has been run, so no path is shown to close.
    5    A queued walk recall holds its recall tracker from the moment it is queued, not
-        only from when it reaches the head of its line as the maintenance work asked. To
-        keep a walk over held lines from taking every recall tracker while it waits, a
-        recall queues only behind a transaction that has looked up, and a refused pass is
-        retried after the next tracker release or 16 cycles, a retry with no hard bound.
+        only from when it reaches the head of its line. The walk's claim bounds the wait
+        of a walk pass (specification, section 16.7), but victim recalls and claims of
+        agent misses are given recall trackers in the order their passes reach the
+        decision stage, so one among many has a bound only against the walk, not against
+        the others. A walk pass refused because its line's head is released, or a request
+        for its line allocated, in its decision cycle adds 24 cycles, and nothing limits
+        how often that coincidence repeats.
    6    The sender checks on responses and data keep, for an invalidation of several
         sharers, the groups of agents it went to, not each agent. A stray answer from an
         agent in a snooped group, or a second answer from a snooped agent, is taken and can

@@ -25,6 +25,7 @@ rtl/hk_secded_dec.sv
 rtl/hk_ingress.sv
 rtl/hk_retry.sv
 rtl/hk_tracker_issue.sv
+rtl/hk_tracker_recall.sv
 rtl/hk_tracker.sv
 rtl/hk_dir_match.sv
 rtl/hk_dir_victim.sv

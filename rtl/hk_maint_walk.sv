@@ -47,7 +47,6 @@ module hk_maint_walk
 );
 
   localparam int RECALLS_W = 24;
-  localparam int RETRY_WAIT = 16;
   localparam int SLICE_STEP_W = LINE_W - SLICE_W;
 
   typedef enum logic [3:0] {
@@ -57,10 +56,9 @@ module hk_maint_walk
     WS_MODE   = 4'd3,
     WS_OFFER  = 4'd4,
     WS_RESULT = 4'd5,
-    WS_RETRY  = 4'd6,
-    WS_NEXT   = 4'd7,
-    WS_FINISH = 4'd8,
-    WS_DRAIN  = 4'd9
+    WS_NEXT   = 4'd6,
+    WS_FINISH = 4'd7,
+    WS_DRAIN  = 4'd8
   } walk_state_e;
 
   typedef enum logic [1:0] {
@@ -68,8 +66,6 @@ module hk_maint_walk
     OP_RANGE_LAST = 2'd1,
     OP_SWEEP_LAST = 2'd2
   } last_op_e;
-
-  typedef logic [$clog2(RETRY_WAIT+1)-1:0] retry_cnt_t;
 
   // ---- State ------------------------------------------------------------------------
   walk_state_e                    state;
@@ -92,7 +88,6 @@ module hk_maint_walk
   way_mask_t                      skip;
   tid_mask_t                      walk_trk;
   logic        [            15:0] drain_wait;
-  retry_cnt_t                     retry_cnt;
 
   // ---- Registered results -------------------------------------------------------------
   // The P5 result is taken a cycle late, which keeps the tracker CAM off the
@@ -140,11 +135,9 @@ module hk_maint_walk
   // ---- Releases ---------------------------------------------------------------------------
   tid_mask_t rel_m;
   tid_mask_t res_m;
-  logic      rel_any;
   logic      res_taken;
 
   assign res_taken = res_q && (res_kind_q == WR_RECALLED || res_kind_q == WR_QUEUED);
-  assign rel_any   = rel_valid[0] || rel_valid[1];
 
   always_comb begin
     rel_m = '0;
@@ -184,7 +177,6 @@ module hk_maint_walk
       cur_set      <= '0;
       skip         <= '0;
       drain_wait   <= '0;
-      retry_cnt    <= '0;
     end else begin
       unique case (state)
         WS_IDLE: begin
@@ -244,22 +236,14 @@ module hk_maint_walk
                 skip         <= skip | (way_mask_t'(1) << res_way_q);
                 recall_count <= recall_count + RECALLS_W'(1);
               end
-              WR_REFUSED: begin
-                state     <= WS_RETRY;
-                retry_cnt <= '0;
-              end
+              // The tracker's claim keeps a tracker for the reissued pass
+              WR_REFUSED: state <= WS_OFFER;
               default: begin
                 state <= WS_NEXT;
                 if (fence_left_q) fence_met <= 1'b1;
               end
             endcase
           end
-        end
-
-        // A refused pass waits for a tracker release or RETRY_WAIT cycles
-        WS_RETRY: begin
-          retry_cnt <= retry_cnt + retry_cnt_t'(1);
-          if (rel_any || retry_cnt == retry_cnt_t'(RETRY_WAIT - 1)) state <= WS_OFFER;
         end
 
         WS_NEXT: begin

@@ -969,6 +969,7 @@ module hk_race
   assign maint.rel_valid[1] = rel_valid[1];
   assign maint.rel_tid[0]   = rel_tid[0];
   assign maint.rel_tid[1]   = rel_tid[1];
+  assign trk.wk_pass        = walk_valid;
 
   // ---- Owner error report --------------------------------------------------
   logic   owner_err_q;

@@ -33,19 +33,11 @@ module hk_tracker
     return tid_mask_t'(1) << t;
   endfunction
 
-  // Log-depth prefix ORs: every bit at or above (below) the lowest (highest)
-  // set bit
+  // Log-depth prefix OR: every bit at or above the lowest set bit
   function automatic tid_mask_t tid_spread_up(tid_mask_t x);
     tid_mask_t r;
     r = x;
     for (int k = 1; k < NUM_TRK; k = k * 2) r = r | (r << k);
-    return r;
-  endfunction
-
-  function automatic tid_mask_t tid_spread_down(tid_mask_t x);
-    tid_mask_t r;
-    r = x;
-    for (int k = 1; k < NUM_TRK; k = k * 2) r = r | (r >> k);
     return r;
   endfunction
 
@@ -94,14 +86,12 @@ module hk_tracker
   tid_mask_t       wait_m;
   tid_mask_t       ready_m;
   tid_mask_t       parked_m;
-  tid_mask_t       active_m;
 
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       wait_m[i]   = ent_v[i] & (phase_q[i] == PH_WAIT);
       ready_m[i]  = ent_v[i] & (phase_q[i] == PH_READY);
       parked_m[i] = ent_v[i] & (phase_q[i] == PH_PARKED);
-      active_m[i] = ent_v[i] & (phase_q[i] == PH_ACTIVE);
     end
   end
 
@@ -110,41 +100,24 @@ module hk_tracker
   // both can allocate in one cycle.
   tid_mask_t free_m;
   tid_t      gen_lo;
-  tid_t      gen_hi;
-  tid_t      rsv_lo;
-  logic      rsv_any;
 
   // An I/O read keeps its tracker after its release, until its data has left
   // on R and the I/O unit frees it.
   tid_mask_t io_keep;
 
-  assign free_m  = ~ent_v & ~io_keep;
-  assign rsv_any = |free_m[NUM_TRK-1:NUM_GEN_TRK];
+  assign free_m = ~ent_v & ~io_keep;
 
   always_comb begin
     gen_lo = '0;
-    gen_hi = '0;
-    rsv_lo = '0;
     for (int i = NUM_GEN_TRK - 1; i >= 0; i--) if (free_m[i]) gen_lo = tid_t'(i);
-    for (int i = 0; i < NUM_GEN_TRK; i++) if (free_m[i]) gen_hi = tid_t'(i);
-    for (int i = NUM_TRK - 1; i >= NUM_GEN_TRK; i--) if (free_m[i]) rsv_lo = tid_t'(i);
   end
 
-  // The same choices one-hot, formed beside the indexes rather than decoded
-  // from them
+  // The same choice one-hot, formed beside the index rather than decoded from it
   tid_mask_t gen_free_m;
-  tid_mask_t rsv_free_m;
   tid_mask_t gen_lo_m;
-  tid_mask_t gen_hi_m;
-  tid_mask_t rsv_lo_m;
-  tid_mask_t rec_cand;
 
   assign gen_free_m = free_m & {{NUM_RECALL_TRK{1'b0}}, {NUM_GEN_TRK{1'b1}}};
-  assign rsv_free_m = free_m & {{NUM_RECALL_TRK{1'b1}}, {NUM_GEN_TRK{1'b0}}};
   assign gen_lo_m   = gen_free_m & ~(tid_spread_up(gen_free_m) << 1);
-  assign gen_hi_m   = gen_free_m & ~(tid_spread_down(gen_free_m) >> 1);
-  assign rsv_lo_m   = rsv_free_m & ~(tid_spread_up(rsv_free_m) << 1);
-  assign rec_cand   = rsv_any ? rsv_lo_m : gen_hi_m;
 
   // ---- Releases -------------------------------------------------------------
   tid_mask_t rel_m;
@@ -240,12 +213,16 @@ module hk_tracker
   tid_mask_t head_m;
   logic      rc_hit;
   logic      cl_head;
-  logic      rec_avail;
+  logic      rsv_any;
   tid_t      rec_tid;
+  tid_mask_t rec_cand;
+  logic      vic_avail;
+  logic      walk_avail;
   logic      rc_ok;
   logic      cl_valid;
   logic      cl_ok;
   logic      wk_hit;
+  logic      wk_fit;
   logic      wk_now;
   logic      wk_queue;
   logic      rec_active;
@@ -308,21 +285,19 @@ module hk_tracker
       | (req_alloc & (req_line == trk.rc_line));
   assign cl_head = head_any & ~head_rel;
 
-  // A pending request pulse owns the allocation port, so recalls wait a cycle
-  assign rec_avail = ~pend_v & (rsv_any | rty.gen_ok);
-  assign rec_tid = rsv_any ? rsv_lo : gen_hi;
-  assign rc_ok = trk.rc_valid & ~rc_hit & rec_avail;
+  assign rc_ok = trk.rc_valid & ~rc_hit & vic_avail;
   assign cl_valid = trk.cl_valid;
-  assign cl_ok = cl_valid & ~trk.rc_valid & cl_head & rec_avail;
+  assign cl_ok = cl_valid & ~trk.rc_valid & cl_head & vic_avail;
 
   // A walk recall starts at once on an idle line, or queues behind the head
-  // as a claim does. It queues only behind a head that has looked up, which
-  // needs no further tracker, so a queued recall never waits on a miss that
-  // waits for a recall tracker. A request allocated on an idle line in this
-  // cycle is not in the CAM yet, so it refuses both.
+  // as a claim does. The walk chose the line from the filter, so the head
+  // hits when it looks up and needs no recall tracker of its own. A request
+  // allocated on an idle line in this cycle is not in the CAM yet, so it
+  // refuses both.
   assign wk_hit = |cam_match | (req_alloc & (req_line == trk.wk_line));
-  assign wk_now = trk.wk_valid & ~wk_hit & rec_avail;
-  assign wk_queue = trk.wk_valid & cl_head & |(head_m & active_m) & rec_avail;
+  assign wk_fit = ~wk_hit | cl_head;
+  assign wk_now = trk.wk_valid & ~wk_hit & walk_avail;
+  assign wk_queue = trk.wk_valid & cl_head & walk_avail;
   assign rec_active = rc_ok | wk_now;
   assign rec_behind = cl_ok | wk_queue;
   assign rec_alloc = rec_active | rec_behind;
@@ -330,6 +305,27 @@ module hk_tracker
   // A request on the claimed line whose head is also its tail links behind the
   // new recall instead of the head.
   assign link_to_recall = req_alloc & rec_behind & |(head_m & req_tail);
+
+  hk_tracker_recall u_recall (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .free_m    (free_m),
+      .gen_ok    (rty.gen_ok),
+      .pend_v    (pend_v),
+      .vic_want  ((trk.rc_valid & ~rc_hit) | (cl_valid & ~trk.rc_valid & cl_head)),
+      .vic_alloc (rc_ok | cl_ok),
+      .walk_pass (trk.wk_pass),
+      .walk_valid(trk.wk_valid),
+      .walk_fit  (wk_fit),
+      .walk_alloc(wk_now | wk_queue),
+      .rel_valid (trk.rel_valid),
+      .rel_tid   (trk.rel_tid),
+      .rsv_any   (rsv_any),
+      .rec_tid   (rec_tid),
+      .rec_cand  (rec_cand),
+      .vic_avail (vic_avail),
+      .walk_avail(walk_avail)
+  );
 
   assign trk.rc_ok = rc_ok;
   assign trk.rc_tid = rec_tid;

@@ -593,6 +593,7 @@ module tb_tracker;
     trk_bus.hold_valid       = 1'b0;
     trk_bus.rc_valid         = 1'b0;
     trk_bus.cl_valid         = 1'b0;
+    trk_bus.wk_pass          = 1'b0;
     trk_bus.wk_valid         = 1'b0;
     trk_bus.wk_line          = '0;
     trk_bus.park_valid       = 1'b0;
@@ -1316,6 +1317,7 @@ module tb_tracker;
     trk_bus.hold_valid       = 1'b0;
     trk_bus.rc_valid         = 1'b0;
     trk_bus.cl_valid         = 1'b0;
+    trk_bus.wk_pass          = 1'b0;
     trk_bus.wk_valid         = 1'b0;
     trk_bus.wk_line          = '0;
     trk_bus.park_valid       = 1'b0;
@@ -1395,13 +1397,19 @@ endmodule
 // ---- Checkers ---------------------------------------------------------------
 bind hk_tracker hk_tracker_chk u_chk (
     .*,
-    .req_valid(req.valid),
-    .req_ready(req.ready),
-    .req_hdr  (req.hdr),
-    .rel_valid(trk.rel_valid),
-    .rel_tid  (trk.rel_tid),
-    .rc_valid (trk.rc_valid),
-    .q_op_tid (q_op_q.tid)
+    .req_valid (req.valid),
+    .req_ready (req.ready),
+    .req_hdr   (req.hdr),
+    .rel_valid (trk.rel_valid),
+    .rel_tid   (trk.rel_tid),
+    .rc_valid  (trk.rc_valid),
+    .q_op_tid  (q_op_q.tid),
+    .wk_pass   (trk.wk_pass),
+    .wk_valid  (trk.wk_valid),
+    .claim_q   (u_recall.claim_q),
+    .keep      (u_recall.keep),
+    .vic_wait_q(u_recall.vic_wait_q),
+    .two_free  (u_recall.two_free)
 );
 
 bind hk_retry hk_retry_chk u_chk (.*);

@@ -91,13 +91,19 @@ bind hk_dir_pipe hk_dir_pipe_chk u_chk (.*);
 
 bind hk_tracker hk_tracker_chk u_chk (
     .*,
-    .req_valid(req.valid),
-    .req_ready(req.ready),
-    .req_hdr  (req.hdr),
-    .rel_valid(trk.rel_valid),
-    .rel_tid  (trk.rel_tid),
-    .rc_valid (trk.rc_valid),
-    .q_op_tid (q_op_q.tid)
+    .req_valid (req.valid),
+    .req_ready (req.ready),
+    .req_hdr   (req.hdr),
+    .rel_valid (trk.rel_valid),
+    .rel_tid   (trk.rel_tid),
+    .rc_valid  (trk.rc_valid),
+    .q_op_tid  (q_op_q.tid),
+    .wk_pass   (trk.wk_pass),
+    .wk_valid  (trk.wk_valid),
+    .claim_q   (u_recall.claim_q),
+    .keep      (u_recall.keep),
+    .vic_wait_q(u_recall.vic_wait_q),
+    .two_free  (u_recall.two_free)
 );
 
 bind hk_retry hk_retry_chk u_chk (.*);
@@ -125,6 +131,7 @@ bind hk_maint hk_maint_chk u_chk (
     .walk_idle  (u_walk.state == u_walk.WS_IDLE),
     .walk_drain (u_walk.state == u_walk.WS_DRAIN),
     .res_q      (u_walk.res_q),
+    .res_kind_q (u_walk.res_kind_q),
     .walk_trk   (u_walk.walk_trk),
     .drain_wait (u_walk.drain_wait),
     .wb_pending (drain.pending),

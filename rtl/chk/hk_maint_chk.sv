@@ -4,7 +4,9 @@
 
 module hk_maint_chk
   import hk_pkg::*;
-(
+#(
+    parameter int WALK_WAIT_MAX = 4096
+) (
     input logic                            clk,
     input logic                            rst_n,
     input logic                            psel,
@@ -24,6 +26,7 @@ module hk_maint_chk
     input logic                            walk_idle,
     input logic                            walk_drain,
     input logic                            res_q,
+    input walk_res_e                       res_kind_q,
     input tid_mask_t                       walk_trk,
     input logic      [               15:0] drain_wait,
     input logic      [               15:0] wb_pending,
@@ -100,6 +103,22 @@ module hk_maint_chk
   a_walk_drain :
   assert property (@(posedge clk) disable iff (!rst_n) walk_drain |-> (drain_wait & ~wb_pending) == '0)
   else $error("walk waits for a write buffer entry that holds no write");
+
+  // A refused walk pass is taken within A + L + 50 cycles. WALK_WAIT_MAX is a
+  // limit above that sum for the testbench's network and memory settings.
+  localparam int WAIT_W = $clog2(WALK_WAIT_MAX + 2);
+
+  logic [WAIT_W-1:0] walk_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (res_q && res_kind_q != WR_REFUSED)) walk_wait <= '0;
+    else if ((res_q || walk_wait != '0) && walk_wait <= WAIT_W'(WALK_WAIT_MAX))
+      walk_wait <= walk_wait + 1'b1;
+  end
+
+  a_walk_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_wait <= WAIT_W'(WALK_WAIT_MAX))
+  else $error("refused walk pass not taken within %0d cycles", WALK_WAIT_MAX);
 
   a_walk_skip :
   assert property (@(posedge clk) disable iff (!rst_n) walk_idle |-> skip == '0 || walk_done)

@@ -44,6 +44,16 @@ module hk_tracker_chk
     input logic      pend_v,
     input logic      alloc_valid,
 
+    // Walk claim
+    input logic wk_pass,
+    input logic wk_valid,
+    input logic wk_now,
+    input logic wk_queue,
+    input logic claim_q,
+    input logic keep,
+    input logic vic_wait_q,
+    input logic two_free,
+
     // Lookup issue
     input logic q_valid,
     input logic q_fire,
@@ -237,5 +247,51 @@ module hk_tracker_chk
   a_issue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !late)
   else $error("ready tracker passed over by more than %0d lookups", ISSUE_BOUND);
+
+  // ---- Walk claim -----------------------------------------------------------
+  // Victim recalls and claims are counted together as victims.
+  logic       vic_alloc;
+  logic       walk_alloc;
+  logic [1:0] rsv_rel_n;
+  logic [2:0] rsv_rel_sum;
+  logic       vic_waited;
+  logic       vic_served;
+  logic [1:0] rsv_rel_cnt;
+
+  assign vic_alloc = rc_ok || cl_ok;
+  assign walk_alloc = wk_now || wk_queue;
+  assign rsv_rel_n   = 2'(rel_valid[0] && int'(rel_tid[0]) >= NUM_GEN_TRK)
+      + 2'(rel_valid[1] && int'(rel_tid[1]) >= NUM_GEN_TRK);
+  assign rsv_rel_sum = 3'(rsv_rel_cnt) + 3'(rsv_rel_n);
+
+  // Since the latest walk allocation: whether victims were waiting at it, and
+  // whether a victim was served or reserved trackers were released after it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vic_waited  <= 1'b0;
+      vic_served  <= 1'b0;
+      rsv_rel_cnt <= '0;
+    end else if (walk_alloc) begin
+      vic_waited  <= vic_wait_q;
+      vic_served  <= 1'b0;
+      rsv_rel_cnt <= '0;
+    end else begin
+      if (vic_alloc) vic_served <= 1'b1;
+      rsv_rel_cnt <= rsv_rel_sum > 3'd2 ? 2'd2 : rsv_rel_sum[1:0];
+    end
+  end
+
+  a_claim_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_pass && !wk_valid |=> !claim_q)
+  else $error("walk claim kept after a walk pass with nothing to recall");
+
+  a_claim_keeps :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_alloc && keep |-> two_free)
+  else $error("victim given the tracker kept for the walk");
+
+  a_victim_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_alloc && vic_waited && !vic_served && rsv_rel_cnt < 2'd2 |-> two_free)
+  else $error("walk given the only free recall tracker during the victims' turn");
 
 endmodule

@@ -16,8 +16,9 @@
 //            transaction, with an install pass for tid; cl_ok = 0 means replay
 //   walk     allocate a recall tracker for wk_line for a maintenance walk:
 //            at once when no tracker holds the line (wk_ok, wk_queued = 0),
-//            or queued directly behind the line's active transaction
-//            (wk_queued), with an MNT_RECALL pass at the head; rc_tid names it
+//            or queued directly behind the line's head
+//            (wk_queued), with an MNT_RECALL pass at the head; rc_tid names it.
+//            wk_pass marks every walk set pass in P5, offered or not
 //   park     tid waits for a claim in its set to resolve, then looks up again
 //   replay   tid looks up again
 //   install  the install pass of recall tracker tid has written the entry of
@@ -58,6 +59,7 @@ interface hk_trk_if;
   logic            cl_ok;
 
   // Walk recalls
+  logic            wk_pass;
   logic            wk_valid;
   line_t           wk_line;
   logic            wk_ok;
@@ -106,6 +108,7 @@ interface hk_trk_if;
       input cl_way,
       input cl_line,
       output cl_ok,
+      input wk_pass,
       input wk_valid,
       input wk_line,
       output wk_ok,
@@ -148,6 +151,7 @@ interface hk_trk_if;
       output cl_way,
       output cl_line,
       input cl_ok,
+      output wk_pass,
       output wk_valid,
       output wk_line,
       input wk_ok,

@@ -1253,12 +1253,13 @@ recall tracker only when a second one is free. A pass refused because its
 line's head is released, or a request for its line is allocated, in the cycle
 of its decision keeps the claim.
 
-The victims' turn begins when the walk is given a recall tracker while a victim
-recall or claim refused for want of one has not yet been given one. It ends
-when a victim recall or claim is given a recall tracker, or when two of the 8
-reserved recall trackers have been released since it began. During the turn
-the claim keeps nothing, and the walk is given a recall tracker only when a
-second one is free.
+Victims wait from the refusal of a victim recall or claim for want of a recall
+tracker until a victim recall or claim is given one. The victims' turn begins
+when the walk is given a recall tracker while victims wait. It ends when a
+victim recall or claim is given a recall tracker, or when two of the 8 reserved
+recall trackers have been released since it began. During the turn the claim
+keeps nothing, and the walk is given a recall tracker only when a second one is
+free.
 
 Two lifetimes set the bounds below. L is the longest life of a recall tracker,
 from its allocation on an idle line or its arrival at the head of its line's
@@ -1270,11 +1271,11 @@ release. A recall queued behind a head is therefore released within A + L of
 its allocation, and every recall tracker busy in some cycle is released within
 A + L of that cycle.
 
-The wait of a walk pass is measured from the write of WALK_CMD, or from the
-cycle in which WALK_RECALLS.COUNT last changed, to the cycle in which
-WALK_RECALLS.COUNT next changes. It is measured only while WALK_PROGRESS.SET
-names one set throughout and that set holds a way that the walk must still
-take. The wait is at most
+The wait of a walk pass runs to a change of WALK_RECALLS.COUNT from the latest
+earlier one of these: the write of WALK_CMD, a change of WALK_PROGRESS.SET and
+a change of WALK_RECALLS.COUNT. It is counted only while the set that
+WALK_PROGRESS.SET names holds a way that the walk must still take. The wait is
+at most
 
   A + L + 50 cycles
 

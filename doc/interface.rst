@@ -1249,7 +1249,7 @@ claim. The claim is held until a walk pass is given a recall tracker, finds no
 way left to take in its set, or finds that the snoop unit cannot take its job.
 While the claim is held and the victims' turn below is not running, one free
 recall tracker is kept for the walk, so a victim recall or claim is given a
-recall tracker only when a second one is free. A pass refused because its
+recall tracker only when a second reserved one is free. A pass refused because its
 line's head is released, or a request for its line is allocated, in the cycle
 of its decision keeps the claim.
 
@@ -1258,8 +1258,8 @@ tracker until a victim recall or claim is given one. The victims' turn begins
 when the walk is given a recall tracker while victims wait. It ends when a
 victim recall or claim is given a recall tracker, or when two of the 8 reserved
 recall trackers have been released since it began. During the turn the claim
-keeps nothing, and the walk is given a recall tracker only when a second one is
-free.
+keeps nothing, and the walk is given a recall tracker only when a second
+reserved one is free.
 
 Two lifetimes set the bounds below. L is the longest life of a recall tracker,
 from its allocation on an idle line or its arrival at the head of its line's

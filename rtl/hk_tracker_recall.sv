@@ -76,12 +76,14 @@ module hk_tracker_recall
   assign rec_cand   = rsv_any ? rsv_lo_m : gen_hi_m;
   assign rec_tid    = rsv_any ? rsv_lo : gen_hi;
 
-  // A pending request pulse owns the allocation port, so recalls wait a cycle
+  // A pending request pulse owns the allocation port, so recalls wait a cycle.
+  // The second tracker is counted among the reserved ones only, because a
+  // request can take a free general tracker at any time.
   logic one_free;
   logic two_free;
 
   assign one_free = ~pend_v & (rsv_any | gen_ok);
-  assign two_free = ~pend_v & (rsv_two | (rsv_any & gen_ok));
+  assign two_free = ~pend_v & rsv_two;
 
   // ---- Walk claim and victims' turn ---------------------------------------------
   // While the claim keeps a tracker, victims need a second free one. After the

@@ -104,8 +104,8 @@ module hk_maint_chk
   assert property (@(posedge clk) disable iff (!rst_n) walk_drain |-> (drain_wait & ~wb_pending) == '0)
   else $error("walk waits for a write buffer entry that holds no write");
 
-  // A refused walk pass is taken within A + L + 50 cycles. WALK_WAIT_MAX is a
-  // limit above that sum for the testbench's network and memory settings.
+  // A refused walk pass is taken within A + L + 50 cycles. WALK_WAIT_MAX is set
+  // well above that sum for the network and memory delays of the testbench.
   localparam int WAIT_W = $clog2(WALK_WAIT_MAX + 2);
 
   logic [WAIT_W-1:0] walk_wait;

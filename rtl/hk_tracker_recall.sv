@@ -86,9 +86,10 @@ module hk_tracker_recall
   assign two_free = ~pend_v & rsv_two;
 
   // ---- Walk claim and victims' turn ---------------------------------------------
-  // While the claim keeps a tracker, victims need a second free one. After the
-  // walk is given a tracker with victims waiting, the walk needs a second free
-  // one until a victim is served or two reserved trackers are released.
+  // While the claim keeps a tracker, victims need a second free reserved one.
+  // After the walk is given a tracker with victims waiting, the walk needs a
+  // second free reserved one until a victim is served or two reserved trackers
+  // are released.
   localparam int REL_CNT_W = 2;
 
   logic                 claim_q;

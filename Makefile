@@ -20,7 +20,7 @@ include tools/tools.mk
 PHONY_VARIANTS = $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS)) \
                  $(addprefix synth-,$(VARIANTS))
 
-.PHONY: all lint test model-test elab synth model mutants io_throughput clean $(PHONY_VARIANTS)
+.PHONY: all lint test model-test coverage elab synth model mutants io_throughput clean $(PHONY_VARIANTS)
 
 all: lint test elab
 
@@ -37,12 +37,16 @@ $(addprefix lint-,$(VARIANTS)): lint-%:
 
 # ---- Tests -----------------------------------------------------------------------
 # The reference model's self-test runs first, then the test list on both builds.
+# The Verilator builds count coverage, and every run leaves its data for
+# make coverage. The stamp marks a complete passing run.
 MODEL_SRC = dv/model/hk_model.c dv/model/hk_model_agent.c dv/model/hk_model_home.c \
             dv/model/hk_model_io.c dv/model/hk_model_maint.c
 
 test: model-test
-	ALT_SIM="$(ALT_SIM)" ALT_SIM_RAND="$(ALT_SIM_RAND)" VERILATOR="$(VERILATOR)" JOBS=$(JOBS) \
-	  bash dv/run_tests.sh dv/tests.list $(BUILD)/test
+	rm -f $(BUILD)/test/coverage.stamp
+	COVERAGE=1 ALT_SIM="$(ALT_SIM)" ALT_SIM_RAND="$(ALT_SIM_RAND)" VERILATOR="$(VERILATOR)" \
+	  JOBS=$(JOBS) bash dv/run_tests.sh dv/tests.list $(BUILD)/test
+	touch $(BUILD)/test/coverage.stamp
 
 model-test:
 	mkdir -p $(BUILD)/model_test
@@ -53,6 +57,17 @@ model-test:
 	$(BUILD)/model_test/hk_model_test seeds=20 > $(BUILD)/model_test/sweep.log 2>&1 || \
 	  { tail -n 20 $(BUILD)/model_test/sweep.log; exit 1; }
 	tail -n 1 $(BUILD)/model_test/self_test.log $(BUILD)/model_test/sweep.log
+
+# ---- Coverage ----------------------------------------------------------------------
+# Merges and checks the data of the last make test, which runs again first when
+# it did not finish or a source is newer than its data.
+coverage:
+	if [ ! -f $(BUILD)/test/coverage.stamp ] || \
+	   [ -n "$$(find rtl dv -newer $(BUILD)/test/coverage.stamp -print -quit)" ]; then \
+	  $(MAKE) test; \
+	fi
+	python3 dv/coverage.py --list dv/tests.list --runs $(BUILD)/test \
+	  --waivers dv/coverage_waivers.txt --out $(BUILD)/coverage
 
 # ---- I/O throughput -----------------------------------------------------------------
 # The I/O stream test alone, which prints the I/O read and write data figures.

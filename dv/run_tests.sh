@@ -13,7 +13,9 @@
 # printed TEST PASSED.
 #
 # Up to JOBS tests run at once, and each testbench is built once, before its
-# first test. Results are printed in list order.
+# first test. Results are printed in list order. With COVERAGE=1 the Verilator
+# builds count line, branch and cover-point coverage, and every Verilator run
+# writes its data to cov/<tb>_<test>_<seed>.dat.
 set -u
 list=$1
 out=$2
@@ -24,6 +26,13 @@ jobs=${JOBS:-4}
 results="$out/results"
 rm -rf "$results"
 mkdir -p "$results"
+coverage=${COVERAGE:-0}
+cov_opt=""
+if [ "$coverage" = 1 ]; then
+  cov_opt="--coverage-line --coverage-user dv/coverage.vlt"
+  rm -rf "$out/cov"
+  mkdir -p "$out/cov"
+fi
 
 # ---- Testbenches ---------------------------------------------------------------
 tb_base() {
@@ -55,7 +64,7 @@ build_verilator() {
   # shellcheck disable=SC2086
   "$verilator" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
     --x-assign unique --x-initial unique \
-    ${VERILATOR_OPT:--O2 -CFLAGS -O1} -f "$dir/tb_$tb.f" $extra --top-module "tb_$(tb_base "$tb")" \
+    ${VERILATOR_OPT:--O2 -CFLAGS -O1} $cov_opt -f "$dir/tb_$tb.f" $extra --top-module "tb_$(tb_base "$tb")" \
     -Mdir "$out/v_$tb" -o "tb_$tb" >"$out/v_$tb.build.log" 2>&1
 }
 
@@ -77,10 +86,11 @@ wait_build() {
 run_one() {
   local sim=$1 tb=$2 test=$3 seed=$4 log=$5 rand=$6 dir extra status
   if [ "$sim" = v ]; then
-    local init=""
+    local init="" cov=""
     [ "$rand" = r ] && init="+verilator+rand+reset+2"
+    [ "$coverage" = 1 ] && cov="+verilator+coverage+file+$out/cov/${tb}_${test}_${seed}.dat"
     # shellcheck disable=SC2086
-    timeout 600 "$out/v_$tb/tb_$tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" $init >"$log" 2>&1
+    timeout 600 "$out/v_$tb/tb_$tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" $init $cov >"$log" 2>&1
     status=$?
   else
     if [ -z "${ALT_SIM:-}" ]; then

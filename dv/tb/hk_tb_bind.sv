@@ -14,3 +14,76 @@ bind hk_dir_pipe hk_tb_commit_mon u_tb_commit_mon (
     .vic_line (commit.vic_line),
     .vic_entry(commit.vic_entry)
 );
+
+// ---- Cover points --------------------------------------------------------------
+bind hk_top hk_tb_cov_top #(
+    .IO_ID_W(IO_ID_W)
+) u_tb_cov_top (
+    .*
+);
+
+bind hk_race hk_tb_cov_race u_tb_cov_race (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dec_valid     (decide.valid),
+    .dec_op        (decide.op),
+    .dec_hit       (decide.hit),
+    .dec_hit_entry (decide.hit_entry),
+    .dec_alloc_kind(decide.alloc_kind),
+    .dec_fenced    (decide.fenced),
+    .wr_en         (decide.wr_en),
+    .wr_entry      (decide.wr_entry),
+    .replay        (decide.replay),
+    .ent_valid     (trk.ent_valid),
+    .ent_line      (trk.ent_line),
+    .ent_opcode    (trk.ent_opcode),
+    .rc_valid      (trk.rc_valid),
+    .rc_ok         (trk.rc_ok),
+    .rc_tid        (trk.rc_tid),
+    .rc_line       (trk.rc_line),
+    .cl_valid      (trk.cl_valid),
+    .cl_ok         (trk.cl_ok),
+    .inst_valid    (trk.inst_valid),
+    .wk_valid      (trk.wk_valid),
+    .wk_ok         (trk.wk_ok),
+    .wk_queued     (trk.wk_queued),
+    .rel0_valid    (trk.rel_valid[0]),
+    .rel0_tid      (trk.rel_tid[0]),
+    .rel1_valid    (trk.rel_valid[1]),
+    .rel1_tid      (trk.rel_tid[1]),
+    .exec_valid    (atom.exec_valid),
+    .exec_ready    (atom.exec_ready),
+    .exec_op       (atom.exec_op),
+    .exec_fail     (atom.exec_fail),
+    .io_ev_valid   (io.ev_valid),
+    .io_ev_fail    (io.ev_fail)
+);
+
+bind hk_maint hk_tb_cov_log u_tb_cov_log (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .corr_valid (err_corr.valid),
+    .corr_rec   (err_corr.rec),
+    .fence_valid(err_fence.valid),
+    .fence_rec  (err_fence.rec),
+    .mem_valid  (err_mem.valid),
+    .mem_rec    (err_mem.rec),
+    .in_valid   (err_in.valid),
+    .in_rec     (err_in.rec),
+    .owner_valid(err_owner.valid),
+    .owner_rec  (err_owner.rec),
+    .stray_valid(err_stray.valid),
+    .stray_rec  (err_stray.rec)
+);
+
+bind hk_retry hk_tb_cov_retry u_tb_cov_retry (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .req_valid (ctl.req_valid),
+    .req_credit(ctl.req_credit),
+    .gen_free  (ctl.gen_free),
+    .admit     (ctl.admit),
+    .rsp_valid (rsp_out.valid),
+    .rsp_ready (rsp_out.ready),
+    .rsp_opcode(rsp_out.hdr.opcode)
+);

@@ -219,7 +219,8 @@ def check_build(build, files, out, waivers, report):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", required=True)
-    parser.add_argument("--runs", required=True, help="folder of the test runs")
+    parser.add_argument("--runs", required=True, action="append",
+                        help="folder of test runs, given once or more")
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
@@ -229,12 +230,15 @@ def main():
     report = []
     try:
         waivers = read_waivers(args.waivers)
-        results = verdicts(os.path.join(args.runs, "results"))
+        results = {}
+        for runs in args.runs:
+            for key, verdict in verdicts(os.path.join(runs, "results")).items():
+                results[key] = (verdict, runs)
         files = {build: [] for build in BUILDS}
         for tb, test, seed in verilator_runs(args.list):
             name = f"{tb}/{test}/{seed}"
-            data = os.path.join(args.runs, "cov", f"{tb}_{test}_{seed}.dat")
-            verdict = results.get((tb, test, seed))
+            verdict, runs = results.get((tb, test, seed), (None, ""))
+            data = os.path.join(runs, "cov", f"{tb}_{test}_{seed}.dat")
             present = os.path.isfile(data) and os.path.getsize(data) > 0
             if verdict is None:
                 failures.append(f"{name}: the test has no result")

@@ -107,24 +107,28 @@ gives what each one covers and its result on this release.
 
 .. table:: Checks
 
-   ================  ==================================================================================
-   Target            Content and result
-   ================  ==================================================================================
-   ``make lint``     Verilator ``-Wall`` with and without the bound checkers, and slang, on the FM32
-                     and LP64 builds. No warning; each waiver in the source carries its reason
-   ``make elab``     The synthesis tool's lint of the whole design with the chip rules, on both
-                     builds: no latch, loop, undriven or multiply driven net
-   ``make test``     The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
-                     and of hk_dir_pipe, and the top-level testbench against the C reference model on
-                     both builds, on fixed seeds under Verilator, with a subset also under the second
-                     simulator. In a clean clone, 167 runs passed and the two listed in section
-                     4 failed
-   ``make mutants``  36 one-line deliberate faults applied to copies of the RTL
-                     (``dv/mutants/mutants.tsv``), three of them drawn for the I/O unit
-                     and three for the maintenance unit. In a clean clone, 31 were killed,
-                     2 survived as waived equivalents and 3 survived as open rows listed
-                     below
-   ================  ==================================================================================
+   =================  ==================================================================================
+   Target             Content and result
+   =================  ==================================================================================
+   ``make lint``      Verilator ``-Wall`` with and without the bound checkers, and slang, on the FM32
+                      and LP64 builds. No warning; each waiver in the source carries its reason
+   ``make elab``      The synthesis tool's lint of the whole design with the chip rules, on both
+                      builds: no latch, loop, undriven or multiply driven net
+   ``make test``      The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
+                      and of hk_dir_pipe, and the top-level testbench against the C reference model on
+                      both builds, on fixed seeds under Verilator, with a subset also under the second
+                      simulator. In a clean clone, 167 runs passed and the two listed in section
+                      4 failed
+   ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
+                      the Verilator runs of ``make test`` on both builds (section 3.1). FM32 reaches
+                      99.7% of lines and 98.7% of branches, LP64 99.2% and 97.5%. Every cover point
+                      is hit except the waived ones of section 3.1, three on FM32 and six on LP64
+   ``make mutants``   36 one-line deliberate faults applied to copies of the RTL
+                      (``dv/mutants/mutants.tsv``), three of them drawn for the I/O unit
+                      and three for the maintenance unit. In a clean clone, 31 were killed,
+                      2 survived as waived equivalents and 3 survived as open rows listed
+                      below
+   =================  ==================================================================================
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64
 on the LP64 build), a network model that delays and reorders every message,
@@ -147,13 +151,275 @@ described in ``doc/models.rst``. They were not rerun for this release, and
 their pipeline model still describes the recall search in P5, where the RTL now
 makes it in P4 and registers the result.
 
-Not run in this release: the formal proofs, coverage measurement, the layout
+Not run in this release: the formal proofs, the layout
 and equivalence of ``make pnr``, and a simulation of the synthesized netlist
 in continuous integration. One gate-level run was made by hand: the
 synthesized FM32 netlist of the coherent path, started from unknown values in
 the second simulator, left reset with every control output known (only
 ``mem_awaddr``, ``mem_wdata`` and ``mem_araddr`` stayed unknown). It is not
 repeatable from a make target yet and predates the I/O and maintenance units.
+
+Coverage
+--------
+
+``make test`` builds every Verilator testbench with line, branch and
+cover-point counting, and each Verilator run writes its own coverage data.
+``make coverage`` merges the data of each build with ``verilator_coverage``,
+writes an annotated copy of every source and an lcov file, and checks the
+figures with ``dv/coverage.py``. It runs ``make test`` first only when no
+complete data are there or a source under ``rtl/`` or ``dv/`` is newer than
+them. The FM32 figures merge the runs of ``top`` with those of the unit
+testbenches of hk_tracker with hk_retry and of hk_dir_pipe, which are FM32
+builds. The LP64 figures come from the runs of ``top64``. The second simulator
+counts no coverage, so its runs add nothing.
+
+Line and branch coverage is measured on the design files under ``rtl/``. The
+bound checkers (``rtl/chk/``), the RAM models (``rtl/sim/``) and the
+testbenches are left out by ``dv/coverage.vlt``. A line is a source line that
+holds a Verilator line point, so continuous assignments, which Verilator does
+not count, are not lines. A branch is one arm of an ``if``, with the ``else``
+arm counted whether or not it is written, or one item of a ``case``. A point
+that appears in several instances, or in both a unit and the top-level
+testbench, is counted once and is hit when any of them is hit. The target
+fails when a build is below 90% of lines or of branches, when a cover point is
+never hit and has no waiver, when a passing run left no data, or when a line
+of the data cannot be parsed. A run that fails as a listed known issue writes
+no data and is reported as such.
+
+Counting costs little in ``make test``. Against a build without it, three
+top-level runs (``random_large``, ``stream`` and ``maint_sweep_full``, seed 1)
+took 8% to 29% more CPU time, and the generated C++ of the FM32 top-level
+testbench grew by 10%, with its largest file, which sets the build time, within
+1% of its size. The whole list with coverage took 75 minutes with four jobs,
+66 of them for the top-level build, on a machine heavily loaded by other work,
+so that time does not stand for an unloaded machine.
+
+The table below gives the figures of both builds, measured by ``make coverage``.
+The LP64 runs include the 15 I/O and maintenance runs that were added to the
+LP64 list in this release. They ran on the same LP64 build, after the rest of
+the list, and ``top64/maint_errors`` fails there (section 4).
+
+.. table:: Line and branch coverage
+
+   =====  ====  ========================  ========================  ======
+   Build  Runs  Lines                     Branches                  Target
+   =====  ====  ========================  ========================  ======
+   FM32   97    2,642 of 2,651 (99.7%)    1,165 of 1,180 (98.7%)    90%
+   LP64   59    2,781 of 2,804 (99.2%)    1,192 of 1,223 (97.5%)    90%
+   =====  ====  ========================  ========================  ======
+
+The table below gives the figures of each design file, measured by ``make
+coverage``. Files that hold only continuous assignments and instances (such as
+``hk_dir_match.sv``) have no Verilator lines or branches and are not listed.
+
+.. table:: Line and branch coverage by file
+
+   ========================  ==========  ==========  ==========  ==========
+   File                      FM32 lines  FM32 arms   LP64 lines  LP64 arms
+   ========================  ==========  ==========  ==========  ==========
+   hk_atomic.sv                  100.0%      100.0%      100.0%      100.0%
+   hk_atomic_alu.sv              100.0%      100.0%      100.0%      100.0%
+   hk_dbuf.sv                    100.0%       97.2%      100.0%       97.2%
+   hk_dir_pipe.sv                100.0%      100.0%      100.0%      100.0%
+   hk_dir_victim.sv              100.0%      100.0%      100.0%      100.0%
+   hk_dir_write.sv               100.0%      100.0%      100.0%      100.0%
+   hk_egress.sv                  100.0%       97.1%      100.0%       97.1%
+   hk_fifo.sv                    100.0%      100.0%      100.0%      100.0%
+   hk_ingress.sv                 100.0%      100.0%      100.0%      100.0%
+   hk_io.sv                      100.0%      100.0%      100.0%      100.0%
+   hk_io_rd.sv                   100.0%      100.0%      100.0%      100.0%
+   hk_io_wr.sv                   100.0%      100.0%      100.0%      100.0%
+   hk_maint.sv                   100.0%      100.0%      100.0%      100.0%
+   hk_maint_apb.sv               100.0%      100.0%      100.0%      100.0%
+   hk_maint_log.sv               100.0%      100.0%      100.0%      100.0%
+   hk_maint_scrub.sv             100.0%       83.3%      100.0%       83.3%
+   hk_maint_walk.sv               98.5%       97.1%       98.5%       97.1%
+   hk_mem.sv                     100.0%      100.0%      100.0%      100.0%
+   hk_mem_rd.sv                  100.0%      100.0%      100.0%      100.0%
+   hk_mem_wbuf.sv                100.0%      100.0%      100.0%      100.0%
+   hk_race.sv                    100.0%      100.0%      100.0%      100.0%
+   hk_race_check.sv              100.0%       96.9%      100.0%       96.9%
+   hk_race_decide.sv              96.6%       95.2%      100.0%       95.2%
+   hk_race_pick.sv               100.0%      100.0%      100.0%      100.0%
+   hk_race_queue.sv              100.0%      100.0%      100.0%      100.0%
+   hk_race_slot.sv               100.0%      100.0%      100.0%      100.0%
+   hk_retry.sv                   100.0%      100.0%      100.0%      100.0%
+   hk_secded_dec.sv              100.0%      100.0%      100.0%      100.0%
+   hk_snoop.sv                    95.2%       84.6%       95.2%       84.6%
+   hk_sram.sv                    100.0%      100.0%      100.0%      100.0%
+   hk_tracker.sv                 100.0%       99.2%       98.9%       96.2%
+   hk_tracker_issue.sv           100.0%      100.0%      100.0%      100.0%
+   hk_pkg.sv                          -           -       91.5%       72.1%
+   ========================  ==========  ==========  ==========  ==========
+
+The cover points are concurrent ``cover property`` statements in testbench
+modules bound into the design (``dv/tb/hk_tb_cov_*.sv``) and in the bound
+checkers, counted by Verilator with ``--coverage-user``. A count is the number
+of cycles in which the point held, summed over the runs of the build. The
+points of ``hk_tb_cov_race`` read the P5 decision of the filter pipeline and
+the tracker operations, those of ``hk_tb_cov_log`` the error reports that reach
+the maintenance unit, and those of ``hk_tb_cov_retry`` the Retry and grant
+logic. The ``c_model_*`` points of ``hk_tb_cov_top`` are hit in each cycle in
+which the reference model counts one more case of a statistic, so they
+classify traffic from the ports alone. The ``_i``, ``_s``, ``_e`` and
+``_coarse`` points are the request types against the entry state found, where
+``_i`` is a miss, ``_s`` an S entry in full-map or pointer mode and
+``_coarse`` an LP64 S entry in coarse mode. The table below gives every point
+with its count on each build, measured by ``make coverage``. A dash marks a
+point that the build does not have.
+
+.. table:: Cover points
+
+   ============================================================  ==========  ==========
+   Cover point                                                   FM32        LP64
+   ============================================================  ==========  ==========
+   hk_io_chk.c_all_slots                                         92,836      16,087
+   hk_race_chk.c_forward                                         49,636      33,460
+   hk_race_chk.c_install                                         12          12
+   hk_race_chk.c_replay                                          1,572       1,881
+   hk_race_chk.c_two_releases                                    3,411       2,226
+   hk_tb_cov_log.c_double_bit_group0                             5           4
+   hk_tb_cov_log.c_double_bit_group1                             1           0, waived
+   hk_tb_cov_log.c_double_bit_group2                             0, waived   0, waived
+   hk_tb_cov_log.c_double_bit_group3                             1           1
+   hk_tb_cov_log.c_log_corr                                      6           5
+   hk_tb_cov_log.c_log_fence                                     0, waived   0, waived
+   hk_tb_cov_log.c_log_mem_rd                                    1,713       878
+   hk_tb_cov_log.c_log_mem_wr                                    337         153
+   hk_tb_cov_log.c_log_poison                                    298         142
+   hk_tb_cov_log.c_log_proto                                     230         225
+   hk_tb_cov_log.c_log_uncorr                                    7           5
+   hk_tb_cov_log.c_proto_opcode                                  2           1
+   hk_tb_cov_log.c_proto_owner                                   11          10
+   hk_tb_cov_log.c_proto_sender                                  7           6
+   hk_tb_cov_log.c_proto_slice                                   2           1
+   hk_tb_cov_log.c_proto_stray                                   208         207
+   hk_tb_cov_log.c_single_bit_group0                             3           3
+   hk_tb_cov_log.c_single_bit_group1                             2           2
+   hk_tb_cov_log.c_single_bit_group2                             0, waived   0, waived
+   hk_tb_cov_log.c_single_bit_group3                             1           0, waived
+   hk_tb_cov_race.c_atomic_add                                   2,212       1,332
+   hk_tb_cov_race.c_atomic_cas                                   2,259       1,385
+   hk_tb_cov_race.c_atomic_e                                     6,685       4,104
+   hk_tb_cov_race.c_atomic_fenced                                2           2
+   hk_tb_cov_race.c_atomic_i                                     4,379       2,703
+   hk_tb_cov_race.c_atomic_s                                     4,681       2,594
+   hk_tb_cov_race.c_atomic_smax                                  2,273       1,380
+   hk_tb_cov_race.c_atomic_smin                                  2,238       1,365
+   hk_tb_cov_race.c_atomic_swap                                  2,279       1,363
+   hk_tb_cov_race.c_atomic_umax                                  2,306       1,473
+   hk_tb_cov_race.c_atomic_umin                                  2,169       1,313
+   hk_tb_cov_race.c_claim_install                                12          12
+   hk_tb_cov_race.c_claim_queued                                 12          12
+   hk_tb_cov_race.c_clean_unique_e                               740         421
+   hk_tb_cov_race.c_clean_unique_i                               215         95
+   hk_tb_cov_race.c_clean_unique_s                               810         261
+   hk_tb_cov_race.c_evict_e                                      3,602       3,045
+   hk_tb_cov_race.c_evict_i                                      236         246
+   hk_tb_cov_race.c_evict_s                                      898         464
+   hk_tb_cov_race.c_fenced_miss                                  24          15
+   hk_tb_cov_race.c_io_fenced_miss                               6           6
+   hk_tb_cov_race.c_read_shared_e                                27,803      18,926
+   hk_tb_cov_race.c_read_shared_i                                28,361      23,530
+   hk_tb_cov_race.c_read_shared_s                                18,770      11,537
+   hk_tb_cov_race.c_read_unique_e                                20,304      14,011
+   hk_tb_cov_race.c_read_unique_i                                15,157      11,293
+   hk_tb_cov_race.c_read_unique_s                                13,683      8,322
+   hk_tb_cov_race.c_recall_trackers_busy                         164         617
+   hk_tb_cov_race.c_set_full_claim                               12          12
+   hk_tb_cov_race.c_victim                                       892         992
+   hk_tb_cov_race.c_victim_with_waiting_request                  59          73
+   hk_tb_cov_race.c_walk_recall_queued                           180         115
+   hk_tb_cov_race.c_write_back_e                                 2,175       1,741
+   hk_tb_cov_race.c_write_back_i                                 148         73
+   hk_tb_cov_race.c_write_back_s                                 389         214
+   hk_tb_cov_retry.c_credited_admit                              113,355     91,678
+   hk_tb_cov_retry.c_grant_sent                                  113,395     91,709
+   hk_tb_cov_retry.c_retry_sent                                  114,788     93,984
+   hk_tb_cov_retry.c_trackers_full                               7,780       13,884
+   hk_tb_cov_top.c_err_queue_overflow                            1           1
+   hk_tb_cov_top.c_io_read_bad_burst                             12          1
+   hk_tb_cov_top.c_io_read_slverr                                62          15
+   hk_tb_cov_top.c_io_write_bad_burst                            9           2
+   hk_tb_cov_top.c_io_write_slverr                               16          9
+   hk_tb_cov_top.c_irq                                           6           0, waived
+   hk_tb_cov_top.c_mem_read_error                                2,286       1,168
+   hk_tb_cov_top.c_mem_write_error                               337         153
+   hk_tb_cov_top.c_model_acks_before_data                        20,672      13,060
+   hk_tb_cov_top.c_model_bad_request                             4           2
+   hk_tb_cov_top.c_model_clean_unique_after_invalidation         1,393       764
+   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack                 7,280       5,290
+   hk_tb_cov_top.c_model_credited_request                        102,166     82,445
+   hk_tb_cov_top.c_model_dirty_snoop_data                        1,167       289
+   hk_tb_cov_top.c_model_dropped_stray                           215         213
+   hk_tb_cov_top.c_model_evict_stale                             1,467       950
+   hk_tb_cov_top.c_model_fenced_miss                             18          11
+   hk_tb_cov_top.c_model_forward_to_pending_write_back           1,261       775
+   hk_tb_cov_top.c_model_grant                                   113,391     91,707
+   hk_tb_cov_top.c_model_grant_before_retry                      489         485
+   hk_tb_cov_top.c_model_invalidation_to_pending_drop            1,750       1,178
+   hk_tb_cov_top.c_model_io_dirty_merge                          50          8
+   hk_tb_cov_top.c_model_io_fenced_miss                          4           4
+   hk_tb_cov_top.c_model_io_poison_error                         2           2
+   hk_tb_cov_top.c_model_io_read_error                           2           2
+   hk_tb_cov_top.c_model_io_refused_burst                        21          3
+   hk_tb_cov_top.c_model_io_snoop_copy                           800         112
+   hk_tb_cov_top.c_model_io_write_invalidation                   1,293       203
+   hk_tb_cov_top.c_model_memory_read_error                       465         246
+   hk_tb_cov_top.c_model_poisoned_response                       9,900       4,496
+   hk_tb_cov_top.c_model_read_from_owner                         11          10
+   hk_tb_cov_top.c_model_retry                                   114,783     93,981
+   hk_tb_cov_top.c_model_write_back_from_sharer                  58          42
+   hk_tb_cov_top.c_model_write_back_stale                        880         544
+   hk_tb_cov_race.c_atomic_coarse                                -           219
+   hk_tb_cov_race.c_clean_unique_coarse                          -           52
+   hk_tb_cov_race.c_coarse_to_pointer                            -           1,040
+   hk_tb_cov_race.c_evict_coarse                                 -           80
+   hk_tb_cov_race.c_pointer_to_coarse                            -           1,232
+   hk_tb_cov_race.c_read_shared_coarse                           -           1,124
+   hk_tb_cov_race.c_read_unique_coarse                           -           755
+   hk_tb_cov_race.c_write_back_coarse                            -           26
+   hk_tb_cov_top.c_model_clean_unique_coarse                     -           52
+   hk_tb_cov_top.c_model_coarse_acks_before_data                 -           58
+   hk_tb_cov_top.c_model_coarse_atomic                           -           202
+   hk_tb_cov_top.c_model_coarse_conversion                       -           1,232
+   hk_tb_cov_top.c_model_coarse_invalidation                     -           1,074
+   hk_tb_cov_top.c_model_coarse_recall                           -           65
+   hk_tb_cov_top.c_model_evict_coarse                            -           60
+   hk_tb_cov_top.c_model_pointer_return                          -           1,074
+   hk_tb_cov_top.c_model_write_back_coarse                       -           18
+   ============================================================  ==========  ==========
+
+Every exclusion is one line of ``dv/coverage_waivers.txt`` with its reason, and
+a waiver that matches nothing fails the check. The table below lists them.
+
+.. table:: Coverage waivers
+
+   =====  ======  ==================================  ==============================================
+   Build  Kind    Location                            Reason
+   =====  ======  ==================================  ==============================================
+   both   line    rtl/hk_secded_enc.sv:20-31          cover_mask is a constant function that builds
+                                                      the code table at elaboration, so no run
+                                                      executes it
+   both   line    rtl/hk_secded_dec.sv:21-29          data_position is a constant function that
+                                                      builds the code table at elaboration, so no
+                                                      run executes it
+   both   cover   hk_tb_cov_log.c_single_bit_group2   No test leaves a single-bit error as the
+                                                      lowest error of its set in ways 6 to 8, so way
+                                                      group 2 reports none
+   both   cover   hk_tb_cov_log.c_double_bit_group2   No test leaves a double-bit error as the
+                                                      lowest error of its set in ways 6 to 8, so way
+                                                      group 2 reports none
+   both   cover   hk_tb_cov_log.c_log_fence           FENCE records are made by the walk inside the
+                                                      maintenance unit, which this module does not
+                                                      see at the unit's report inputs
+   LP64   cover   hk_tb_cov_log.c_single_bit_group3   Only maint_errors reaches it, and that test
+                                                      fails on LP64 (listed as known)
+   LP64   cover   hk_tb_cov_log.c_double_bit_group1   Only maint_errors reaches it, and that test
+                                                      fails on LP64 (listed as known)
+   LP64   cover   hk_tb_cov_top.c_irq                 Only maint_errors reaches it, and that test
+                                                      fails on LP64 (listed as known)
+   =====  ======  ==================================  ==============================================
 
 Known issues
 ============
@@ -193,8 +459,7 @@ a weakness found by review, with its reason.
         sharers, the groups of agents it went to, not each agent. A stray answer from an
         agent in a snooped group, or a second answer from a snooped agent, is taken and can
         end the wait early. Only an agent that breaks the protocol sends one.
-   7    The formal proofs, the coverage measurement and the layout (``make pnr``) are not
-        done in this release.
+   7    The formal proofs and the layout (``make pnr``) are not done in this release.
    8    Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
@@ -212,8 +477,8 @@ a weakness found by review, with its reason.
         test injects the upset, where the design stamps it when a pass finds it, so the
         fence tests let a pass find each upset before the next FLUSH_DONE write.
    12   Review row 16 is run for the Atomic and the victim recall of a line with all eight
-        LP64 groups set (``top64/coarse_all_acks``), but not for the I/O write, and the I/O
-        tests run on the FM32 build only.
+        LP64 groups set (``top64/coarse_all_acks``), but not for the I/O write, and only five
+        of the I/O tests run on the LP64 build.
    13   hk_race, at about 870 lines of logic, is above the size at which a module is
         split, and is not split yet.
    14   ``top/io_backpressure`` seed 1 fails (listed as known). An agent ReadUnique accepted
@@ -225,4 +490,16 @@ a weakness found by review, with its reason.
    15   ``top/io_same_id`` seed 1 fails (listed as known) through a fault of the test: its
         closing ReadShared commands are sent whatever the agent holds, and in this seed
         agent 4 still holds its line in S from the random traffic.
+   16   ``top64/maint_errors`` seed 1 fails (listed as known). In its wrong-sender case the
+        log holds a STRAY record from agent 2a at cycle 19,047 where the test expects a
+        SENDER record from agent 2d. The test had not run on LP64 before, and the cause has
+        not been analysed.
+   17   No test leaves a single-bit or a double-bit filter error as the lowest error of its
+        set in way group 2 (ways 6 to 8), so those two cover points are waived. On LP64 the
+        single-bit point of group 3, the double-bit point of group 1 and the interrupt are
+        reached only by ``top64/maint_errors``, which fails.
+   18   The FENCE error class has no cover point that can be hit. ``hk_tb_cov_log`` watches
+        the report inputs of the maintenance unit, and FENCE records are made by the walk
+        inside it. The maintenance tests check the FENCE record through the registers, but
+        coverage does not count it.
    ===  ====================================================================================

@@ -59,15 +59,17 @@ The table below gives the state of each feature in this release.
 The test command, which continuous integration runs through `.ci/run`, is:
 
 ```
-make lint elab test mutants
+make lint elab test coverage mutants
 ```
 
 The variant is chosen by defining `HK_LP64` for the whole build (LP64), or
 not (FM32). Lint, elaboration and synthesis run on both variants, and
 `make test` runs the top-level tests on both, as the testbenches `top` (32
-agents) and `top64` (64 agents). `make model` runs the protocol models
-(outside continuous integration) and `make synth` synthesizes both variants of
-the full design. The tools behind each step are listed in
+agents) and `top64` (64 agents). `make test` also records the line, branch
+and cover-point coverage of every Verilator run, which `make coverage` merges
+and checks against 90% of lines and branches on each build. `make model` runs
+the protocol models (outside continuous integration) and `make synth`
+synthesizes both variants of the full design. The tools behind each step are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results

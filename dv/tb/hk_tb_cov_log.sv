@@ -29,8 +29,8 @@ module hk_tb_cov_log
   // ---- Reports of each class ------------------------------------------------------
   localparam int SOURCES = 6;
 
-  logic     src_valid [SOURCES];
-  err_rec_t src_rec   [SOURCES];
+  logic     src_valid[SOURCES];
+  err_rec_t src_rec  [SOURCES];
 
   assign src_valid[0] = corr_valid;
   assign src_valid[1] = fence_valid;
@@ -67,29 +67,49 @@ module hk_tb_cov_log
     end
   end
 
-  c_log_corr : cover property (cls_seen[ERR_CORR]);
-  c_log_uncorr : cover property (cls_seen[ERR_UNCORR]);
-  c_log_mem_rd : cover property (cls_seen[ERR_MEM_RD]);
-  c_log_mem_wr : cover property (cls_seen[ERR_MEM_WR]);
-  c_log_poison : cover property (cls_seen[ERR_POISON]);
-  c_log_proto : cover property (cls_seen[ERR_PROTO]);
-  c_log_fence : cover property (cls_seen[ERR_FENCE]);
+  c_log_corr :
+  cover property (cls_seen[ERR_CORR]);
+  c_log_uncorr :
+  cover property (cls_seen[ERR_UNCORR]);
+  c_log_mem_rd :
+  cover property (cls_seen[ERR_MEM_RD]);
+  c_log_mem_wr :
+  cover property (cls_seen[ERR_MEM_WR]);
+  c_log_poison :
+  cover property (cls_seen[ERR_POISON]);
+  c_log_proto :
+  cover property (cls_seen[ERR_PROTO]);
+  c_log_fence :
+  cover property (cls_seen[ERR_FENCE]);
 
   // ---- Protocol error kinds ---------------------------------------------------------
-  c_proto_opcode : cover property (proto_seen[PE_OPCODE]);
-  c_proto_slice : cover property (proto_seen[PE_SLICE]);
-  c_proto_owner : cover property (proto_seen[PE_OWNER]);
-  c_proto_stray : cover property (proto_seen[PE_STRAY]);
-  c_proto_sender : cover property (proto_seen[PE_SENDER]);
+  c_proto_opcode :
+  cover property (proto_seen[PE_OPCODE]);
+  c_proto_slice :
+  cover property (proto_seen[PE_SLICE]);
+  c_proto_owner :
+  cover property (proto_seen[PE_OWNER]);
+  c_proto_stray :
+  cover property (proto_seen[PE_STRAY]);
+  c_proto_sender :
+  cover property (proto_seen[PE_SENDER]);
 
   // ---- SECDED errors in each way group ------------------------------------------------
-  c_single_bit_group0 : cover property (corr_group[0]);
-  c_single_bit_group1 : cover property (corr_group[1]);
-  c_single_bit_group2 : cover property (corr_group[2]);
-  c_single_bit_group3 : cover property (corr_group[3]);
-  c_double_bit_group0 : cover property (uncorr_group[0]);
-  c_double_bit_group1 : cover property (uncorr_group[1]);
-  c_double_bit_group2 : cover property (uncorr_group[2]);
-  c_double_bit_group3 : cover property (uncorr_group[3]);
+  c_single_bit_group0 :
+  cover property (corr_group[0]);
+  c_single_bit_group1 :
+  cover property (corr_group[1]);
+  c_single_bit_group2 :
+  cover property (corr_group[2]);
+  c_single_bit_group3 :
+  cover property (corr_group[3]);
+  c_double_bit_group0 :
+  cover property (uncorr_group[0]);
+  c_double_bit_group1 :
+  cover property (uncorr_group[1]);
+  c_double_bit_group2 :
+  cover property (uncorr_group[2]);
+  c_double_bit_group3 :
+  cover property (uncorr_group[3]);
 
 endmodule

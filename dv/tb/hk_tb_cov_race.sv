@@ -21,8 +21,8 @@ module hk_tb_cov_race
 
     // ---- Tracker operations -------------------------------------------------------
     input tid_mask_t ent_valid,
-    input line_t     ent_line   [NUM_TRK],
-    input opcode_e   ent_opcode [NUM_TRK],
+    input line_t     ent_line  [NUM_TRK],
+    input opcode_e   ent_opcode[NUM_TRK],
     input logic      rc_valid,
     input logic      rc_ok,
     input tid_t      rc_tid,
@@ -85,46 +85,76 @@ module hk_tb_cov_race
   assign at = req_dec && dec_op.opcode == OP_ATOMIC;
 
   // ---- Requests against entry states ----------------------------------------------
-  c_read_shared_i : cover property (rs && st_i);
-  c_read_shared_s : cover property (rs && st_s);
-  c_read_shared_e : cover property (rs && st_e);
-  c_read_unique_i : cover property (ru && st_i);
-  c_read_unique_s : cover property (ru && st_s);
-  c_read_unique_e : cover property (ru && st_e);
-  c_clean_unique_i : cover property (cu && st_i);
-  c_clean_unique_s : cover property (cu && st_s);
-  c_clean_unique_e : cover property (cu && st_e);
-  c_write_back_i : cover property (wb && st_i);
-  c_write_back_s : cover property (wb && st_s);
-  c_write_back_e : cover property (wb && st_e);
-  c_evict_i : cover property (ev && st_i);
-  c_evict_s : cover property (ev && st_s);
-  c_evict_e : cover property (ev && st_e);
-  c_atomic_i : cover property (at && st_i);
-  c_atomic_s : cover property (at && st_s);
-  c_atomic_e : cover property (at && st_e);
+  c_read_shared_i :
+  cover property (rs && st_i);
+  c_read_shared_s :
+  cover property (rs && st_s);
+  c_read_shared_e :
+  cover property (rs && st_e);
+  c_read_unique_i :
+  cover property (ru && st_i);
+  c_read_unique_s :
+  cover property (ru && st_s);
+  c_read_unique_e :
+  cover property (ru && st_e);
+  c_clean_unique_i :
+  cover property (cu && st_i);
+  c_clean_unique_s :
+  cover property (cu && st_s);
+  c_clean_unique_e :
+  cover property (cu && st_e);
+  c_write_back_i :
+  cover property (wb && st_i);
+  c_write_back_s :
+  cover property (wb && st_s);
+  c_write_back_e :
+  cover property (wb && st_e);
+  c_evict_i :
+  cover property (ev && st_i);
+  c_evict_s :
+  cover property (ev && st_s);
+  c_evict_e :
+  cover property (ev && st_e);
+  c_atomic_i :
+  cover property (at && st_i);
+  c_atomic_s :
+  cover property (at && st_s);
+  c_atomic_e :
+  cover property (at && st_e);
 
   // ---- Coarse entries and mode changes --------------------------------------------
   if (LP64) begin : g_coarse
-    c_read_shared_coarse : cover property (rs && st_c);
-    c_read_unique_coarse : cover property (ru && st_c);
-    c_clean_unique_coarse : cover property (cu && st_c);
-    c_write_back_coarse : cover property (wb && st_c);
-    c_evict_coarse : cover property (ev && st_c);
-    c_atomic_coarse : cover property (at && st_c);
-    c_pointer_to_coarse : cover property (dec_valid && wr_en && st_s && wr_entry.state == DIR_S
-                                          && wr_coarse);
-    c_coarse_to_pointer : cover property (dec_valid && wr_en && st_c && wr_entry.state != DIR_S
-                                          && !wr_coarse);
+    c_read_shared_coarse :
+    cover property (rs && st_c);
+    c_read_unique_coarse :
+    cover property (ru && st_c);
+    c_clean_unique_coarse :
+    cover property (cu && st_c);
+    c_write_back_coarse :
+    cover property (wb && st_c);
+    c_evict_coarse :
+    cover property (ev && st_c);
+    c_atomic_coarse :
+    cover property (at && st_c);
+    c_pointer_to_coarse :
+    cover property (dec_valid && wr_en && st_s && wr_entry.state == DIR_S && wr_coarse);
+    c_coarse_to_pointer :
+    cover property (dec_valid && wr_en && st_c && wr_entry.state != DIR_S && !wr_coarse);
   end
 
   // ---- Victims, claims and fenced sets ----------------------------------------------
-  c_victim : cover property (req_dec && !dec_hit && dec_alloc_kind == ALLOC_VICTIM && wr_en);
-  c_set_full_claim : cover property (req_dec && !dec_hit && dec_alloc_kind == ALLOC_CLAIM);
-  c_claim_queued : cover property (cl_valid && cl_ok);
-  c_claim_install : cover property (inst_valid);
-  c_fenced_miss : cover property (req_dec && !dec_hit && dec_fenced);
-  c_walk_recall_queued : cover property (wk_valid && wk_ok && wk_queued);
+  c_victim :
+  cover property (req_dec && !dec_hit && dec_alloc_kind == ALLOC_VICTIM && wr_en);
+  c_set_full_claim :
+  cover property (req_dec && !dec_hit && dec_alloc_kind == ALLOC_CLAIM);
+  c_claim_queued :
+  cover property (cl_valid && cl_ok);
+  c_claim_install :
+  cover property (inst_valid);
+  c_fenced_miss :
+  cover property (req_dec && !dec_hit && dec_fenced);
+  c_walk_recall_queued :
+  cover property (wk_valid && wk_ok && wk_queued);
 
   // ---- Victim recalls in progress ------------------------------------------------------
   // Only victim recalls are followed, so the count is a lower bound on the
@@ -165,24 +195,35 @@ module hk_tb_cov_race
     end
   end
 
-  c_victim_with_waiting_request : cover property (victim_wait);
-  c_recall_trackers_busy : cover property ($countones(recall_on) >= NUM_RECALL_TRK);
+  c_victim_with_waiting_request :
+  cover property (victim_wait);
+  c_recall_trackers_busy :
+  cover property ($countones(recall_on) >= NUM_RECALL_TRK);
 
   // ---- Atomic operations ------------------------------------------------------------
   logic exec_fire;
 
   assign exec_fire = exec_valid && exec_ready && !exec_fail;
 
-  c_atomic_add : cover property (exec_fire && exec_op == ATOM_ADD);
-  c_atomic_swap : cover property (exec_fire && exec_op == ATOM_SWAP);
-  c_atomic_cas : cover property (exec_fire && exec_op == ATOM_CAS);
-  c_atomic_smin : cover property (exec_fire && exec_op == ATOM_SMIN);
-  c_atomic_smax : cover property (exec_fire && exec_op == ATOM_SMAX);
-  c_atomic_umin : cover property (exec_fire && exec_op == ATOM_UMIN);
-  c_atomic_umax : cover property (exec_fire && exec_op == ATOM_UMAX);
-  c_atomic_fenced : cover property (exec_valid && exec_ready && exec_fail);
+  c_atomic_add :
+  cover property (exec_fire && exec_op == ATOM_ADD);
+  c_atomic_swap :
+  cover property (exec_fire && exec_op == ATOM_SWAP);
+  c_atomic_cas :
+  cover property (exec_fire && exec_op == ATOM_CAS);
+  c_atomic_smin :
+  cover property (exec_fire && exec_op == ATOM_SMIN);
+  c_atomic_smax :
+  cover property (exec_fire && exec_op == ATOM_SMAX);
+  c_atomic_umin :
+  cover property (exec_fire && exec_op == ATOM_UMIN);
+  c_atomic_umax :
+  cover property (exec_fire && exec_op == ATOM_UMAX);
+  c_atomic_fenced :
+  cover property (exec_valid && exec_ready && exec_fail);
 
   // ---- I/O operations -----------------------------------------------------------------
-  c_io_fenced_miss : cover property (io_ev_valid && io_ev_fail);
+  c_io_fenced_miss :
+  cover property (io_ev_valid && io_ev_fail);
 
 endmodule

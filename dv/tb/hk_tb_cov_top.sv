@@ -58,16 +58,24 @@ module hk_tb_cov_top
   localparam logic [11:0] ERR_QUEUE_ADDR = 12'h088;
 
   // ---- I/O error responses ------------------------------------------------------
-  c_io_read_bad_burst : cover property (io_arvalid && io_arready
-                                        && !io_burst_ok(io_araddr, io_arlen, io_arsize, io_arburst, slice_id));
-  c_io_write_bad_burst : cover property (io_awvalid && io_awready
-                                         && !io_burst_ok(io_awaddr, io_awlen, io_awsize, io_awburst, slice_id));
-  c_io_read_slverr : cover property (io_rvalid && io_rready && io_rresp == AXI_SLVERR);
-  c_io_write_slverr : cover property (io_bvalid && io_bready && io_bresp == AXI_SLVERR);
+  c_io_read_bad_burst :
+  cover property (io_arvalid && io_arready && !io_burst_ok(
+      io_araddr, io_arlen, io_arsize, io_arburst, slice_id
+  ));
+  c_io_write_bad_burst :
+  cover property (io_awvalid && io_awready && !io_burst_ok(
+      io_awaddr, io_awlen, io_awsize, io_awburst, slice_id
+  ));
+  c_io_read_slverr :
+  cover property (io_rvalid && io_rready && io_rresp == AXI_SLVERR);
+  c_io_write_slverr :
+  cover property (io_bvalid && io_bready && io_bresp == AXI_SLVERR);
 
   // ---- Memory errors -----------------------------------------------------------------
-  c_mem_read_error : cover property (mem_rvalid && mem_rready && mem_rresp != AXI_OKAY);
-  c_mem_write_error : cover property (mem_bvalid && mem_bready && mem_bresp != AXI_OKAY);
+  c_mem_read_error :
+  cover property (mem_rvalid && mem_rready && mem_rresp != AXI_OKAY);
+  c_mem_write_error :
+  cover property (mem_bvalid && mem_bready && mem_bresp != AXI_OKAY);
 
   // ---- Error log -----------------------------------------------------------------------
   logic irq_q;
@@ -77,9 +85,11 @@ module hk_tb_cov_top
     else irq_q <= irq;
   end
 
-  c_err_queue_overflow : cover property (apb_psel && apb_penable && apb_pready && !apb_pwrite
+  c_err_queue_overflow :
+  cover property (apb_psel && apb_penable && apb_pready && !apb_pwrite
                                          && apb_paddr == ERR_QUEUE_ADDR && apb_prdata[31:16] != '0);
-  c_irq : cover property (irq && !irq_q);
+  c_irq :
+  cover property (irq && !irq_q);
 
   // ---- Model statistics ------------------------------------------------------------------
   // A point is hit in every cycle in which the reference model counts one
@@ -123,8 +133,8 @@ module hk_tb_cov_top
     M_COUNT
   } mstat_e;
 
-  int     stat_id  [M_COUNT];
-  longint stat_last[M_COUNT];
+  int                   stat_id  [M_COUNT];
+  longint               stat_last[M_COUNT];
   logic   [M_COUNT-1:0] grew;
 
   function automatic int find_stat(string name);
@@ -180,49 +190,84 @@ module hk_tb_cov_top
   always @(posedge clk) begin
     longint value;
     for (int k = 0; k < M_COUNT; k++) begin
-      value        = stat_id[k] >= 0 ? hkm_stat(stat_id[k]) : 0;
-      grew[k]      <= value > stat_last[k];
+      value = stat_id[k] >= 0 ? hkm_stat(stat_id[k]) : 0;
+      grew[k] <= value > stat_last[k];
       stat_last[k] = value;
     end
   end
 
-  c_model_retry : cover property (grew[M_RETRIES]);
-  c_model_grant : cover property (grew[M_GRANTS]);
-  c_model_credited_request : cover property (grew[M_CREDITED]);
-  c_model_grant_before_retry : cover property (grew[M_GRANT_BEFORE_RETRY]);
-  c_model_clean_unique_after_invalidation : cover property (grew[M_CU_AS_RU]);
-  c_model_write_back_from_sharer : cover property (grew[M_WB_SHARER]);
-  c_model_write_back_stale : cover property (grew[M_WB_STALE]);
-  c_model_evict_stale : cover property (grew[M_EVICT_STALE]);
-  c_model_read_from_owner : cover property (grew[M_OWNER_ERROR]);
-  c_model_bad_request : cover property (grew[M_BAD_REQUEST]);
-  c_model_fenced_miss : cover property (grew[M_FENCED_MISS]);
-  c_model_forward_to_pending_write_back : cover property (grew[M_FWD_TO_DROP]);
-  c_model_invalidation_to_pending_drop : cover property (grew[M_INV_TO_DROP]);
-  c_model_comp_ack_before_fwd_ack : cover property (grew[M_COMPACK_FIRST]);
-  c_model_acks_before_data : cover property (grew[M_ACKS_FIRST]);
-  c_model_dirty_snoop_data : cover property (grew[M_DIRTY_SNOOP]);
-  c_model_poisoned_response : cover property (grew[M_POISONED_RESP]);
-  c_model_memory_read_error : cover property (grew[M_MEM_READ_ERRORS]);
-  c_model_dropped_stray : cover property (grew[M_DROPPED_STRAYS]);
-  c_model_io_refused_burst : cover property (grew[M_IO_REFUSED]);
-  c_model_io_poison_error : cover property (grew[M_IO_POISON]);
-  c_model_io_fenced_miss : cover property (grew[M_IO_FENCED]);
-  c_model_io_read_error : cover property (grew[M_IO_READ_ERRORS]);
-  c_model_io_snoop_copy : cover property (grew[M_IO_SNOOP_COPIES]);
-  c_model_io_write_invalidation : cover property (grew[M_IO_INVALIDATIONS]);
-  c_model_io_dirty_merge : cover property (grew[M_IO_DIRTY_MERGES]);
+  c_model_retry :
+  cover property (grew[M_RETRIES]);
+  c_model_grant :
+  cover property (grew[M_GRANTS]);
+  c_model_credited_request :
+  cover property (grew[M_CREDITED]);
+  c_model_grant_before_retry :
+  cover property (grew[M_GRANT_BEFORE_RETRY]);
+  c_model_clean_unique_after_invalidation :
+  cover property (grew[M_CU_AS_RU]);
+  c_model_write_back_from_sharer :
+  cover property (grew[M_WB_SHARER]);
+  c_model_write_back_stale :
+  cover property (grew[M_WB_STALE]);
+  c_model_evict_stale :
+  cover property (grew[M_EVICT_STALE]);
+  c_model_read_from_owner :
+  cover property (grew[M_OWNER_ERROR]);
+  c_model_bad_request :
+  cover property (grew[M_BAD_REQUEST]);
+  c_model_fenced_miss :
+  cover property (grew[M_FENCED_MISS]);
+  c_model_forward_to_pending_write_back :
+  cover property (grew[M_FWD_TO_DROP]);
+  c_model_invalidation_to_pending_drop :
+  cover property (grew[M_INV_TO_DROP]);
+  c_model_comp_ack_before_fwd_ack :
+  cover property (grew[M_COMPACK_FIRST]);
+  c_model_acks_before_data :
+  cover property (grew[M_ACKS_FIRST]);
+  c_model_dirty_snoop_data :
+  cover property (grew[M_DIRTY_SNOOP]);
+  c_model_poisoned_response :
+  cover property (grew[M_POISONED_RESP]);
+  c_model_memory_read_error :
+  cover property (grew[M_MEM_READ_ERRORS]);
+  c_model_dropped_stray :
+  cover property (grew[M_DROPPED_STRAYS]);
+  c_model_io_refused_burst :
+  cover property (grew[M_IO_REFUSED]);
+  c_model_io_poison_error :
+  cover property (grew[M_IO_POISON]);
+  c_model_io_fenced_miss :
+  cover property (grew[M_IO_FENCED]);
+  c_model_io_read_error :
+  cover property (grew[M_IO_READ_ERRORS]);
+  c_model_io_snoop_copy :
+  cover property (grew[M_IO_SNOOP_COPIES]);
+  c_model_io_write_invalidation :
+  cover property (grew[M_IO_INVALIDATIONS]);
+  c_model_io_dirty_merge :
+  cover property (grew[M_IO_DIRTY_MERGES]);
 
   if (LP64) begin : g_coarse
-    c_model_coarse_conversion : cover property (grew[M_COARSE_CONVERSIONS]);
-    c_model_pointer_return : cover property (grew[M_POINTER_RETURNS]);
-    c_model_coarse_invalidation : cover property (grew[M_COARSE_INVALIDATIONS]);
-    c_model_coarse_atomic : cover property (grew[M_COARSE_ATOMICS]);
-    c_model_coarse_recall : cover property (grew[M_COARSE_RECALLS]);
-    c_model_clean_unique_coarse : cover property (grew[M_CU_COARSE]);
-    c_model_evict_coarse : cover property (grew[M_EVICT_COARSE]);
-    c_model_write_back_coarse : cover property (grew[M_WB_COARSE]);
-    c_model_coarse_acks_before_data : cover property (grew[M_COARSE_ACKS_FIRST]);
+    c_model_coarse_conversion :
+    cover property (grew[M_COARSE_CONVERSIONS]);
+    c_model_pointer_return :
+    cover property (grew[M_POINTER_RETURNS]);
+    c_model_coarse_invalidation :
+    cover property (grew[M_COARSE_INVALIDATIONS]);
+    c_model_coarse_atomic :
+    cover property (grew[M_COARSE_ATOMICS]);
+    c_model_coarse_recall :
+    cover property (grew[M_COARSE_RECALLS]);
+    c_model_clean_unique_coarse :
+    cover property (grew[M_CU_COARSE]);
+    c_model_evict_coarse :
+    cover property (grew[M_EVICT_COARSE]);
+    c_model_write_back_coarse :
+    cover property (grew[M_WB_COARSE]);
+    c_model_coarse_acks_before_data :
+    cover property (grew[M_COARSE_ACKS_FIRST]);
   end
 
 endmodule

@@ -118,7 +118,8 @@ gives what each one covers and its result on this release.
                       and of hk_dir_pipe, and the top-level testbench against the C reference model on
                       both builds, on fixed seeds under Verilator, with a subset also under the second
                       simulator. In a clean clone, 167 runs passed and the two listed in section
-                      4 failed
+                      4 failed. Of the 15 LP64 runs added for coverage, run once on their own, 14
+                      passed and ``top64/maint_errors`` failed (section 4)
    ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
                       the Verilator runs of ``make test`` on both builds (section 3.1). FM32 reaches
                       99.7% of lines and 98.7% of branches, LP64 99.2% and 97.5%. Every cover point

@@ -95,7 +95,7 @@ whether they close.
    =======  ==============================================================  ==========
    FM32     Grant reservation count (hk_retry) to the tracker wait-list     -534
             links
-   LP64     I/O AWLEN input through the burst check to the I/O slot     -564
+   LP64     I/O AWLEN input through the burst check to the I/O slot         -564
             release flags
    =======  ==============================================================  ==========
 

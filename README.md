@@ -59,15 +59,17 @@ The table below gives the state of each feature in this release.
 The test command, which continuous integration runs through `.ci/run`, is:
 
 ```
-make lint elab test mutants
+make lint elab test coverage mutants
 ```
 
 The variant is chosen by defining `HK_LP64` for the whole build (LP64), or
 not (FM32). Lint, elaboration and synthesis run on both variants, and
 `make test` runs the top-level tests on both, as the testbenches `top` (32
-agents) and `top64` (64 agents). `make model` runs the protocol models
-(outside continuous integration) and `make synth` synthesizes both variants of
-the full design. The tools behind each step are listed in
+agents) and `top64` (64 agents). `make test` also records the line, branch
+and cover-point coverage of every Verilator run, which `make coverage` merges
+and checks against 90% of lines and branches on each build. `make model` runs
+the protocol models (outside continuous integration) and `make synth`
+synthesizes both variants of the full design. The tools behind each step are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -82,6 +84,7 @@ known-issues list and what was not run are in
 | Header accepted to first snoop at the port | 7 cycles | 7 | 7 | `make test` (latency) |
 | Completions waited behind after the first Retry | 32 | 30 | 62 (missed) | `make test` (fairness) |
 | AXI read data busy, streaming cold misses | 90% | 100% | 100% | `make test` (stream) |
+| Line and branch coverage of the design | 90% | 99.7%, 98.7% | 99.2%, 97.5% | `make coverage` |
 | Clock at the slow corner, layout estimate | 425 MHz | met, 40 ps to spare | met, 18 ps to spare | `make synth` |
 
 The layout (`make pnr`) has not been run, so the clock is not yet shown after

@@ -5,16 +5,23 @@
 package hk_pkg;
 
   // ---- Variant ---------------------------------------------------------------
-  // LP64 is selected by defining HK_LP64 for the whole build.
+  // LP64 is selected by defining HK_LP64 for the whole build. HK_FORMAL_SMALL
+  // selects the reduced FM32 sizes of the formal proofs.
 `ifdef HK_LP64
   localparam bit LP64 = 1'b1;
 `else
   localparam bit LP64 = 1'b0;
 `endif
 
-  localparam int NUM_AGENTS = LP64 ? 64 : 32;
-  localparam int AGENT_W = LP64 ? 6 : 5;
-  localparam int MAX_AGENT_REQ = 8;
+`ifdef HK_FORMAL_SMALL
+  localparam bit FORMAL_SMALL = 1'b1;
+`else
+  localparam bit FORMAL_SMALL = 1'b0;
+`endif
+
+  localparam int NUM_AGENTS = FORMAL_SMALL ? 4 : LP64 ? 64 : 32;
+  localparam int AGENT_W = FORMAL_SMALL ? 2 : LP64 ? 6 : 5;
+  localparam int MAX_AGENT_REQ = FORMAL_SMALL ? 2 : 8;
   localparam int NUM_PTRS = 4;
   localparam int NUM_GROUPS = 8;
 
@@ -48,9 +55,9 @@ package hk_pkg;
   typedef logic [WAYS-1:0] way_mask_t;
 
   // ---- Trackers ----------------------------------------------------------------
-  localparam int NUM_TRK = 64;
-  localparam int TID_W = 6;
-  localparam int NUM_RECALL_TRK = 8;
+  localparam int NUM_TRK = FORMAL_SMALL ? 4 : 64;
+  localparam int TID_W = FORMAL_SMALL ? 2 : 6;
+  localparam int NUM_RECALL_TRK = FORMAL_SMALL ? 1 : 8;
   localparam int NUM_GEN_TRK = NUM_TRK - NUM_RECALL_TRK;
   localparam int ACK_W = AGENT_W + 1;
   localparam int TXN_W = 8;

@@ -5,6 +5,7 @@ rtl/chk/hk_mem_chk.sv
 rtl/chk/hk_dbuf_chk.sv
 rtl/chk/hk_atomic_chk.sv
 rtl/chk/hk_dir_pipe_chk.sv
+rtl/chk/hk_tracker_ref.sv
 rtl/chk/hk_tracker_chk.sv
 rtl/chk/hk_retry_chk.sv
 rtl/chk/hk_race_chk.sv

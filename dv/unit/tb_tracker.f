@@ -10,6 +10,7 @@ rtl/if/hk_io_trk_if.sv
 rtl/hk_retry.sv
 rtl/hk_tracker_issue.sv
 rtl/hk_tracker.sv
+rtl/chk/hk_tracker_ref.sv
 rtl/chk/hk_tracker_chk.sv
 rtl/chk/hk_retry_chk.sv
 dv/unit/tb_tracker.sv

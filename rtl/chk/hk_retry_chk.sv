@@ -19,12 +19,19 @@ module hk_retry_chk
     input logic                 grant,
     input logic                 answer_push,
     input logic                 fifo_empty,
+    input logic                 unreserved,
     input logic                 rsp_valid,
     input logic                 rsp_ready,
     input flit_hdr_t            rsp_hdr
 );
 
   localparam int RSPQ_DEPTH = 4;
+
+  // Cycles the head of the grant FIFO may wait with a free unreserved general
+  // tracker and the response channel moving: one I/O turn of up to 16 cycles,
+  // then a full response queue. The bound does not depend on the sizes.
+  localparam int GRANT_WAIT_MAX = 20;
+  localparam int GW_W = $clog2(GRANT_WAIT_MAX + 2);
 
   a_resv :
   assert property (@(posedge clk) disable iff (!rst_n) resv_cnt <= gen_free)
@@ -58,5 +65,18 @@ module hk_retry_chk
       rsp_hdr
   ))
   else $error("response withdrawn or changed while not accepted");
+
+  // ---- Grant bound -----------------------------------------------------------
+  logic [GW_W-1:0] grant_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || grant || fifo_empty) grant_wait <= '0;
+    else if (unreserved && rsp_ready && int'(grant_wait) <= GRANT_WAIT_MAX)
+      grant_wait <= grant_wait + 1'b1;
+  end
+
+  a_grant_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(grant_wait) <= GRANT_WAIT_MAX)
+  else $error("grant FIFO head waited past %0d cycles with a tracker free", GRANT_WAIT_MAX);
 
 endmodule

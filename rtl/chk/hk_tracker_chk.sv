@@ -51,7 +51,42 @@ module hk_tracker_chk
     input tid_t cand_tid,
     input tid_t q_op_tid,
     input logic n_fire,
-    input logic n_kill_q
+    input logic n_kill_q,
+
+    // Port events of the reference lists
+    input logic      req_bad,
+    input logic      rsp_valid,
+    input logic      rsp_ready,
+    input flit_hdr_t rsp_hdr,
+    input logic      n_valid,
+    input lk_op_t    n_op,
+    input logic      n_take,
+    input logic      n_kill,
+    input tid_t      alloc_tid,
+    input line_t     rc_line,
+    input tid_t      rc_tid,
+    input logic      cl_valid,
+    input tid_t      cl_tid,
+    input line_t     cl_line,
+    input logic      wk_valid,
+    input line_t     wk_line,
+    input logic      wk_ok,
+    input logic      wk_queued,
+    input logic      io_free_valid,
+    input tid_t      io_free_tid,
+    input lk_op_t    q_op,
+    input logic      q_take,
+    input logic      hold_valid,
+    input tid_t      hold_tid,
+    input logic      replay_valid,
+    input tid_t      replay_tid,
+    input logic      park_valid,
+    input tid_t      park_tid,
+    input logic      inst_valid,
+    input tid_t      inst_tid,
+    input tid_t      inst_aux,
+    input tid_mask_t ent_valid,
+    input line_t     ent_line  [NUM_TRK]
 );
 
   // Two batches of 64 trackers at most
@@ -237,5 +272,115 @@ module hk_tracker_chk
   a_issue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !late)
   else $error("ready tracker passed over by more than %0d lookups", ISSUE_BOUND);
+
+  // ---- Reference lists --------------------------------------------------------------
+  // The properties of the formal proofs, at full size. The head bound is
+  // 2 * NUM_TRK + 4 cycles in which the pipeline takes the offered lookup.
+  logic ok_alloc;
+  logic ok_order;
+  logic ok_head;
+  logic ok_grant_order;
+  logic env_req;
+  logic env_decide;
+  logic env_release;
+  logic env_recall;
+  logic env_io_free;
+
+  hk_tracker_ref u_ref (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_valid     (req_valid),
+      .req_ready     (req_ready),
+      .req_bad       (req_bad),
+      .req_credit    (req_hdr.credit),
+      .req_src       (req_hdr.src),
+      .rsp_valid     (rsp_valid),
+      .rsp_ready     (rsp_ready),
+      .rsp_hdr       (rsp_hdr),
+      .n_valid       (n_valid),
+      .n_op          (n_op),
+      .n_take        (n_take),
+      .n_kill        (n_kill),
+      .alloc_valid   (alloc_valid),
+      .alloc_tid     (alloc_tid),
+      .rc_valid      (rc_valid),
+      .rc_line       (rc_line),
+      .rc_ok         (rc_ok),
+      .rc_tid        (rc_tid),
+      .cl_valid      (cl_valid),
+      .cl_tid        (cl_tid),
+      .cl_line       (cl_line),
+      .cl_ok         (cl_ok),
+      .wk_valid      (wk_valid),
+      .wk_line       (wk_line),
+      .wk_ok         (wk_ok),
+      .wk_queued     (wk_queued),
+      .io_free_valid (io_free_valid),
+      .io_free_tid   (io_free_tid),
+      .q_valid       (q_valid),
+      .q_op          (q_op),
+      .q_take        (q_take),
+      .hold_valid    (hold_valid),
+      .hold_tid      (hold_tid),
+      .replay_valid  (replay_valid),
+      .replay_tid    (replay_tid),
+      .park_valid    (park_valid),
+      .park_tid      (park_tid),
+      .inst_valid    (inst_valid),
+      .inst_tid      (inst_tid),
+      .inst_aux      (inst_aux),
+      .rel_valid     (rel_valid),
+      .rel_tid       (rel_tid),
+      .ent_valid     (ent_valid),
+      .ent_line      (ent_line),
+      .ok_alloc      (ok_alloc),
+      .ok_order      (ok_order),
+      .ok_head       (ok_head),
+      .ok_grant_order(ok_grant_order),
+      .env_req       (env_req),
+      .env_decide    (env_decide),
+      .env_release   (env_release),
+      .env_recall    (env_recall),
+      .env_io_free   (env_io_free)
+  );
+
+  a_ref_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_alloc)
+  else $error("allocation of a held tracker, or entries differ from the reference");
+
+  a_ref_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_order)
+  else $error("lookup out of wait-list order");
+
+  a_ref_head :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_head)
+  else $error("head tracker waited past its lookup bound");
+
+  a_ref_grant_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_valid && rsp_ready && rsp_hdr.opcode == OP_CREDIT_GRANT |-> ok_grant_order)
+  else $error("CreditGrant out of Retry order");
+
+  // The obligations the formal proofs assume of the pipeline, hk_race and
+  // the agents, checked where the real units drive them
+  a_env_req :
+  assert property (@(posedge clk) disable iff (!rst_n) env_req)
+  else $error("credited request without a grant, or too many retried requests");
+
+  a_env_decide :
+  assert property (@(posedge clk) disable iff (!rst_n) env_decide)
+  else $error("decision for a tracker that is not in the pipeline");
+
+  a_env_release :
+  assert property (@(posedge clk) disable iff (!rst_n) env_release)
+  else $error("release of a tracker that is not an active head");
+
+  a_env_recall :
+  assert property (@(posedge clk) disable iff (!rst_n) env_recall)
+  else $error("two recall requests in one cycle");
+
+  a_env_io_free :
+  assert property (@(posedge clk) disable iff (!rst_n) env_io_free)
+  else $error("I/O free of a tracker that is not kept");
 
 endmodule

@@ -20,7 +20,9 @@ include tools/tools.mk
 PHONY_VARIANTS = $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS)) \
                  $(addprefix synth-,$(VARIANTS))
 
-.PHONY: all lint test model-test elab synth model mutants io_throughput clean $(PHONY_VARIANTS)
+SBY ?= sby
+
+.PHONY: all lint test model-test elab synth model mutants io_throughput formal clean $(PHONY_VARIANTS)
 
 all: lint test elab
 
@@ -66,6 +68,30 @@ io_throughput:
 # Each row of dv/mutants/mutants.tsv is a deliberate test bug, applied to a copy.
 mutants:
 	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --parallel 8
+
+# ---- Formal proofs ------------------------------------------------------------------
+# One SymbiYosys task per property group. A failed, undecided or timed-out task
+# exits nonzero and fails the target. abc needs a short TMPDIR.
+FORMAL_TRACKER = alloc grant_wait grant_order order head
+FORMAL_ENTRY   = fm32 lp64
+FORMAL_RUNS    = $(addprefix formal-tracker-,$(FORMAL_TRACKER)) \
+                 $(addprefix formal-entry-,$(FORMAL_ENTRY))
+
+.PHONY: $(FORMAL_RUNS)
+
+formal: $(FORMAL_RUNS)
+
+$(addprefix formal-tracker-,$(FORMAL_TRACKER)): formal-tracker-%:
+	mkdir -p $(BUILD)/formal
+	TMPDIR=/tmp timeout 600 $(SBY) -f -d $(BUILD)/formal/tracker_$* dv/formal/hk_tracker.sby $* \
+	  > $(BUILD)/formal/tracker_$*.log 2>&1 || { tail -n 20 $(BUILD)/formal/tracker_$*.log; exit 1; }
+	grep -E "summary: (Elapsed clock|engine_0|successful)|DONE" $(BUILD)/formal/tracker_$*.log
+
+$(addprefix formal-entry-,$(FORMAL_ENTRY)): formal-entry-%:
+	mkdir -p $(BUILD)/formal
+	TMPDIR=/tmp timeout 600 $(SBY) -f -d $(BUILD)/formal/entry_$* dv/formal/hk_dir_entry.sby $* \
+	  > $(BUILD)/formal/entry_$*.log 2>&1 || { tail -n 20 $(BUILD)/formal/entry_$*.log; exit 1; }
+	grep -E "summary: (Elapsed clock|engine_0|successful)|DONE" $(BUILD)/formal/entry_$*.log
 
 # ---- Elaboration -----------------------------------------------------------------
 elab: $(addprefix elab-,$(VARIANTS))

@@ -369,18 +369,25 @@ module hk_tracker_ref
     return sv[t] && st[t] == ST_PIPE && !fresh[t];
   endfunction
 
+  // An install pass also holds the way for its claiming miss, in the same
+  // cycle.
   logic dec_ok;
   logic rel_ok;
+  logic hold_inst;
+
+  assign hold_inst = hold_valid & inst_valid & (hold_tid == inst_aux);
 
   always_comb begin
-    dec_ok = 3'(hold_valid) + 3'(replay_valid) + 3'(park_valid) + 3'(inst_valid) <= 3'd1;
-    if (hold_valid && !decided(hold_tid)) dec_ok = 1'b0;
+    dec_ok = 3'(hold_valid && !hold_inst) + 3'(replay_valid) + 3'(park_valid) + 3'(inst_valid)
+        <= 3'd1;
+    if (hold_valid && !hold_inst && !decided(hold_tid)) dec_ok = 1'b0;
     if (replay_valid && !decided(replay_tid)) dec_ok = 1'b0;
     if (park_valid && (!decided(park_tid) || install[park_tid])) dec_ok = 1'b0;
     if (cl_valid && (!decided(cl_tid) || install[cl_tid])) dec_ok = 1'b0;
-    if (cl_valid && ((hold_valid && hold_tid == cl_tid) || (replay_valid && replay_tid == cl_tid)
-                     || (park_valid && park_tid == cl_tid)
+    if (cl_valid && ((hold_valid && hold_tid == cl_tid)
                      || (inst_valid && (inst_tid == cl_tid || inst_aux == cl_tid))))
+      dec_ok = 1'b0;
+    if (cl_ok && ((replay_valid && replay_tid == cl_tid) || (park_valid && park_tid == cl_tid)))
       dec_ok = 1'b0;
     if (inst_valid && (!decided(inst_tid) || !install[inst_tid] || aux_s[inst_tid] != inst_aux
                        || st[inst_aux] != ST_CLAIM))

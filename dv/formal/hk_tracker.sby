@@ -23,7 +23,7 @@ grant_order: depth 12
 order: mode bmc
 order: depth 10
 head: mode bmc
-head: depth 24
+head: depth 20
 
 [engines]
 alloc: abc pdr

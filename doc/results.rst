@@ -33,7 +33,7 @@ below gives the figures of both builds with the test that measured each one.
 
 The warm and overload figures are not targets of the requirements, which set
 the cold-miss condition, but they are printed beside it. Their causes, and the
-reason for the LP64 fairness figure, are given in section 4.
+reason for the LP64 fairness figure, are given in section 5.
 
 The I/O port has no performance target. ``make io_throughput`` runs
 ``top/io_throughput``, which streams 600 full-line reads and then 600
@@ -118,7 +118,9 @@ gives what each one covers and its result on this release.
                      and of hk_dir_pipe, and the top-level testbench against the C reference model on
                      both builds, on fixed seeds under Verilator, with a subset also under the second
                      simulator. In a clean clone, 167 runs passed and the two listed in section
-                     4 failed
+                     5 failed
+   ``make formal``   SymbiYosys proofs of tracker allocation, credit grants, wait-list order and
+                     the committed directory entry (section 4). All seven tasks passed
    ``make mutants``  36 one-line deliberate faults applied to copies of the RTL
                      (``dv/mutants/mutants.tsv``), three of them drawn for the I/O unit
                      and three for the maintenance unit. In a clean clone, 31 were killed,
@@ -147,13 +149,113 @@ described in ``doc/models.rst``. They were not rerun for this release, and
 their pipeline model still describes the recall search in P5, where the RTL now
 makes it in P4 and registers the result.
 
-Not run in this release: the formal proofs, coverage measurement, the layout
+Not run in this release: coverage measurement, the layout
 and equivalence of ``make pnr``, and a simulation of the synthesized netlist
 in continuous integration. One gate-level run was made by hand: the
 synthesized FM32 netlist of the coherent path, started from unknown values in
 the second simulator, left reset with every control output known (only
 ``mem_awaddr``, ``mem_wdata`` and ``mem_araddr`` stayed unknown). It is not
 repeatable from a make target yet and predates the I/O and maintenance units.
+
+Formal proofs
+=============
+
+The proofs run under ``make formal`` with SymbiYosys and the slang front end
+of Yosys, one task per property group, each with a time limit of 480 seconds.
+A failed, undecided or timed-out task fails the target. The tracker proofs
+take the shipped hk_tracker, hk_tracker_issue and hk_retry in the reduced
+build selected by ``HK_FORMAL_SMALL`` (4 agents, 4 trackers of which 1 is a
+recall tracker, at most 2 retried requests per agent, so a grant FIFO of 8).
+The harness ``dv/formal/hk_tracker_fv.sv`` drives the tracker ports on two
+lines and compares them with ``rtl/chk/hk_tracker_ref.sv``, a reference of the
+trackers, wait lists and grant queue built from port events only. The entry
+proofs take hk_race_decide at full size in both builds.
+
+The table below gives each property, its method and its result. The times are
+the wall-clock times of one ``make -j 2 formal`` run, which took 221 seconds in
+all.
+
+.. table:: Formal properties
+
+   ===============  ==========================================================  ===============  ======  ========
+   Task             Property                                                    Method           Result  Time
+   ===============  ==========================================================  ===============  ======  ========
+   tracker alloc    Every allocation takes a free tracker of its class, the     abc pdr,         Proved  147 s
+                    two allocations of a cycle differ, and each is announced    unbounded
+                    once. The valid trackers and their lines equal the
+                    reference's, so no tracker is lost or held twice. The free
+                    general count equals the free general trackers, and the
+                    reservations never exceed it
+   tracker          The head of the grant FIFO receives its CreditGrant within  BMC (abc bmc3),  Passed  46 s
+   grant_wait       20 cycles in which a general tracker is free beyond the     depth 30
+                    reservations and the response channel is ready
+   tracker          Every CreditGrant goes to the requester of the oldest       BMC (abc bmc3),  Passed  54 s
+   grant_order      Retry not yet answered, and no grant is sent without a      depth 12
+                    Retry
+   tracker order    Only a tracker with nothing ahead of it on its line looks   BMC (abc bmc3),  Passed  83 s
+                    up. Requests are queued in arrival order and a queued       depth 10
+                    recall directly behind the line's active transaction. An
+                    early lookup is killed exactly when its request is not the
+                    head, and every lookup carries its tracker's line and kind
+   tracker head     A head that waits for its lookup is taken within            BMC (abc bmc3),  Passed  69 s
+                    2 x NUM_TRK + 4 cycles (12 here) in which the pipeline      depth 20
+                    takes the offered lookup
+   entry fm32,      An entry written in E has the requester as its only owner   k-induction,     Proved  7 s, 8 s
+   entry lp64       and an empty sharer field, an S entry has sharers and no    depth 1
+                    owner, an I entry is empty, and the LP64 field stays well   (no state)
+                    formed, given a well-formed hit entry
+   ===============  ==========================================================  ===============  ======  ========
+
+The bounds combine: a request with *k* Retries queued ahead of it receives its
+CreditGrant after at most (k + 1) x 21 cycles in which a general tracker is
+free beyond the reservations and the response channel is ready. The grant
+bound does not depend on the sizes. It is set by one turn of a waiting I/O
+operation, which takes the request port after 15 cycles, and by the response
+queue of 4. A bound of 16 fails within depth 30, so 20 is close to tight. The head
+bound grows with the number of trackers, because the issue logic serves ready
+trackers in batches, oldest first, and a head can wait for two batches.
+
+Each bounded property was also checked to fail when its bound is lowered to 3
+(the head bound at depth 8, the grant bound at depth 11), and the entry proof
+fails when the owner comparison is inverted, so none of them holds vacuously.
+These checks were run by hand and are not part of ``make formal``.
+
+The harness assumes what the specification and the interfaces require of the
+other units. The table below lists the assumptions.
+
+.. table:: Formal assumptions
+
+   ===========================  ====================================================================
+   Source                       Assumption
+   ===========================  ====================================================================
+   Agents (rules 1 and 7)       A request with ``credit`` set comes only from an agent with an
+                                unspent CreditGrant and a retried request, and an agent has at most
+                                2 retried requests
+   Ingress and I/O unit         A request or I/O operation is held unchanged until it is taken. An
+                                I/O read's tracker is freed only after its release
+   Pipeline                     A lookup is taken only when offered, and at most one per cycle. The
+                                recall, claim and walk lines are the victim line given a cycle
+                                earlier, and at most one of the three is asked for per cycle
+   hk_race                      A hold, replay, park or install pass names a tracker taken by the
+                                pipeline at least a cycle earlier, one such decision per cycle,
+                                and an install pass may hold the way of its claiming miss in the
+                                same cycle. A refused claim may be replayed in the cycle of the
+                                claim. A release names a head that is active or decided, and two
+                                releases differ
+   ===========================  ====================================================================
+
+The same properties and the assumptions on the other units are concurrent
+assertions in ``rtl/chk/hk_tracker_chk.sv`` (through the same reference module)
+and ``rtl/chk/hk_retry_chk.sv``, at full size, where the head bound is
+2 x 64 + 4 = 132 cycles and the grant bound stays 20. They run in every
+top-level and tracker unit test, in both simulators where the test list asks
+for both, and the assumption checks there show that the real units keep them
+in those tests.
+
+The proofs leave out the ack counters, the busy-way query, the way and set
+fields and the transaction identifier, which are tied to zero, and they start
+from one reset. The ordering, grant and head properties are bounded, so a
+fault that needs more cycles than their depth to appear is not found by them.
 
 Known issues
 ============
@@ -193,8 +295,8 @@ a weakness found by review, with its reason.
         sharers, the groups of agents it went to, not each agent. A stray answer from an
         agent in a snooped group, or a second answer from a snooped agent, is taken and can
         end the wait early. Only an agent that breaks the protocol sends one.
-   7    The formal proofs, the coverage measurement and the layout (``make pnr``) are not
-        done in this release.
+   7    The coverage measurement and the layout (``make pnr``) are not done in this
+        release.
    8    Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.

@@ -59,13 +59,16 @@ The table below gives the state of each feature in this release.
 The test command, which continuous integration runs through `.ci/run`, is:
 
 ```
-make lint elab test mutants
+make lint elab test formal mutants
 ```
 
 The variant is chosen by defining `HK_LP64` for the whole build (LP64), or
 not (FM32). Lint, elaboration and synthesis run on both variants, and
 `make test` runs the top-level tests on both, as the testbenches `top` (32
-agents) and `top64` (64 agents). `make model` runs the protocol models
+agents) and `top64` (64 agents). `make formal` runs the SymbiYosys proofs
+of tracker allocation, grant order and bound, wait-list order and exclusive
+ownership, the tracker proofs on a reduced-size build selected by
+`HK_FORMAL_SMALL`. `make model` runs the protocol models
 (outside continuous integration) and `make synth` synthesizes both variants of
 the full design. The tools behind each step are listed in
 [tools/README.rst](tools/README.rst).

@@ -327,4 +327,9 @@ a weakness found by review, with its reason.
    15   ``top/io_same_id`` seed 1 fails (listed as known) through a fault of the test: its
         closing ReadShared commands are sent whatever the agent holds, and in this seed
         agent 4 still holds its line in S from the random traffic.
+   16   Only tracker allocation and the committed entry are proved for every depth. Wait-list
+        order, grant order and the grant and head bounds are bounded proofs (depths 10, 12,
+        30 and 20 from reset) at 4 trackers, and the full-size head bound of 132 cycles is
+        checked only by the assertions in simulation. The proofs also leave the ack
+        counters out (section 4).
    ===  ====================================================================================

@@ -245,9 +245,11 @@ other units. The table below lists the assumptions.
    ===========================  ====================================================================
 
 The same properties and the assumptions on the other units are concurrent
-assertions in ``rtl/chk/hk_tracker_chk.sv`` (through the same reference module)
-and ``rtl/chk/hk_retry_chk.sv``, at full size, where the head bound is
-2 x 64 + 4 = 132 cycles and the grant bound stays 20. They run in every
+assertions in ``rtl/chk/hk_tracker_chk.sv`` (through the same reference module),
+``rtl/chk/hk_retry_chk.sv`` and ``rtl/chk/hk_dir_pipe_chk.sv``, at full size,
+where the head bound is 2 x 64 + 4 = 132 cycles and the grant bound stays 20.
+The committed-entry check there leaves out the owner of an install pass, whose
+requester the pipeline does not carry. They run in every
 top-level and tracker unit test, in both simulators where the test list asks
 for both, and the assumption checks there show that the real units keep them
 in those tests.

@@ -153,6 +153,39 @@ module hk_dir_pipe_chk
   a_commit_state :
   assert property (commit_valid |-> p6_wr_entry.state != DIR_X);
 
+  // ---- Committed entry -----------------------------------------------------
+  // The entry proof of make formal: an E entry has one owner, the requester of
+  // a request pass, and no sharer. An S entry has sharers and no owner, with
+  // the LP64 field well formed, and an I entry is empty. The requester of an
+  // install pass is not seen here, so its owner is not compared.
+  function automatic logic sharers_ok(sharers_t s);
+    logic ok;
+    if (!LP64) return 1'b1;
+    ok = 1'b1;
+    if (s[MODE_BIT]) begin
+      for (int b = NUM_GROUPS; b < MODE_BIT; b++) if (s[b]) ok = 1'b0;
+      if (sh_groups(s) == '0) ok = 1'b0;
+    end else begin
+      for (int k = 0; k < NUM_PTRS; k++) begin
+        if (!slot_valid(s, k) && s[k*PTR_SLOT_W+:PTR_SLOT_W] != '0) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  a_commit_exclusive :
+  assert property (commit_valid && p6_wr_entry.state == DIR_E |-> p6_wr_entry.sharers == '0
+                   && (p6_op.kind == LK_INSTALL || p6_wr_entry.owner == p6_op.src))
+  else $error("E entry committed with sharers or another owner");
+  a_commit_shared :
+  assert property (commit_valid && p6_wr_entry.state == DIR_S |-> p6_wr_entry.owner == '0
+                   && !sh_empty(p6_wr_entry.sharers) && sharers_ok(p6_wr_entry.sharers))
+  else $error("S entry committed with an owner or a malformed sharer field");
+  a_commit_empty :
+  assert property (commit_valid && p6_wr_entry.state == DIR_I |-> p6_wr_entry.sharers == '0
+                   && p6_wr_entry.owner == '0)
+  else $error("I entry committed with a holder");
+
   // ---- SECDED round trip ---------------------------------------------------
   // Every committed entry is encoded, then decoded clean, with one flipped bit
   // and with two, walking the flipped positions over successive commits.

@@ -20,7 +20,9 @@ include tools/tools.mk
 PHONY_VARIANTS = $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS)) \
                  $(addprefix synth-,$(VARIANTS))
 
-.PHONY: all lint test model-test coverage elab synth model mutants mutant-equiv io_throughput clean $(PHONY_VARIANTS)
+SBY ?= sby
+
+.PHONY: all lint test model-test coverage elab synth model mutants mutant-equiv io_throughput formal clean $(PHONY_VARIANTS)
 
 all: lint test elab
 
@@ -88,6 +90,30 @@ MUTANT_EQUIV_SRC = $(shell cat rtl/hk.f) dv/mutants/hk_mem_wbuf_view.sv
 
 mutant-equiv:
 	$(MUTANT_EQUIV) $(EQUIV_OUT) $(EQUIV_TOP) $(CURDIR) $(EQUIV_CANDIDATE) $(MUTANT_EQUIV_SRC)
+
+# ---- Formal proofs ------------------------------------------------------------------
+# One SymbiYosys task per property group. A failed, undecided or timed-out task
+# exits nonzero and fails the target. abc needs a short TMPDIR.
+FORMAL_TRACKER = alloc grant_wait grant_order order head
+FORMAL_ENTRY   = fm32 lp64
+FORMAL_RUNS    = $(addprefix formal-tracker-,$(FORMAL_TRACKER)) \
+                 $(addprefix formal-entry-,$(FORMAL_ENTRY))
+
+.PHONY: $(FORMAL_RUNS)
+
+formal: $(FORMAL_RUNS)
+
+$(addprefix formal-tracker-,$(FORMAL_TRACKER)): formal-tracker-%:
+	mkdir -p $(BUILD)/formal
+	TMPDIR=/tmp timeout 600 $(SBY) -f -d $(BUILD)/formal/tracker_$* dv/formal/hk_tracker.sby $* \
+	  > $(BUILD)/formal/tracker_$*.log 2>&1 || { tail -n 20 $(BUILD)/formal/tracker_$*.log; exit 1; }
+	grep -E "summary: (Elapsed clock|engine_0|successful)|DONE" $(BUILD)/formal/tracker_$*.log
+
+$(addprefix formal-entry-,$(FORMAL_ENTRY)): formal-entry-%:
+	mkdir -p $(BUILD)/formal
+	TMPDIR=/tmp timeout 600 $(SBY) -f -d $(BUILD)/formal/entry_$* dv/formal/hk_dir_entry.sby $* \
+	  > $(BUILD)/formal/entry_$*.log 2>&1 || { tail -n 20 $(BUILD)/formal/entry_$*.log; exit 1; }
+	grep -E "summary: (Elapsed clock|engine_0|successful)|DONE" $(BUILD)/formal/entry_$*.log
 
 # ---- Elaboration -----------------------------------------------------------------
 elab: $(addprefix elab-,$(VARIANTS))

@@ -59,7 +59,7 @@ The table below gives the state of each feature in this release.
 The test command, which continuous integration runs through `.ci/run`, is:
 
 ```
-make lint elab test coverage mutants
+make lint elab test coverage formal mutants
 ```
 
 The variant is chosen by defining `HK_LP64` for the whole build (LP64), or
@@ -69,7 +69,10 @@ agents) and `top64` (64 agents). `make test` also records the line, branch
 and cover-point coverage of every Verilator run, which `make coverage` merges
 and checks against 90% of lines and branches on each build. `make model` runs
 the protocol models (outside continuous integration) and `make synth`
-synthesizes both variants of the full design. The tools behind each step are listed in
+synthesizes both variants of the full design. `make formal` runs the SymbiYosys proofs
+of tracker allocation, grant order and bound, wait-list order and exclusive
+ownership, the tracker proofs on a reduced-size build selected by
+`HK_FORMAL_SMALL`. The tools behind each step are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results

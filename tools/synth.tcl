@@ -30,8 +30,13 @@ foreach lib $libs {
 }
 read_rtl -top hk_top -blackbox fakeram7_256x256 -blackbox fakeram7_64x256 {*}$defines {*}$sources
 read_sdc syn/hk_top.sdc
-set_thread_count 8
-synthesize
+set threads 8
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set threads $::env(SYNTH_THREADS)
+}
+set_thread_count $threads
+file mkdir $out/stages
+synthesize -stages $out/stages
 report_results
 report_checks -path_count 10 -format end > $out/worst_endpoints.rpt
 report_checks > $out/worst_path.rpt

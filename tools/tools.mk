@@ -37,3 +37,27 @@ ALT_SIM_RAND = --two-state=random:1 --two-state-module hk_top
 # $(1) is the output folder, $(2) the macros that select the variant.
 SYNTH_RUN = $(GATESYN) tools/synth.tcl $(1) $(foreach d,$(2),-define $(d)) \
             $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) -- $(RAM_MODELS) $(shell cat rtl/hk.f)
+
+# ---- Layout ----------------------------------------------------------------------
+# The stock OpenROAD-flow-scripts run with the router as its OpenROAD. $(1) is
+# the working folder, $(2) the build name, $(3) the synthesized netlist. The
+# netlist and constraints are placed as the flow's synthesis results, and -o
+# keeps make from rebuilding them with the flow's own synthesis.
+PNR_RESULTS = $(abspath $(1))/results/asap7/hk_top/$(2)
+PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+          WORK_HOME=$(abspath $(1)) FLOW_VARIANT=$(2) \
+          HK_NETLIST=$(abspath $(3)) HK_SYN_DIR=$(abspath syn) \
+          OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) \
+          -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+# ---- Equivalence -----------------------------------------------------------------
+# $(1) working folder, $(2) netlist, $(3) synthesis stages, $(4) variant macros
+EQ_RUN = GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) bash tools/eqcheck.sh $(1) $(2) $(3) $(4)
+
+# ---- Netlist simulation ------------------------------------------------------------
+# The kit's cell models, used where they lie, with timing paths and checks off.
+# $(1) file list, $(2) netlist and extra sources, $(3) top, $(4) plusargs
+GL_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_CELLS     = $(wildcard $(GL_CELL_DIR)/*RVT*.v) $(GL_CELL_DIR)/empty.v
+GL_SIM       = $(POPPY) sim -f $(1) $(GL_CELLS) $(2) --top $(3) --seed 1 -nospecify --threads 2 --build-threads 2 \
+               --timescale 1ns/1ps $(4)

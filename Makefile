@@ -18,9 +18,10 @@ include tools/tools.mk
 -include model/model.mk
 
 PHONY_VARIANTS = $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS)) \
-                 $(addprefix synth-,$(VARIANTS))
+                 $(addprefix synth-,$(VARIANTS)) $(addprefix pnr-,$(VARIANTS)) \
+                 $(addprefix eqcheck-,$(VARIANTS)) $(addprefix gl-,$(VARIANTS))
 
-.PHONY: all lint test model-test elab synth model mutants io_throughput clean $(PHONY_VARIANTS)
+.PHONY: all lint test model-test elab synth pnr eqcheck gl model mutants io_throughput clean $(PHONY_VARIANTS)
 
 all: lint test elab
 
@@ -82,6 +83,63 @@ $(addprefix synth-,$(VARIANTS)): synth-%:
 	$(call SYNTH_RUN,$(BUILD)/synth/$*,$(DEFINES_$*)) > $(BUILD)/synth/$*/synth.log 2>&1 || \
 	  { tail -n 20 $(BUILD)/synth/$*/synth.log; exit 1; }
 	grep -E "FLOW-04[0-2]" $(BUILD)/synth/$*/synth.log
+
+# ---- Layout ------------------------------------------------------------------------
+# Outside continuous integration. Each build is placed and routed whole from
+# its synthesized netlist with syn/config.mk and syn/hk_top.sdc, and
+# syn/pnr_report.py fails the run on any unmet sign-off figure.
+PNR_THREADS ?= 4
+
+pnr: $(addprefix pnr-,$(VARIANTS))
+
+$(BUILD)/synth/%/hk_top.v:
+	$(MAKE) synth-$*
+
+$(addprefix pnr-,$(VARIANTS)): pnr-%: $(BUILD)/synth/%/hk_top.v
+	mkdir -p $(call PNR_RESULTS,$(BUILD)/pnr/$*,$*)
+	cp $(BUILD)/synth/$*/hk_top.v $(call PNR_RESULTS,$(BUILD)/pnr/$*,$*)/1_2_yosys.v
+	cp syn/hk_top.sdc $(call PNR_RESULTS,$(BUILD)/pnr/$*,$*)/1_2_yosys.sdc
+	$(call PNR_RUN,$(BUILD)/pnr/$*,$*,$(BUILD)/synth/$*/hk_top.v) finish \
+	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -n 30 $(BUILD)/pnr/$*/flow.log; exit 1; }
+	python3 syn/pnr_report.py --work $(BUILD)/pnr/$* --build $* \
+	  --out $(BUILD)/pnr/$*/summary.txt
+
+# ---- Equivalence of the routed netlists ------------------------------------------
+eqcheck: $(addprefix eqcheck-,$(VARIANTS))
+
+$(addprefix eqcheck-,$(VARIANTS)): eqcheck-%:
+	$(call EQ_RUN,$(BUILD)/eqcheck/$*,$(call PNR_RESULTS,$(BUILD)/pnr/$*,$*)/6_final.v,$(BUILD)/synth/$*/stages,$(DEFINES_$*))
+
+# ---- Synthesized netlist in simulation ---------------------------------------------
+# gl-reset-*: from unknown state, every control output is known once reset ends.
+# gl-smoke-*: the smoke test against the reference model, with the netlist run
+# beside the RTL and compared with it at every output (dv/gl/hk_gl_shadow.sv).
+TB_LIST_fm32 = dv/tb/tb_top.f
+TB_LIST_lp64 = dv/tb/tb_top64.f
+
+gl: $(addprefix gl-,$(VARIANTS))
+
+.PRECIOUS: $(BUILD)/synth/%/hk_top.v $(BUILD)/gl/%/hk_gl_top.v
+
+$(addprefix gl-,$(VARIANTS)): gl-%: gl-reset-% gl-smoke-%
+
+$(BUILD)/gl/%/hk_gl_top.v: $(BUILD)/synth/%/hk_top.v
+	mkdir -p $(dir $@)
+	sed 's/^module hk_top(/module hk_gl_top(/' $< > $@
+
+gl-reset-%: $(BUILD)/gl/%/hk_gl_top.v
+	printf '%s\n' $(foreach d,$(DEFINES_$*),+define+$(d)) rtl/hk_pkg.sv $(RAM_MODELS) > $(BUILD)/gl/$*/reset.f
+	$(call GL_SIM,$(BUILD)/gl/$*/reset.f,$(BUILD)/synth/$*/hk_top.v dv/gl/tb_gl_reset.sv,tb_gl_reset,) > $(BUILD)/gl/$*/reset.log 2>&1 || \
+	  { tail -n 30 $(BUILD)/gl/$*/reset.log; exit 1; }
+	grep -E "^(ERROR|DATA_X|TEST)" $(BUILD)/gl/$*/reset.log
+	grep -q "^TEST PASSED" $(BUILD)/gl/$*/reset.log
+
+gl-smoke-%: $(BUILD)/gl/%/hk_gl_top.v
+	$(call GL_SIM,$(TB_LIST_$*),$< dv/gl/hk_gl_shadow.sv dv/gl/hk_gl_bind.sv \
+	  $(shell cat dv/tb/tb_top.c.f),tb_top,+test=smoke +seed=1) > $(BUILD)/gl/$*/smoke.log 2>&1 || \
+	  { tail -n 30 $(BUILD)/gl/$*/smoke.log; exit 1; }
+	grep -E "^(GL_COMPARE|TEST)" $(BUILD)/gl/$*/smoke.log
+	grep -q "^TEST PASSED" $(BUILD)/gl/$*/smoke.log
 
 clean:
 	rm -rf $(BUILD)

@@ -2,23 +2,92 @@
 # hk_top.sdc  Timing constraints, times in picoseconds
 # ============================================================================
 
-# ---- Clock -----------------------------------------------------------------------
+# ---- Clock -------------------------------------------------------------------
 # 425 MHz
 create_clock -name clk -period 2353 [get_ports clk]
+
+# Jitter and the skew left to the SoC's clock tree above the block
 set_clock_uncertainty 60 [get_clocks clk]
 
-# ---- Ports -------------------------------------------------------------------------
-# Every port is registered at the block edge on one side or the other; the
-# budgets leave the mesh and the AXI fabric 40 percent of the cycle.
-set data_inputs  [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+# ---- Port groups -------------------------------------------------------------
+set link_inputs  [get_ports {lnk_in_valid lnk_in_ch* lnk_in_hdr* lnk_in_data* lnk_out_crd_rtn*}]
+set link_outputs [get_ports {lnk_out_valid lnk_out_ch* lnk_out_hdr* lnk_out_data* lnk_in_crd_rtn*}]
 
-set_input_delay  -max 940 -clock clk $data_inputs
-set_input_delay  -min 50  -clock clk $data_inputs
-set_output_delay -max 940 -clock clk [all_outputs]
-set_output_delay -min 50  -clock clk [all_outputs]
+set mem_inputs  [get_ports {mem_awready mem_wready mem_bvalid mem_bid* mem_bresp* mem_arready
+                            mem_rvalid mem_rid* mem_rdata* mem_rresp* mem_rlast mem_ruser}]
+set mem_outputs [get_ports {mem_awvalid mem_awid* mem_awaddr* mem_awlen* mem_awsize* mem_awburst*
+                            mem_awlock mem_awcache* mem_awprot* mem_wvalid mem_wdata* mem_wstrb*
+                            mem_wlast mem_wuser mem_bready mem_arvalid mem_arid* mem_araddr*
+                            mem_arlen* mem_arsize* mem_arburst* mem_arlock mem_arcache* mem_arprot*
+                            mem_rready}]
 
-# The reset is unbuffered before placement; it is timed after the clock tree.
-set_input_delay  -max 600 -clock clk [get_ports rst_n]
-set_input_delay  -min 50  -clock clk [get_ports rst_n]
+set io_inputs  [get_ports {io_awvalid io_awid* io_awaddr* io_awlen* io_awsize* io_awburst* io_awlock
+                           io_awcache* io_awprot* io_wvalid io_wdata* io_wstrb* io_wlast io_bready
+                           io_arvalid io_arid* io_araddr* io_arlen* io_arsize* io_arburst* io_arlock
+                           io_arcache* io_arprot* io_rready}]
+set io_outputs [get_ports {io_awready io_wready io_bvalid io_bid* io_bresp* io_arready io_rvalid
+                           io_rid* io_rdata* io_rresp* io_rlast}]
 
+set apb_inputs  [get_ports {apb_psel apb_penable apb_pwrite apb_paddr* apb_pwdata*}]
+set apb_outputs [get_ports {apb_prdata* apb_pready apb_pslverr irq}]
+
+# ---- Link to the mesh --------------------------------------------------------
+# Both ends of the link are registers in the mesh router. The router launches
+# late in the cycle after its own crossbar, so 940 ps (40 percent) is left to
+# it at the inputs and the same at the outputs for the wire and its setup.
+set_input_delay  -max 940 -clock clk $link_inputs
+set_output_delay -max 940 -clock clk $link_outputs
+
+# The router's launch register switches no earlier than its clock-to-output
+# delay of 50 ps, and its capture register holds with 50 ps of wire to spare.
+set_input_delay  -min 50 -clock clk $link_inputs
+set_output_delay -min 50 -clock clk $link_outputs
+
+# ---- AXI memory port ---------------------------------------------------------
+# The memory controller's port is a register slice beside the block, reached
+# through the fabric's wire, which is given 40 percent of the cycle each way.
+set_input_delay  -max 940 -clock clk $mem_inputs
+set_output_delay -max 940 -clock clk $mem_outputs
+
+# Register slice clock-to-output, and its hold met with 50 ps of wire
+set_input_delay  -min 50 -clock clk $mem_inputs
+set_output_delay -min 50 -clock clk $mem_outputs
+
+# ---- AXI I/O port ------------------------------------------------------------
+# The I/O master sits behind the SoC's interconnect, whose last stage decodes
+# and arbitrates before its register, so the same 40 percent is left to it.
+set_input_delay  -max 940 -clock clk $io_inputs
+set_output_delay -max 940 -clock clk $io_outputs
+
+# Interconnect clock-to-output, and its hold met with 50 ps of wire
+set_input_delay  -min 50 -clock clk $io_inputs
+set_output_delay -min 50 -clock clk $io_outputs
+
+# ---- APB port ----------------------------------------------------------------
+# The APB bridge drives and samples from registers of its own, through the
+# peripheral bus decode, so it takes the same share as the other ports.
+set_input_delay  -max 940 -clock clk $apb_inputs
+set_output_delay -max 940 -clock clk $apb_outputs
+
+# Bridge clock-to-output, and its hold met with 50 ps of wire
+set_input_delay  -min 50 -clock clk $apb_inputs
+set_output_delay -min 50 -clock clk $apb_outputs
+
+# ---- Strap and reset ---------------------------------------------------------
+# slice_id is tied off at the SoC level and is constant out of reset. It is
+# still timed, with the link budget, so that no path from it goes unchecked.
+set_input_delay -max 940 -clock clk [get_ports slice_id*]
+set_input_delay -min 50  -clock clk [get_ports slice_id*]
+
+# The SoC releases rst_n from the register of its reset synchronizer next to
+# the block. The block's reset tree is buffered only after placement, so 600 ps
+# leaves it about two thirds of the cycle. The minimum is the synchronizer's
+# clock-to-output delay.
+set_input_delay -max 600 -clock clk [get_ports rst_n]
+set_input_delay -min 50  -clock clk [get_ports rst_n]
+
+# ---- Drive and load ----------------------------------------------------------
+# Inputs are driven by a two-times buffer and outputs load 2 fF of pin and
+# short wire at the neighbour.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
 set_load 2.0 [all_outputs]

@@ -1,0 +1,44 @@
+# ============================================================================
+# config.mk  Layout settings of hk_top for ASAP7
+# ============================================================================
+
+# ---- Design ------------------------------------------------------------------
+# HK_SYN_DIR is this folder, HK_NETLIST the synthesized netlist of one build;
+# the make target that calls the flow sets both.
+export PLATFORM       = asap7
+export DESIGN_NAME    = hk_top
+export DESIGN_NICKNAME = hk_top
+
+export SYNTH_NETLIST_FILES = $(HK_NETLIST)
+export VERILOG_FILES       = $(HK_NETLIST)
+export SDC_FILE            = $(HK_SYN_DIR)/hk_top.sdc
+
+# ---- Corners -----------------------------------------------------------------
+# The slow corner drives every step; the fast corner is timed beside it, so
+# hold repair sees both. The macros have a single Liberty view, used at both.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ---- Macros ------------------------------------------------------------------
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# ---- Floorplan ---------------------------------------------------------------
+# The 37 macros take about 70 percent of the synthesized area, so the core is
+# sized for the standard cells to sit at about half density between them.
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+# ---- Sign-off figures --------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(HK_SYN_DIR)/pnr_signoff.tcl
+
+# ---- Run ---------------------------------------------------------------------
+export NUM_CORES ?= 4

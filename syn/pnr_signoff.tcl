@@ -1,0 +1,37 @@
+# ============================================================================
+# pnr_signoff.tcl  Routed nets, slack and worst paths per corner
+# ============================================================================
+
+set report $::env(REPORTS_DIR)/6_signoff.rpt
+set file [open $report w]
+
+# ---- Routed nets ---------------------------------------------------------------
+# A signal net with two or more pins and no wire is unrouted.
+set signal_nets 0
+set unrouted_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted_nets
+  }
+}
+puts $file "signal_nets $signal_nets"
+puts $file "unrouted_nets $unrouted_nets"
+close $file
+
+# ---- Worst path per corner -----------------------------------------------------
+# The slack of each check is the one of the worst path printed below its title.
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set file [open $report a]
+    puts $file "path $check $corner"
+    close $file
+    report_checks -path_delay $delay -scenes $corner -fields {fanout} -digits 1 >> $report
+  }
+}

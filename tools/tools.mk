@@ -44,7 +44,7 @@ SYNTH_RUN = $(GATESYN) tools/synth.tcl $(1) $(foreach d,$(2),-define $(d)) \
 # netlist and constraints are placed as the flow's synthesis results, and -o
 # keeps make from rebuilding them with the flow's own synthesis.
 PNR_RESULTS = $(abspath $(1))/results/asap7/hk_top/$(2)
-PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+PNR_RUN = PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
           WORK_HOME=$(abspath $(1)) FLOW_VARIANT=$(2) \
           HK_NETLIST=$(abspath $(3)) HK_SYN_DIR=$(abspath syn) \
           OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) \

@@ -6,8 +6,13 @@
 # 425 MHz
 create_clock -name clk -period 2353 [get_ports clk]
 
+# The neighbours' registers are clocked from the same SoC tree as this block,
+# so the port delays count from a virtual clock that the layout aligns with
+# the arrival of clk at this block's registers.
+create_clock -name clk_port -period 2353
+
 # Jitter and the skew left to the SoC's clock tree above the block
-set_clock_uncertainty 60 [get_clocks clk]
+set_clock_uncertainty 60 [get_clocks {clk clk_port}]
 
 # ---- Port groups -------------------------------------------------------------
 set link_inputs  [get_ports {lnk_in_valid lnk_in_ch* lnk_in_hdr* lnk_in_data* lnk_out_crd_rtn*}]
@@ -35,56 +40,56 @@ set apb_outputs [get_ports {apb_prdata* apb_pready apb_pslverr irq}]
 # Both ends of the link are registers in the mesh router. The router launches
 # late in the cycle after its own crossbar, so 940 ps (40 percent) is left to
 # it at the inputs and the same at the outputs for the wire and its setup.
-set_input_delay  -max 940 -clock clk $link_inputs
-set_output_delay -max 940 -clock clk $link_outputs
+set_input_delay  -max 940 -clock clk_port $link_inputs
+set_output_delay -max 940 -clock clk_port $link_outputs
 
 # The router's launch register switches no earlier than its clock-to-output
 # delay of 50 ps, and its capture register holds with 50 ps of wire to spare.
-set_input_delay  -min 50 -clock clk $link_inputs
-set_output_delay -min 50 -clock clk $link_outputs
+set_input_delay  -min 50 -clock clk_port $link_inputs
+set_output_delay -min 50 -clock clk_port $link_outputs
 
 # ---- AXI memory port ---------------------------------------------------------
 # The memory controller's port is a register slice beside the block, reached
 # through the fabric's wire, which is given 40 percent of the cycle each way.
-set_input_delay  -max 940 -clock clk $mem_inputs
-set_output_delay -max 940 -clock clk $mem_outputs
+set_input_delay  -max 940 -clock clk_port $mem_inputs
+set_output_delay -max 940 -clock clk_port $mem_outputs
 
 # Register slice clock-to-output, and its hold met with 50 ps of wire
-set_input_delay  -min 50 -clock clk $mem_inputs
-set_output_delay -min 50 -clock clk $mem_outputs
+set_input_delay  -min 50 -clock clk_port $mem_inputs
+set_output_delay -min 50 -clock clk_port $mem_outputs
 
 # ---- AXI I/O port ------------------------------------------------------------
 # The I/O master sits behind the SoC's interconnect, whose last stage decodes
 # and arbitrates before its register, so the same 40 percent is left to it.
-set_input_delay  -max 940 -clock clk $io_inputs
-set_output_delay -max 940 -clock clk $io_outputs
+set_input_delay  -max 940 -clock clk_port $io_inputs
+set_output_delay -max 940 -clock clk_port $io_outputs
 
 # Interconnect clock-to-output, and its hold met with 50 ps of wire
-set_input_delay  -min 50 -clock clk $io_inputs
-set_output_delay -min 50 -clock clk $io_outputs
+set_input_delay  -min 50 -clock clk_port $io_inputs
+set_output_delay -min 50 -clock clk_port $io_outputs
 
 # ---- APB port ----------------------------------------------------------------
 # The APB bridge drives and samples from registers of its own, through the
 # peripheral bus decode, so it takes the same share as the other ports.
-set_input_delay  -max 940 -clock clk $apb_inputs
-set_output_delay -max 940 -clock clk $apb_outputs
+set_input_delay  -max 940 -clock clk_port $apb_inputs
+set_output_delay -max 940 -clock clk_port $apb_outputs
 
 # Bridge clock-to-output, and its hold met with 50 ps of wire
-set_input_delay  -min 50 -clock clk $apb_inputs
-set_output_delay -min 50 -clock clk $apb_outputs
+set_input_delay  -min 50 -clock clk_port $apb_inputs
+set_output_delay -min 50 -clock clk_port $apb_outputs
 
 # ---- Strap and reset ---------------------------------------------------------
 # slice_id is tied off at the SoC level and is constant out of reset. It is
 # still timed, with the link budget, so that no path from it goes unchecked.
-set_input_delay -max 940 -clock clk [get_ports slice_id*]
-set_input_delay -min 50  -clock clk [get_ports slice_id*]
+set_input_delay -max 940 -clock clk_port [get_ports slice_id*]
+set_input_delay -min 50  -clock clk_port [get_ports slice_id*]
 
 # The SoC releases rst_n from the register of its reset synchronizer next to
 # the block. The block's reset tree is buffered only after placement, so 600 ps
 # leaves it about two thirds of the cycle. The minimum is the synchronizer's
 # clock-to-output delay.
-set_input_delay -max 600 -clock clk [get_ports rst_n]
-set_input_delay -min 50  -clock clk [get_ports rst_n]
+set_input_delay -max 600 -clock clk_port [get_ports rst_n]
+set_input_delay -min 50  -clock clk_port [get_ports rst_n]
 
 # ---- Drive and load ----------------------------------------------------------
 # Inputs are driven by a two-times buffer and outputs load 2 fF of pin and

@@ -43,11 +43,15 @@ SYNTH_RUN = $(GATESYN) tools/synth.tcl $(1) $(foreach d,$(2),-define $(d)) \
 # the working folder, $(2) the build name, $(3) the synthesized netlist. The
 # netlist and constraints are placed as the flow's synthesis results, and -o
 # keeps make from rebuilding them with the flow's own synthesis.
+# tools/pnr_align.tcl runs as the hook before every step that times.
 PNR_RESULTS = $(abspath $(1))/results/asap7/hk_top/$(2)
-PNR_RUN = PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+PNR_ALIGN   = $(abspath tools/pnr_align.tcl)
+PNR_HOOKS   = $(foreach step,FLOORPLAN GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS \
+                GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT,PRE_$(step)_TCL=$(PNR_ALIGN))
+PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
           WORK_HOME=$(abspath $(1)) FLOW_VARIANT=$(2) \
           HK_NETLIST=$(abspath $(3)) HK_SYN_DIR=$(abspath syn) \
-          OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) \
+          OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) $(PNR_HOOKS) \
           -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 # ---- Equivalence -----------------------------------------------------------------

@@ -67,8 +67,11 @@ not (FM32). Lint, elaboration and synthesis run on both variants, and
 `make test` runs the top-level tests on both, as the testbenches `top` (32
 agents) and `top64` (64 agents). `make model` runs the protocol models
 (outside continuous integration) and `make synth` synthesizes both variants of
-the full design. The tools behind each step are listed in
-[tools/README.rst](tools/README.rst).
+the full design. Outside continuous integration, `make pnr` places and routes
+each variant whole (not unit by unit) with the stock OpenROAD-flow-scripts
+from `syn/config.mk` and `syn/hk_top.sdc`, `make eqcheck` proves each routed
+netlist equal to its RTL, and `make gl` simulates the synthesized netlists. The
+tools behind each step are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -84,8 +87,21 @@ known-issues list and what was not run are in
 | AXI read data busy, streaming cold misses | 90% | 100% | 100% | `make test` (stream) |
 | Clock at the slow corner, layout estimate | 425 MHz | met, 40 ps to spare | met, 18 ps to spare | `make synth` |
 
-The layout (`make pnr`) has not been run, so the clock is not yet shown after
-placement and routing.
+The layout (`make pnr`) takes each build whole, not unit by unit. Three runs
+were started on the full FM32 build (about 285,000 cells and 37 macros) and
+none has reached routing, and LP64 was not laid out, so no routed figure is
+shown. The table below gives the best figures reached, after the clock tree
+of run 2, whose netlist carried one I/O change that is not in this release,
+and the make target that measured them. The runs and their causes are in
+[doc/results.rst](doc/results.rst), section 3.
+
+| Figure | Target | FM32 | LP64 | Make target |
+| --- | --- | --- | --- | --- |
+| Worst setup slack after the clock tree, worst corner | 0 ps or more | -5.7 ps (missed) | not run | `make pnr` |
+| Worst hold slack after the clock tree, worst corner | 0 ps or more | -674 ps (missed) | not run | `make pnr` |
+| Routed nets, router DRC, area, utilization | all routed, none | not reached | not run | `make pnr` |
+| Synthesized netlist leaves reset with control outputs known | yes | yes | LP64_README | `make gl` |
+| Synthesized netlist runs the smoke test beside the RTL | yes | yes | LP64_README | `make gl` |
 
 ## Repository
 

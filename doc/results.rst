@@ -116,9 +116,10 @@ arrival of ``clk`` at this block's registers, so a port path is timed as a
 path between registers of two blocks fed by one balanced tree. Every port has
 its own maximum and minimum delay, each with its reason in the SDC.
 
-The table below lists the layout runs made for this release. Both were of the
-FM32 build at full size, about 285,000 cells and 37 macros. The LP64 build was
-synthesized but not laid out, because the second FM32 run took the time.
+The table below lists the layout runs made for this release. All three were of
+the FM32 build at full size, about 285,000 cells and 37 macros, on four
+threads (run 3 on two), and each was stopped by hand. The LP64 build was
+synthesized but not laid out, because the FM32 runs took the time.
 
 .. table:: Layout runs
 
@@ -141,9 +142,10 @@ synthesized but not laid out, because the second FM32 run took the time.
                                                     seven endpoints (worst mem_wuser), hold
                                                     -674 ps on 65,424 endpoints (worst
                                                     u_mem.u_rd.r_data_q[210] from mem_rdata)
-   3    FM32 of this release, ports timed against   RUN3_OUTCOME
-        ``clk_port`` aligned by a hook before
-        each step
+   3    FM32 of this release, ports timed against   Stopped after the floorplan, in which the
+        ``clk_port`` aligned by a hook before       hook ran, to leave memory to the
+        each step                                   equivalence check below. Whether the
+                                                    alignment closes hold is not known
    ===  ==========================================  ==========================================
 
 In run 1 the worst endpoint after placement was io_awready (-246 ps before

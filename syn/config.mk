@@ -30,8 +30,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # ---- Floorplan ---------------------------------------------------------------
-# The 37 macros take about 70 percent of the synthesized area, so the core is
-# sized for the standard cells to sit at about half density between them.
+# The 37 macros take about 70 percent of the synthesized area. A core of 2.5
+# times that area leaves room for repair buffers and for the channels between
+# the macros, where the standard cells are placed at up to 60 percent.
 export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2

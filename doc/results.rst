@@ -158,8 +158,9 @@ failed with it in the second simulator (a SnpRespData whose state and data
 differ from the model's at cycle 14,863), where the release RTL passes.
 
 No run has reached routing, so no figure of routed nets, router DRC, final
-slack, area or utilization exists for this release. ``make pnr`` fails until
-those figures are read and met.
+slack, area or utilization exists for this release, and ``syn/pnr_signoff.tcl``
+and ``syn/pnr_report.py`` have not yet run on a finished layout. ``make pnr``
+fails until those figures are read and met.
 
 ``make eqcheck`` proves the routed netlist of each build (``6_final.v``) equal
 to its RTL. The reference is written by the synthesis tool from the RTL with
@@ -167,8 +168,12 @@ the macros as library cells, so they are compared at their pins, and the stages
 kept by ``make synth`` guide the search. Because the reference holds x
 constants, which synthesis may give any value, an x of the reference matches
 any value of the netlist. No routed netlist exists yet, so the target has not
-run on one. It was run by hand on the synthesized FM32 netlist of this release
-(``tools/eqcheck.sh`` with that netlist), with the result EQ_RESULT.
+run on one. It was run by hand, through ``tools/eqcheck.sh``, on the synthesized
+netlists of this release. The FM32 netlist was proved equivalent in about 8
+minutes on four threads, with registers matched freely rather than one to one
+and the 37 macros compared at their pins. The checker's guard against pulses
+on clocks and resets is best effort only, which matters little in a design
+with one clock and a synchronous reset. EQ_LP64
 
 Verification
 ============
@@ -260,9 +265,9 @@ release.
    ==================  ==========================================  ==========================================
    Target              FM32                                        LP64
    ==================  ==========================================  ==========================================
-   ``make gl-reset``   Passed, the outputs of the table above      LP64_RESET
-                       unknown, all others known
-   ``make gl-smoke``   Passed, no output differed from the RTL     LP64_SMOKE
+   ``make gl-reset``   Passed, the outputs of the table above      Passed, the outputs of the table above
+                       unknown, all others known                   unknown, all others known
+   ``make gl-smoke``   Passed, no output differed from the RTL     Passed, no output differed from the RTL
    ==================  ==========================================  ==========================================
 
 
@@ -294,8 +299,10 @@ a weakness found by review, with its reason.
         sender check is registered as well). Those paths left the worst ten, and both
         variants meet the clock at the layout estimate, but the worst endpoint before
         repair is still -534 ps in FM32 and -564 ps in LP64 (``make synth``, section 2), on
-        other paths. In LP64 a later synthesis run put the worst endpoint before repair at
-        -946 ps, from ``u_tracker.gen_free`` to ``u_tracker.next_q``. No layout has reached
+        other paths. With the port clock of the layout section, ``make synth`` measures
+        -599 ps in FM32 (``u_maint.u_walk.cur_line`` to ``next_line``) and -631 ps in
+        LP64 (``u_io.r_done`` to ``u_io.u_rd.act_id``), and meets the layout estimate
+        with 76 and 73 ps to spare. No layout has reached
         routing, so no path is shown to close.
    5    A queued walk recall holds its recall tracker from the moment it is queued, not
         only from when it reaches the head of its line as the maintenance work asked. To

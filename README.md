@@ -100,6 +100,8 @@ and the make target that measured them. The runs and their causes are in
 | Worst setup slack after the clock tree, worst corner | 0 ps or more | -5.7 ps (missed) | not run | `make pnr` |
 | Worst hold slack after the clock tree, worst corner | 0 ps or more | -674 ps (missed) | not run | `make pnr` |
 | Routed nets, router DRC, area, utilization | all routed, none | not reached | not run | `make pnr` |
+| Routed netlist equal to its RTL | proved | not reached | not run | `make eqcheck` |
+| Synthesized netlist equal to its RTL (by hand) | proved | proved | proved | `tools/eqcheck.sh` |
 | Synthesized netlist leaves reset with control outputs known | yes | yes | yes | `make gl` |
 | Synthesized netlist runs the smoke test beside the RTL | yes | yes | yes | `make gl` |
 

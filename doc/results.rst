@@ -64,27 +64,28 @@ constraints of ``syn/hk_top.sdc``. The table below gives the figures of both.
    ==================================================  ======================  ======================
    Figure                                              FM32                    LP64
    ==================================================  ======================  ======================
-   Cells                                               288,876                 291,354
+   Cells                                               285,787                 295,231
    Registers                                           71,466                  73,246
-   Area (square micrometres)                           134,635                 135,308
+   Area (square micrometres)                           134,461                 135,547
    Area of the macros (square micrometres)             95,647                  95,647
-   Clock at the layout estimate                        Met, 40 ps to spare     Met, 18 ps to spare
-   Worst endpoint before repair (ideal clock,          -534 ps                 -564 ps
+   Clock at the layout estimate                        Met, 76 ps to spare     Met, 73 ps to spare
+   Worst endpoint before repair (ideal clock,          -599 ps                 -631 ps
    wires by fan-out)
    ==================================================  ======================  ======================
 
 Both variants use the same macros: 32 fakeram7_256x256 for the filter, four
 fakeram7_64x256 for the data buffer and one for the atomic operands. An LP64
 filter row holds three 72-bit ways in 216 of its 256 bits. Synthesis trades
-any spare time for area, so the slack at the layout estimate is near zero
-whenever the clock is met.
+spare time for area, so the slack at the layout estimate stays small whenever
+the clock is met.
 
-The worst endpoints before repair sit behind nets of 60 to 70 loads that
-synthesis leaves unbuffered until repair, so they measure how much repair has
-to do rather than a path that the layout estimate misses. In FM32 it was
--1,265 ps on the same path in a run made before two small changes in other
-units. The
-table below gives the worst path of each variant. None has been through
+The worst endpoints before repair are timed with ideal clocks, wires by
+fan-out and high fan-out nets not yet buffered, so they measure how much repair
+has to do rather than a path that the layout estimate misses. Earlier runs, before
+the port clock of section 3, measured -534 ps in FM32 (hk_retry's grant
+reservation count to the tracker wait-list links) and -564 ps in LP64 (the I/O
+AWLEN input through the burst check). The table below gives the worst path of
+each variant in this release. None has been through
 placement, so the layout (section 3) decides whether they close.
 
 .. table:: Worst paths before repair
@@ -92,10 +93,10 @@ placement, so the layout (section 3) decides whether they close.
    =======  ==============================================================  ==========
    Variant  Path                                                            Slack (ps)
    =======  ==============================================================  ==========
-   FM32     Grant reservation count (hk_retry) to the tracker wait-list     -534
-            links
-   LP64     I/O AWLEN input through the burst check to the I/O slot     -564
-            release flags
+   FM32     Walk line register (hk_maint_walk, cur_line) to the next-line   -599
+            register (next_line)
+   LP64     I/O read slot done flags (hk_io, r_done) to the R queue ID      -631
+            register (hk_io_rd, act_id)
    =======  ==============================================================  ==========
 
 Layout
@@ -116,7 +117,7 @@ arrival of ``clk`` at this block's registers, so a port path is timed as a
 path between registers of two blocks fed by one balanced tree. Every port has
 its own maximum and minimum delay, each with its reason in the SDC.
 
-The table below lists the layout runs made for this release. All three were of
+The table below lists the layout runs made for this release. All four were of
 the FM32 build at full size, about 285,000 cells and 37 macros, on four
 threads (run 3 on two), and each was stopped by hand. The LP64 build was
 synthesized but not laid out, because the FM32 runs took the time.
@@ -144,8 +145,18 @@ synthesized but not laid out, because the FM32 runs took the time.
                                                     u_mem.u_rd.r_data_q[210] from mem_rdata)
    3    FM32 of this release, ports timed against   Stopped after the floorplan, in which the
         ``clk_port`` aligned by a hook before       hook ran, to leave memory to the
-        each step                                   equivalence check below. Whether the
-                                                    alignment closes hold is not known
+        each step                                   equivalence check below
+   4    As run 3                                    Stopped in clock tree synthesis. The tree
+                                                    reached the registers 562 to 696 ps after
+                                                    the port edge, and ``clk_port`` took an
+                                                    early latency of 332 ps and a late one of
+                                                    673 ps, one pair for both corners. Setup
+                                                    after the post-tree repair -257.7 ps on
+                                                    39 endpoints (worst apb_prdata[5]), hold
+                                                    -287 ps at the start of hold repair and
+                                                    -227 ps after 20 of its passes (worst
+                                                    u_ingress.u_dat_fifo.slot_q, then the
+                                                    io_rdata outputs)
    ===  ==========================================  ==========================================
 
 In run 1 the worst endpoint after placement was io_awready (-246 ps before
@@ -156,6 +167,13 @@ netlist in which the two readies take turns cycle by cycle and look at no
 valid. That change is not in this release, because ``top/io_random`` seed 2
 failed with it in the second simulator (a SnpRespData whose state and data
 differ from the model's at cycle 14,863), where the release RTL passes.
+
+Aligning the port clock halved the hold failure but did not remove it, and it
+cost setup at the ports, because one early and one late latency serve both
+corners, so each port check pairs the tree of one corner with the latency
+taken from the other. Either the port clock needs a latency per corner, or
+every port needs a register at the block edge with port delays that include
+the neighbour's tree.
 
 No run has reached routing, so no figure of routed nets, router DRC, final
 slack, area or utilization exists for this release, and ``syn/pnr_signoff.tcl``
@@ -299,12 +317,8 @@ a weakness found by review, with its reason.
         line is searched in P4 with the P5 decisions formed from registers (the response
         sender check is registered as well). Those paths left the worst ten, and both
         variants meet the clock at the layout estimate, but the worst endpoint before
-        repair is still -534 ps in FM32 and -564 ps in LP64 (``make synth``, section 2), on
-        other paths. With the port clock of the layout section, ``make synth`` measures
-        -599 ps in FM32 (``u_maint.u_walk.cur_line`` to ``next_line``) and -631 ps in
-        LP64 (``u_io.r_done`` to ``u_io.u_rd.act_id``), and meets the layout estimate
-        with 76 and 73 ps to spare. No layout has reached
-        routing, so no path is shown to close.
+        repair is -599 ps in FM32 and -631 ps in LP64 (``make synth``, section 2), on
+        other paths. No layout has reached routing, so no path is shown to close.
    5    A queued walk recall holds its recall tracker from the moment it is queued, not
         only from when it reaches the head of its line as the maintenance work asked. To
         keep a walk over held lines from taking every recall tracker while it waits, a
@@ -315,10 +329,10 @@ a weakness found by review, with its reason.
         agent in a snooped group, or a second answer from a snooped agent, is taken and can
         end the wait early. Only an agent that breaks the protocol sends one.
    7    The formal proofs and the coverage measurement are not done in this release. The
-        layout (``make pnr``) was run three times on FM32 at full size and did not reach
+        layout (``make pnr``) was run four times on FM32 at full size and did not reach
         routing (section 3), LP64 was not laid out, and ``make eqcheck`` has not run on
-        a routed netlist. The best figures are those of run 2 after the clock tree:
-        setup -5.7 ps and hold -674 ps at the worst corner.
+        a routed netlist. The best figures after the clock tree are setup -5.7 ps (run 2,
+        on a netlist with one I/O change not in this release) and hold -227 ps (run 4).
    8    Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
@@ -352,8 +366,9 @@ a weakness found by review, with its reason.
    16   With the ports timed against the ideal clock, hold fails by up to 674 ps on about
         65,000 endpoints behind the input ports after the clock tree (``make pnr``, runs 1
         and 2), and repair cannot pad them. The tree reaches the registers 490 to 750 ps
-        after the port edge. The ports are now timed against ``clk_port``, aligned with the
-        tree, but the run with that alignment had not finished.
+        after the port edge. With the ports timed against ``clk_port``, aligned with the
+        tree (run 4), hold still fails by 227 ps after 20 repair passes and setup by
+        257.7 ps at the ports, because one latency pair serves both corners (section 3).
    17   Two input-to-output paths are combinational: ARVALID to AWREADY and AWVALID to
         ARREADY of the I/O port when one slot is left, and rst_n to AWREADY, ARREADY and
         RVALID. A change that made the readies alternate without looking at the valids

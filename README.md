@@ -85,20 +85,20 @@ known-issues list and what was not run are in
 | Header accepted to first snoop at the port | 7 cycles | 7 | 7 | `make test` (latency) |
 | Completions waited behind after the first Retry | 32 | 30 | 62 (missed) | `make test` (fairness) |
 | AXI read data busy, streaming cold misses | 90% | 100% | 100% | `make test` (stream) |
-| Clock at the slow corner, layout estimate | 425 MHz | met, 40 ps to spare | met, 18 ps to spare | `make synth` |
+| Clock at the slow corner, layout estimate | 425 MHz | met, 76 ps to spare | met, 73 ps to spare | `make synth` |
 
-The layout (`make pnr`) takes each build whole, not unit by unit. Three runs
+The layout (`make pnr`) takes each build whole, not unit by unit. Four runs
 were started on the full FM32 build (about 285,000 cells and 37 macros) and
 none has reached routing, and LP64 was not laid out, so no routed figure is
-shown. The table below gives the best figures reached, after the clock tree
-of run 2, whose netlist carried one I/O change that is not in this release,
-and the make target that measured them. The runs and their causes are in
+shown. The table below gives the worst slack after the clock tree of runs 2
+and 4, with the make target that measured them. Run 2 carried one I/O change
+that is not in this release. The runs and their causes are in
 [doc/results.rst](doc/results.rst), section 3.
 
 | Figure | Target | FM32 | LP64 | Make target |
 | --- | --- | --- | --- | --- |
-| Worst setup slack after the clock tree, worst corner | 0 ps or more | -5.7 ps (missed) | not run | `make pnr` |
-| Worst hold slack after the clock tree, worst corner | 0 ps or more | -674 ps (missed) | not run | `make pnr` |
+| Worst setup slack after the clock tree, worst corner | 0 ps or more | -5.7 ps in run 2, -257.7 ps in run 4 (missed) | not run | `make pnr` |
+| Worst hold slack after the clock tree, worst corner | 0 ps or more | -674 ps in run 2, -227 ps in run 4 (missed) | not run | `make pnr` |
 | Routed nets, router DRC, area, utilization | all routed, none | not reached | not run | `make pnr` |
 | Routed netlist equal to its RTL | proved | not reached | not run | `make eqcheck` |
 | Synthesized netlist equal to its RTL (by hand) | proved | proved | proved | `tools/eqcheck.sh` |

@@ -33,7 +33,7 @@ below gives the figures of both builds with the test that measured each one.
 
 The warm and overload figures are not targets of the requirements, which set
 the cold-miss condition, but they are printed beside it. Their causes, and the
-reason for the LP64 fairness figure, are given in section 4.
+reason for the LP64 fairness figure, are given in section 5.
 
 The I/O port has no performance target. ``make io_throughput`` runs
 ``top/io_throughput``, which streams 600 full-line reads and then 600
@@ -213,7 +213,7 @@ gives what each one covers and its result on this release.
                      and of hk_dir_pipe, and the top-level testbench against the C reference model on
                      both builds, on fixed seeds under Verilator, with a subset also under the second
                      simulator. In a clean clone, 167 runs passed and the two listed in section
-                     4 failed
+                     5 failed
    ``make mutants``  36 one-line deliberate faults applied to copies of the RTL
                      (``dv/mutants/mutants.tsv``), three of them drawn for the I/O unit
                      and three for the maintenance unit. In a clean clone, 31 were killed,

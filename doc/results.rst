@@ -154,9 +154,9 @@ synthesized but not laid out, because the FM32 runs took the time.
                                                     after the post-tree repair -257.7 ps on
                                                     39 endpoints (worst apb_prdata[5]), hold
                                                     -287 ps at the start of hold repair and
-                                                    -227 ps after 20 of its passes (worst
+                                                    -221 ps after 24 of its passes (worst
                                                     u_ingress.u_dat_fifo.slot_q, then the
-                                                    io_rdata outputs)
+                                                    io_rdata and APB outputs)
    ===  ==========================================  ==========================================
 
 In run 1 the worst endpoint after placement was io_awready (-246 ps before
@@ -332,7 +332,7 @@ a weakness found by review, with its reason.
         layout (``make pnr``) was run four times on FM32 at full size and did not reach
         routing (section 3), LP64 was not laid out, and ``make eqcheck`` has not run on
         a routed netlist. The best figures after the clock tree are setup -5.7 ps (run 2,
-        on a netlist with one I/O change not in this release) and hold -227 ps (run 4).
+        on a netlist with one I/O change not in this release) and hold -221 ps (run 4).
    8    Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
         Each is equivalent at the block's ports by reasoning, as its row says, but no
         equivalence check has proved it and no test sees it. Two more are waived.
@@ -367,7 +367,7 @@ a weakness found by review, with its reason.
         65,000 endpoints behind the input ports after the clock tree (``make pnr``, runs 1
         and 2), and repair cannot pad them. The tree reaches the registers 490 to 750 ps
         after the port edge. With the ports timed against ``clk_port``, aligned with the
-        tree (run 4), hold still fails by 227 ps after 20 repair passes and setup by
+        tree (run 4), hold still fails by 221 ps after 24 repair passes and setup by
         257.7 ps at the ports, because one latency pair serves both corners (section 3).
    17   Two input-to-output paths are combinational: ARVALID to AWREADY and AWVALID to
         ARREADY of the I/O port when one slot is left, and rst_n to AWREADY, ARREADY and

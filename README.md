@@ -98,7 +98,7 @@ that is not in this release. The runs and their causes are in
 | Figure | Target | FM32 | LP64 | Make target |
 | --- | --- | --- | --- | --- |
 | Worst setup slack after the clock tree, worst corner | 0 ps or more | -5.7 ps in run 2, -257.7 ps in run 4 (missed) | not run | `make pnr` |
-| Worst hold slack after the clock tree, worst corner | 0 ps or more | -674 ps in run 2, -227 ps in run 4 (missed) | not run | `make pnr` |
+| Worst hold slack after the clock tree, worst corner | 0 ps or more | -674 ps in run 2, -221 ps in run 4 (missed) | not run | `make pnr` |
 | Routed nets, router DRC, area, utilization | all routed, none | not reached | not run | `make pnr` |
 | Routed netlist equal to its RTL | proved | not reached | not run | `make eqcheck` |
 | Synthesized netlist equal to its RTL (by hand) | proved | proved | proved | `tools/eqcheck.sh` |

@@ -177,8 +177,10 @@ the neighbour's tree.
 
 No run has reached routing, so no figure of routed nets, router DRC, final
 slack, area or utilization exists for this release, and ``syn/pnr_signoff.tcl``
-and ``syn/pnr_report.py`` have not yet run on a finished layout. ``make pnr``
-fails until those figures are read and met.
+and ``syn/pnr_report.py`` have not yet run on a finished layout. They were
+tried by hand on the placed design of run 4, where they read every net as
+unrouted and a slack for each check and corner. ``make pnr`` fails until the
+figures of a routed design are read and met.
 
 ``make eqcheck`` proves the routed netlist of each build (``6_final.v``) equal
 to its RTL. The reference is written by the synthesis tool from the RTL with
@@ -370,8 +372,8 @@ a weakness found by review, with its reason.
         tree (run 4), hold still fails by 221 ps after 24 repair passes and setup by
         257.7 ps at the ports, because one latency pair serves both corners (section 3).
    17   Two input-to-output paths are combinational: ARVALID to AWREADY and AWVALID to
-        ARREADY of the I/O port when one slot is left, and rst_n to AWREADY, ARREADY and
-        RVALID. A change that made the readies alternate without looking at the valids
+        ARREADY of the I/O port when one slot is left, and rst_n to AWREADY, ARREADY,
+        RVALID and, at placement, APB PRDATA. A change that made the readies alternate without looking at the valids
         failed ``top/io_random`` seed 2 in the second simulator and is not in this release.
    18   ``io_rlast`` is unknown after reset until the first R beat is queued, because it is
         stored with its beat (``make gl-reset``). It is taken as R payload, qualified by

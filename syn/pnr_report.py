@@ -52,23 +52,26 @@ def parse_signoff(path):
             raise ReportError(f"{path} has no line {name}")
         figures[name] = int(match.group(1))
 
-    # Each section runs from its title to the next title.
+    # Each section runs from its title to the next title, and holds the worst
+    # path of each path group; the worst of them counts.
     sections = re.split(r"^path (setup|hold) (\w+)$", text, flags=re.MULTILINE)
     paths = {}
     for index in range(1, len(sections) - 2, 3):
         check, corner, body = sections[index], sections[index + 1], sections[index + 2]
-        slack = re.findall(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)", body, re.MULTILINE)
-        if len(slack) != 1:
-            raise ReportError(f"{path}: no single slack line under path {check} {corner}")
-        start = re.search(r"^Startpoint: (\S+)", body, re.MULTILINE)
-        end = re.search(r"^Endpoint: (\S+)", body, re.MULTILINE)
-        if not start or not end:
-            raise ReportError(f"{path}: no start or end point under path {check} {corner}")
-        paths[(check, corner)] = {
-            "slack": float(slack[0][0]),
-            "start": start.group(1),
-            "end": end.group(1),
-        }
+        worst = None
+        for block in re.split(r"^(?=Startpoint: )", body, flags=re.MULTILINE)[1:]:
+            slack = re.findall(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)", block,
+                               re.MULTILINE)
+            start = re.search(r"^Startpoint: (\S+)", block, re.MULTILINE)
+            end = re.search(r"^Endpoint: (\S+)", block, re.MULTILINE)
+            if len(slack) != 1 or not start or not end:
+                raise ReportError(f"{path}: unparsed path under path {check} {corner}")
+            value = float(slack[0][0])
+            if worst is None or value < worst["slack"]:
+                worst = {"slack": value, "start": start.group(1), "end": end.group(1)}
+        if worst is None:
+            raise ReportError(f"{path}: no path under path {check} {corner}")
+        paths[(check, corner)] = worst
     for corner in CORNERS:
         for check in CHECKS:
             if (check, corner) not in paths:

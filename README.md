@@ -69,7 +69,11 @@ agents) and `top64` (64 agents). `make test` also records the line, branch
 and cover-point coverage of every Verilator run, which `make coverage` merges
 and checks against 90% of lines and branches on each build. `make model` runs
 the protocol models (outside continuous integration) and `make synth`
-synthesizes both variants of the full design. `make formal` runs the SymbiYosys proofs
+synthesizes both variants of the full design. Outside continuous integration,
+`make pnr` places and routes each variant whole (not unit by unit) with the
+stock OpenROAD-flow-scripts from `syn/config.mk` and `syn/hk_top.sdc`, `make
+eqcheck` proves each routed netlist equal to its RTL, and `make gl` simulates
+the synthesized netlists. `make formal` runs the SymbiYosys proofs
 of tracker allocation, grant order and bound, wait-list order and exclusive
 ownership, the tracker proofs on a reduced-size build selected by
 `HK_FORMAL_SMALL`. The tools behind each step are listed in
@@ -88,10 +92,25 @@ known-issues list and what was not run are in
 | Completions waited behind after the first Retry | 32 | 30 | 62 (missed) | `make test` (fairness) |
 | AXI read data busy, streaming cold misses | 90% | 100% | 100% | `make test` (stream) |
 | Line and branch coverage of the design | 90% | 99.7%, 98.7% | 99.2%, 97.5% | `make coverage` |
-| Clock at the slow corner, layout estimate | 425 MHz | met, 40 ps to spare | met, 18 ps to spare | `make synth` |
+| Clock at the slow corner, layout estimate | 425 MHz | met, 76 ps to spare | met, 73 ps to spare | `make synth` |
 
-The layout (`make pnr`) has not been run, so the clock is not yet shown after
-placement and routing.
+The layout (`make pnr`) takes each build whole, not unit by unit. Four runs
+were started on the full FM32 build (about 285,000 cells and 37 macros) and
+none has reached routing, and LP64 was not laid out, so no routed figure is
+shown. The table below gives the worst slack after the clock tree of runs 2
+and 4, with the make target that measured them. Run 2 carried one I/O change
+that is not in this release. The runs and their causes are in
+[doc/results.rst](doc/results.rst), section 3.
+
+| Figure | Target | FM32 | LP64 | Make target |
+| --- | --- | --- | --- | --- |
+| Worst setup slack after the clock tree, worst corner | 0 ps or more | -5.7 ps in run 2, -257.7 ps in run 4 (missed) | not run | `make pnr` |
+| Worst hold slack after the clock tree, worst corner | 0 ps or more | -674 ps in run 2, -221 ps in run 4 (missed) | not run | `make pnr` |
+| Routed nets, router DRC, area, utilization | all routed, none | not reached | not run | `make pnr` |
+| Routed netlist equal to its RTL | proved | not reached | not run | `make eqcheck` |
+| Synthesized netlist equal to its RTL (by hand) | proved | proved | proved | `tools/eqcheck.sh` |
+| Synthesized netlist leaves reset with control outputs known | yes | yes | yes | `make gl` |
+| Synthesized netlist runs the smoke test beside the RTL | yes | yes | yes | `make gl` |
 
 ## Repository
 

@@ -349,7 +349,8 @@ Home actions
 Requests
 --------
 
-Requests to one line are served one at a time in arrival order. The table below
+Requests to one line are served one at a time, in the order given in section
+9.1 (Requests to one line). The table below
 gives the home's action and the committed entry for each request and entry
 state. R is the requester. "From memory" means the data of the read issued
 with the lookup (section 11), and CompData waits for it.
@@ -469,11 +470,27 @@ one resource. Everything not listed here is unordered.
 Requests to one line
 --------------------
 
-A request whose line is busy joins the tail of the line's wait list and looks up
-only when it reaches the head, so two requests to one line are committed in the
-order the home accepted them. Requests to different lines are unordered. A line
-is busy from its first request's acceptance until its last transaction is
-released, and a victim line is busy while its recall is in progress.
+The order point of an operation on a line is the cycle in which the trackers
+take it, by allocating it a tracker or by linking it into the line's wait list.
+Agent requests and I/O operations are ordered alike. An operation whose line is
+busy joins the tail of the line's wait list and looks up only when it reaches
+the head, so the operations on one line are committed in the order the trackers
+took them. Requests to different lines are unordered.
+
+An operation that the trackers have not taken yet is not ordered against the
+others on its line. Agent requests leave the inbound request buffer in the
+order the home accepted them, so two agent requests to one line are committed
+in that order, unless the first is retried. A retried request holds no place
+in the order, and the request resent with a credit is ordered when the
+trackers take it. An I/O operation is taken when it gets the request port
+(section 15.6), and it may get the port while agent requests accepted before it
+still wait in the inbound request buffer. The order of an agent request and an
+I/O operation on one line is therefore free until the trackers have taken the
+first of them, and either may be committed first.
+
+A line is busy from the cycle the trackers take its first operation until its
+last transaction is released, and a victim line is busy while its recall is in
+progress.
 
 Crossing requests and snoops
 ----------------------------
@@ -518,7 +535,7 @@ Victims and full sets
 ---------------------
 
 A way whose line is held by any tracker is never chosen as a victim, including
-a line whose request was accepted but has not looked up yet. When the choice
+a line whose operation a tracker has taken but that has not looked up yet. When the choice
 would hit such a line, the operation is repeated. When every usable way of a
 set is held, the miss claims one held way (an S entry before an E entry), a
 recall is queued on that way's line directly behind its active transaction,
@@ -534,9 +551,8 @@ I/O traffic
 -----------
 
 I/O operations (section 15) join the same per-line wait lists as agent
-requests, so the two kinds are committed on one line in the order the
-trackers took them. Section 15.5 gives the orders that hold between I/O
-operations.
+requests and are ordered with them as section 9.1 (Requests to one line) gives.
+Section 15.5 gives the orders that hold between I/O operations.
 
 Flow control and fairness
 =========================
@@ -544,7 +560,8 @@ Flow control and fairness
 A request is allocated a tracker, linked into its line's wait list, retried or
 answered with an error in the cycle after it is accepted, or one cycle later
 when a victim recall is allocated in that cycle or the queue of Retry and
-CreditGrant messages is nearly full. Of the 64 trackers,
+CreditGrant messages is nearly full. It also waits for every cycle in which an
+I/O operation takes the request port (section 15.6). Of the 64 trackers,
 56 are general and 8 are reserved for victim recalls. A recall uses a reserved
 tracker, or a free general tracker when all 8 are busy and no credit grant is
 owed.
@@ -793,8 +810,8 @@ Every I/O operation covers one line. A read takes a copy of the current data
 and changes no directory entry. A write invalidates every cached copy and
 writes the whole line to memory. I/O operations use the general trackers and
 the per-line wait lists of agent requests, so they are ordered with agent
-requests on each line. Up to 16 operations, reads and writes together, are
-outstanding at once.
+requests on each line (section 9.1). Up to 16 operations, reads and writes
+together, are outstanding at once.
 
 Accepted bursts
 ---------------
@@ -898,10 +915,10 @@ Ordering
 
 Each I/O operation has one commit point on its line, which falls after its
 acceptance (for a write, after its last W beat) and before its response (the
-first R beat, or BVALID). Agent requests and I/O operations on one line are
-committed one at a time, in the order the trackers took them, and a read
-returns the data of the last write committed on the line before it. The orders
-below hold between I/O operations.
+first R beat, or BVALID). I/O operations and agent requests on one line are
+committed one at a time, in the order given in section 9.1 (Requests to one
+line), and a read returns the data of the last write committed on the line
+before it. The orders below hold between I/O operations.
 
 * R beats of reads with one ID leave in the order the reads were accepted on
   AR, each burst complete before the next with that ID starts. Bursts with

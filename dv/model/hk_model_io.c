@@ -351,34 +351,17 @@ static int order_ready(const io_op *o) {
   return 1;
 }
 
-// Agent requests accepted well before the operation's address handshake are
-// ahead of it in the line's wait list, so they looked up first or were
-// retried.
-#define IO_AHEAD_CYCLES 3
-
+// An agent request and an I/O operation are ordered on their line only when
+// the trackers take them, which the ports do not show. Until the commits
+// show an order, either may look up first, whatever their acceptance cycles,
+// so an I/O operation leaves the waiting agent requests as they are.
 static int line_ready(const io_op *o) {
   hkm_line *ln = &hkm.lines[o->line];
   if (ln->active >= 0) {
     hkm_why("line %llx idle for %s", (unsigned long long)ln->addr, io_name(o));
     return 0;
   }
-  for (int c = ln->qhead; c >= 0; c = hkm.tx[c].qnext) {
-    hkm_htxn *t = &hkm.tx[c];
-    if (hkm_tx_waiting(c) && t->credit && t->accept_cycle + IO_AHEAD_CYCLES <= o->accept) {
-      hkm_why("credited %s from agent %d looked up before %s", hkm_op_name(t->op), t->agent,
-              io_name(o));
-      return 0;
-    }
-  }
   return 1;
-}
-
-static void mark_ahead(const io_op *o) {
-  hkm_line *ln = &hkm.lines[o->line];
-  for (int c = ln->qhead; c >= 0; c = hkm.tx[c].qnext) {
-    hkm_htxn *t = &hkm.tx[c];
-    if (t->state == H_PENDING && t->accept_cycle + IO_AHEAD_CYCLES <= o->accept) t->state = H_MUSTRETRY;
-  }
 }
 
 // ---- Applying ----------------------------------------------------------------------------
@@ -427,7 +410,6 @@ static int lookup(int i, const hkm_dec *d, int tid, const hkm_entry *pre) {
   int ti;
   hkm_htxn *t;
 
-  mark_ahead(o);
   if (op_fenced(o, pre)) {
     o->resp = RESP_SLVERR;
     o->state = IOS_APPLIED;
@@ -541,9 +523,8 @@ static int take_over(int i, int tid) {
   t->snp_todo = 0;
   t->ack_wait = 0;
   t->dirty = 0;
-  t->state = t->accept_cycle + IO_AHEAD_CYCLES <= o->accept ? H_MUSTRETRY : H_PENDING;
+  t->state = H_PENDING;
   ln->active = ti;
-  mark_ahead(o);
   o->state = IOS_ACTIVE;
   o->ti = ti;
   io_stat[IO_STAT_MOVED_LOOKUPS]++;
@@ -598,7 +579,7 @@ int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {
         pre = t->pre;
         if (t->tid >= 0 && hkm.tid_map[t->tid] == ln->active) hkm.tid_map[t->tid] = -1;
         t->tid = -1;
-        t->state = t->accept_cycle + IO_AHEAD_CYCLES <= o->accept ? H_MUSTRETRY : H_PENDING;
+        t->state = H_PENDING;
         ln->active = -1;
         io_stat[IO_STAT_MOVED_LOOKUPS]++;
         hkm_trace("home moves the lookup on line %llx from agent %d txn %d to I/O %s",
@@ -653,10 +634,7 @@ static int quiet_ok(const io_op *o, hkm_entry *pre) {
   return !d.snp_to && !d.changed;
 }
 
-static void quiet_bind(int i, const hkm_entry *pre) {
-  hkm_dec d;
-  decide(&ops[i], pre, &d);
-  mark_ahead(&ops[i]);
+static void quiet_bind(int i) {
   apply_write(&ops[i], 0, NULL, 0);
   io_stat[IO_STAT_QUIET_BINDS]++;
 }
@@ -694,7 +672,7 @@ int hkm_io_mem_write_bind(int line, const hkm_event *e) {
     v = ln->cur;
     merge(o, &v);
     if ((o->full || ln->cur_known) && !hkm_val_eq(&v, &e->val)) continue;
-    quiet_bind(i, &pre);
+    quiet_bind(i);
     return 1;
   }
 
@@ -729,7 +707,7 @@ int hkm_io_explain(int line, int beat, const uint64_t *data) {
     v = ln->cur;
     merge(o, &v);
     if (!hkm_beat_eq(&v, beat, data)) continue;
-    quiet_bind(i, &pre);
+    quiet_bind(i);
     return 1;
   }
   return 0;
@@ -1051,7 +1029,7 @@ static int write_resp(hkm_event *e) {
       decide(o, &ln->dir, &d);
       lookup(i, &d, -1, &ln->dir);
     } else if (quiet_ok(o, &pre)) {
-      quiet_bind(i, &pre);
+      quiet_bind(i);
     } else if (order_ready(o) && take_over(i, -1) >= 0) {
       if (o->state == IOS_ACTIVE) return 0;
     } else {

@@ -2625,6 +2625,51 @@ static void sc_io_write_before_evict(void) {
   read_miss_v(1, RS, 3, 32, l, &vw);
 }
 
+// A ReadUnique accepted well before an I/O write to its line still waits in
+// the inbound request buffer when the write takes the request port, so the
+// write commits first and the ReadUnique then misses and reads its data.
+static void io_write_overtakes(unsigned long long l, const line_t *vw, const line_t *seen) {
+  line_t v0 = initial(l);
+  read_miss(0, RS, 1, 5, l);
+  share_clean(0, 1, 2, 6, l, &v0);
+  request(2, RU, 3, l);
+  tick();
+  tick();
+  tick();
+  io_aw(3, l << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(vw);
+  commit(l, I, 0, 0, 22);
+  tick();
+  snp_inv(0, 22, l);
+  snp_inv(1, 22, l);
+  snp_resp(1, 22, l);
+  snp_resp(0, 22, l);
+  mem_write(l, vw, 0);
+  io_b(3, 0);
+  tick();
+  commit(l, E, 0, 2, 23);
+  tick();
+  mem_read(l, vw, 0);
+  tick();
+  comp_data(2, 3, 23, l, E, seen);
+  comp_ack(2, 3, 23, l);
+}
+
+static void sc_io_write_overtakes_request(void) {
+  unsigned long long l = lineaddr(43, 27);
+  line_t vw = pattern(43);
+  io_write_overtakes(l, &vw, &vw);
+}
+
+// The same order, with the ReadUnique served the line as it was before the write
+static void bad_io_overtaken_stale(void) {
+  unsigned long long l = lineaddr(44, 27);
+  line_t vw = pattern(44);
+  line_t v0 = initial(l);
+  io_write_overtakes(l, &vw, &v0);
+}
+
 static void bad_io_stale_read(void) {
   unsigned long long l = lineaddr(38, 24);
   line_t v1 = pattern(38);
@@ -2782,10 +2827,12 @@ static const scenario_t scenarios[] = {
   {"io_quiet_write",                sc_io_quiet_write,                1, 32},
   {"io_fenced_and_crossing",        sc_io_fenced_and_crossing,        1, 32},
   {"io_write_before_evict",         sc_io_write_before_evict,         1, 32},
+  {"io_write_overtakes_request",    sc_io_write_overtakes_request,    1, 32},
   {"bad_io_stale_read",             bad_io_stale_read,                0, 32},
   {"bad_io_read_order",             bad_io_read_order,                0, 32},
   {"bad_io_b_before_acks",          bad_io_b_before_acks,             0, 32},
-  {"bad_io_same_id_order",          bad_io_same_id_order,             0, 32}
+  {"bad_io_same_id_order",          bad_io_same_id_order,             0, 32},
+  {"bad_io_overtaken_stale",        bad_io_overtaken_stale,           0, 32}
 };
 
 int main(int argc, char **argv) {

@@ -350,10 +350,10 @@ Requests
 --------
 
 Requests to one line are served one at a time, in the order given in section
-9.1 (Requests to one line). The table below
-gives the home's action and the committed entry for each request and entry
-state. R is the requester. "From memory" means the data of the read issued
-with the lookup (section 11), and CompData waits for it.
+9.1 (Requests to one line). The table below gives the home's action and the
+committed entry for each request and entry state. R is the requester. "From
+memory" means the data of the read issued with the lookup (section 11), and
+CompData waits for it.
 
 .. table:: Home action per request and entry
 
@@ -535,8 +535,8 @@ Victims and full sets
 ---------------------
 
 A way whose line is held by any tracker is never chosen as a victim, including
-a line whose operation a tracker has taken but that has not looked up yet. When the choice
-would hit such a line, the operation is repeated. When every usable way of a
+a line whose operation a tracker has taken but that has not looked up yet. When
+the choice would hit such a line, the operation is repeated. When every usable way of a
 set is held, the miss claims one held way (an S entry before an E entry), a
 recall is queued on that way's line directly behind its active transaction,
 and the miss waits. When the recall reaches the head, its pass moves the way's

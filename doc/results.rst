@@ -216,13 +216,4 @@ a weakness found by review, with its reason.
         tests run on the FM32 build only.
    13   hk_race, at about 870 lines of logic, is above the size at which a module is
         split, and is not split yet.
-   14   ``top/io_backpressure`` seed 1 fails (listed as known). An agent ReadUnique accepted
-        at the link waits in the inbound request buffer while an I/O write to its line
-        enters the trackers and commits first. The specification orders requests to one
-        line by their acceptance in one place and, for I/O operations, by the order the
-        trackers take them in another. The design follows the second and the reference
-        model the first, so the specification must settle which order holds.
-   15   ``top/io_same_id`` seed 1 fails (listed as known) through a fault of the test: its
-        closing ReadShared commands are sent whatever the agent holds, and in this seed
-        agent 4 still holds its line in S from the random traffic.
    ===  ====================================================================================

@@ -233,8 +233,23 @@ task automatic t_io_same_id();
   end
   io_idle();
   random_on = 1'b0;
-  foreach (lines[i]) run_cmd(i, OP_READ_SHARED, lines[i]);
+  wait_idle();
+  foreach (lines[i]) read_back(i, lines[i]);
   finish_test();
+endtask
+
+// The closing read of a line, by the first agent from a given one that does
+// not hold it, or a ReadUnique from a sharer when every agent holds it in S
+task automatic read_back(int first, longint line);
+  for (int k = 0; k < NUM_AGENTS; k++) begin
+    int agent;
+    agent = (first + k) % NUM_AGENTS;
+    if (agents[agent].state_of(line) == ST_I) begin
+      run_cmd(agent, OP_READ_SHARED, line);
+      return;
+    end
+  end
+  run_cmd(first, OP_READ_UNIQUE, line);
 endtask
 
 // An I/O read of an M line copies the owner's data and leaves it in M
@@ -422,6 +437,124 @@ task automatic t_io_fenced();
   finish_test();
 endtask
 
+// ---- Order of agent requests and I/O operations --------------------------------------
+// Handshake cycles of the latest AW and last W beat at the I/O slave
+int io_aw_seen;
+int io_wlast_seen;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (io_awvalid && io_awready) io_aw_seen = cycle;
+    if (io_wvalid && io_wready && io_wlast) io_wlast_seen = cycle;
+  end
+end
+
+// The latest acceptance of a request at or after a cycle, which is the
+// credited resend when the first one was retried
+function automatic int accepted_last(int agent, opcode_e op, longint line, int after);
+  int found;
+  found = -1;
+  foreach (accept_log[i])
+  if (accept_log[i].cycle >= after && accept_log[i].src == agent && accept_log[i].op == op &&
+        accept_log[i].line == line)
+    found = accept_log[i].cycle;
+  return found;
+endfunction
+
+// A ReadUnique and a full-line I/O write reach a shared line a few cycles
+// apart, in either order. A burst of requests from sixteen other agents
+// keeps the request port busy, so the write can take the port only when its
+// turn comes and may pass agent requests already accepted. Either may commit
+// first. The first commit on the line shows which did, and the model checks
+// the entries and data of both orders.
+localparam int RACE_BURST = 16;
+localparam int RACE_ROUNDS = 24;
+
+task automatic t_io_order_race();
+  hk_tb_rng rng;
+  int       agent_first;
+  int       io_first;
+  int       overtaken;
+  int       retried;
+  rng = new(seed, 4000);
+  net_delay_min = 0;
+  net_delay_max = 2;
+  agent_first   = 0;
+  io_first      = 0;
+  overtaken     = 0;
+  retried       = 0;
+  need("io_write_invalidations");
+  need("io_full_writes");
+  start();
+  for (int round = 0; round < RACE_ROUNDS; round++) begin
+    longint line;
+    int     requester;
+    int     request_at;
+    int     write_at;
+    int     mark;
+    int     s;
+    int     accepted;
+    int     retries_before;
+    int     first_commit;
+    string  order;
+    line      = mk_line(1400 + round, (round * 29 + 3) % NUM_SETS);
+    requester = RACE_BURST + round % 8;
+    run_cmd(NUM_AGENTS - 2, OP_READ_SHARED, line);
+    run_cmd(NUM_AGENTS - 1, OP_READ_SHARED, line);
+    settle(2);
+    accept_log.delete();
+    commit_log.delete();
+    log_on         = 1'b1;
+    mark           = cycle;
+    retries_before = agents[requester].retries;
+    request_at     = rng.range(0, 20);
+    write_at       = rng.range(0, 20);
+    s              = -1;
+
+    // The burst goes out first, the two racing operations at their cycles
+    for (int a = 0; a < RACE_BURST; a++)
+    send_cmd(a, OP_READ_SHARED, mk_line(1500 + round, (a * 127 + round * 7) % NUM_SETS));
+    for (int step = 0; step <= 20; step++) begin
+      if (step == request_at) send_cmd(requester, OP_READ_UNIQUE, line);
+      if (step == write_at) s = u_io.write_line(round % 4, line);
+      @(negedge clk);
+    end
+    io_expect(s, IO_OKAY, "full-line write racing a ReadUnique");
+    wait_idle();
+    log_on = 1'b0;
+
+    accepted = accepted_last(requester, OP_READ_UNIQUE, line, mark);
+    first_commit = -1;
+    foreach (commit_log[k])
+    if (first_commit < 0 && commit_log[k].line == line) first_commit = k;
+    if (accepted < 0 || first_commit < 0)
+      fail($sformatf("round %0d: no acceptance or no commit seen for line %0h", round, line));
+    if (agents[requester].retries != retries_before) retried++;
+
+    // The write commits I, the ReadUnique E with the requester as owner
+    if (commit_log[first_commit].state == int'(DIR_I)) begin
+      io_first++;
+      order = "the I/O write";
+      if (accepted < io_wlast_seen) overtaken++;
+      if (agents[requester].state_of(line) == ST_I)
+        fail($sformatf("round %0d: requester lost a line the write committed before", round));
+    end else begin
+      agent_first++;
+      order = "the ReadUnique";
+      if (agents[requester].state_of(line) != ST_I)
+        fail($sformatf("round %0d: requester kept a line the later write invalidated", round));
+    end
+    $display("tb_top: round %0d: ReadUnique accepted in cycle %0d, AW in %0d,%s%0d, %s%s",
+             round, accepted, io_aw_seen, " last W beat in ", io_wlast_seen, order,
+             " committed first");
+    read_back(NUM_AGENTS - 3, line);
+  end
+  $display("tb_top: io_order_race: ReadUnique first %0d, I/O write first %0d, %s%0d, %0d %s",
+           agent_first, io_first, "write first after the ReadUnique was accepted ", overtaken,
+           retried, "ReadUniques retried");
+  finish_test();
+endtask
+
 // ---- Design review cases ---------------------------------------------------------------
 // The set's lines are held by I/O operations of one ID while a miss in the
 // set waits behind an older I/O read of another ID on its own line, and the
@@ -579,6 +712,7 @@ task automatic run_test_io(string name, output bit found);
     "io_partial_dirty": t_io_partial_dirty();
     "io_full_shared":  t_io_full_shared();
     "io_same_id":      t_io_same_id();
+    "io_order_race":   t_io_order_race();
     "io_snpcopy":      t_io_snpcopy();
     "io_mem_errors":   t_io_mem_errors();
     "io_cross":        t_io_cross();

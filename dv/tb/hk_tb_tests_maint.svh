@@ -1034,6 +1034,271 @@ task automatic t_maint_overflow();
   finish_test();
 endtask
 
+// ---- Walk pass bound ----------------------------------------------------------------------------
+// The specification bounds the wait of a walk pass by A + L + 50 cycles, with
+// L the longest life of a recall tracker and A the longest time a transaction
+// spends at the head of its line. Neither life is visible at the ports, so
+// both are taken from above out of the port traffic and the commits: a
+// transaction from its acceptance, a recall from the commit that moves its
+// entry, each to its last message or to the memory write of its dirty data.
+// A queued walk recall commits in its pass at the head of its line, up to one
+// pass after it got there, which WALK_PASS adds to L. RELEASE_SLACK is taken
+// as the cycles from a tracker's last message to its release.
+localparam int WALK_WAIT_MARGIN = 50;
+localparam int WALK_PASS = 24;
+localparam int RELEASE_SLACK = 4;
+
+bit bound_on;
+int bound_commits;
+int recall_start [longint];
+int recall_snoops[longint];
+int recall_beats [longint];
+bit recall_dirty [longint];
+int post_recall  [longint];
+int post_request [longint];
+int request_start[int];
+int recall_life;
+int head_life;
+int victims_seen;
+
+function automatic void note_recall(int life);
+  if (life + RELEASE_SLACK > recall_life) recall_life = life + RELEASE_SLACK;
+endfunction
+
+function automatic void note_head(int life);
+  if (life + RELEASE_SLACK > head_life) head_life = life + RELEASE_SLACK;
+endfunction
+
+// A new commit on a line ends any memory write still awaited for it, because
+// the write buffer may have replaced that write
+function automatic void line_commit(longint line, int state, int at);
+  if (post_recall.exists(line)) begin
+    note_recall(at - post_recall[line]);
+    post_recall.delete(line);
+  end
+  if (post_request.exists(line)) begin
+    note_head(at - post_request[line]);
+    post_request.delete(line);
+  end
+  if (recall_start.exists(line) && recall_snoops[line] == 0) recall_start.delete(line);
+  if (state == int'(DIR_I)) begin
+    recall_start[line]  = at;
+    recall_snoops[line] = 0;
+    recall_beats[line]  = 0;
+    recall_dirty[line]  = 1'b0;
+  end
+endfunction
+
+function automatic void recall_answer(longint line, bit data);
+  if (!recall_start.exists(line) || recall_snoops[line] == 0) return;
+  if (data) begin
+    recall_dirty[line] = 1'b1;
+    recall_beats[line]++;
+    if (recall_beats[line] % 2 != 0) return;
+  end
+  recall_snoops[line]--;
+  if (recall_snoops[line] != 0) return;
+  if (recall_dirty[line]) post_recall[line] = recall_start[line];
+  else note_recall(cycle - recall_start[line]);
+  recall_start.delete(line);
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && bound_on) begin
+    flit_hdr_t h;
+    longint    line;
+    int        key;
+
+    // Commits, with the victim that leaves in the same write
+    while (bound_commits < commit_log.size()) begin
+      tb_commit_t c;
+      c = commit_log[bound_commits];
+      bound_commits++;
+      if (c.victim) begin
+        victims_seen++;
+        line_commit(c.victim_line, int'(DIR_I), c.cycle);
+      end
+      line_commit(c.line, c.state, c.cycle);
+    end
+
+    // Home to agents
+    if (lnk_out_valid) begin
+      h    = flit_hdr_t'(lnk_out_hdr);
+      line = longint'(addr_line(h.addr));
+      key  = int'(h.dst) * 256 + int'(h.txn);
+      case (h.opcode)
+        OP_SNP_INV: if (recall_start.exists(line)) recall_snoops[line]++;
+        OP_RETRY: request_start.delete(key);
+        OP_COMP, OP_COMP_DBID, OP_COMP_DATA, OP_ATOMIC_RESULT:
+        if (request_start.exists(key)) note_head(cycle - request_start[key]);
+        default: ;
+      endcase
+    end
+
+    // Agents to home
+    if (lnk_in_valid) begin
+      h    = flit_hdr_t'(lnk_in_hdr);
+      line = longint'(addr_line(h.addr));
+      key  = int'(h.src) * 256 + int'(h.txn);
+      if (lnk_in_ch == CH_REQ) request_start[key] = cycle;
+      case (h.opcode)
+        OP_SNP_RESP: recall_answer(line, 1'b0);
+        OP_SNP_RESP_DATA: recall_answer(line, 1'b1);
+        OP_COMP_ACK: if (request_start.exists(key)) note_head(cycle - request_start[key]);
+        OP_WRITE_DATA:
+        if (request_start.exists(key)) begin
+          note_head(cycle - request_start[key]);
+          if (h.state == ST_M) post_request[line] = request_start[key];
+        end
+        default: ;
+      endcase
+    end
+
+    // A dirty line is in the write buffer by the time its write is issued
+    if (mem_awvalid && mem_awready) begin
+      line = longint'(addr_line(mem_awaddr));
+      if (post_recall.exists(line)) begin
+        note_recall(cycle - post_recall[line]);
+        post_recall.delete(line);
+      end
+      if (post_request.exists(line)) begin
+        note_head(cycle - post_request[line]);
+        post_request.delete(line);
+      end
+    end
+  end
+end
+
+// A sweep while agents stream misses into one full set, which keeps every
+// recall tracker busy with victims. The wait of a walk pass is taken as the
+// specification defines it, from one change of WALK_RECALLS.COUNT to the next
+// while WALK_PROGRESS.SET stays on one set. The registers are sampled, so the
+// wait is known only within the sample interval, and the verdict takes its
+// lower end.
+task automatic t_maint_walk_bound();
+  bit     [31:0] status;
+  bit     [31:0] count;
+  bit     [31:0] set_now;
+  bit     [31:0] last_count;
+  bit     [31:0] last_set;
+  longint        lines       [WAYS];
+  int            sets        [4];
+  int            hot_set;
+  int            sample_lo;
+  int            sample_hi;
+  int            previous_lo;
+  int            change_lo;
+  int            change_hi;
+  int            have_change;
+  int            wait_low;
+  int            wait_high;
+  int            worst_low;
+  int            worst_high;
+  int            intervals;
+  int            samples;
+  int            started;
+  int            walk_victims;
+  int            bound;
+  hot_set = 900;
+  net_delay_max = 10;
+  need("victims");
+  start();
+
+  // Four full sets for the sweep, half of their owned lines dirty
+  foreach (sets[i]) begin
+    sets[i] = 1000 + i * 97;
+    fill_set(sets[i], 80, i % WAYS, lines);
+    for (int k = 0; k < WAYS; k += 2)
+    foreach (agents[a]) if (agents[a].state_of(lines[k]) == ST_E) send_store(a, lines[k]);
+  end
+  settle(5);
+
+  // Fresh ReadShared misses, all into one set. Sixteen outstanding keep
+  // every recall tracker busy, and more would only lengthen the queue of
+  // misses in the set, and with it A.
+  active_agents  = NUM_AGENTS - 8;
+  stream_mode    = 1;
+  stream_from    = 0;
+  cold_set       = hot_set;
+  global_max_out = 16;
+  issue_pm       = 300;
+  wd_idle        = 8000;
+  commit_log.delete();
+  accept_log.delete();
+  bound_commits = 0;
+  recall_life   = 0;
+  head_life     = 0;
+  victims_seen  = 0;
+  log_on        = 1'b1;
+  bound_on      = 1'b1;
+  random_on     = 1'b1;
+  repeat (1000) @(negedge clk);
+  if (victims_seen == 0) fail("the misses made no victim recall before the sweep");
+
+  walk_start(WALK_CMD_SWEEP, 0, 0);
+  started      = cycle;
+  walk_victims = victims_seen;
+  apb_read(R_WALK_RECALLS, last_count);
+  last_set    = '1;
+  sample_lo   = cycle;
+  change_lo   = 0;
+  change_hi   = 0;
+  have_change = 0;
+  worst_low   = 0;
+  worst_high  = 0;
+  intervals   = 0;
+  samples     = 0;
+  forever begin
+    previous_lo = sample_lo;
+    sample_lo   = cycle;
+    apb_read(R_WALK_PROGRESS, set_now);
+    apb_read(R_WALK_RECALLS, count);
+    sample_hi = cycle;
+    samples++;
+    if (count[23:0] != last_count[23:0]) begin
+      // The change fell between the start of the previous sample and the end
+      // of this one
+      if (have_change && set_now[10:0] == last_set[10:0]) begin
+        wait_low  = previous_lo - change_hi;
+        wait_high = sample_hi - change_lo;
+        intervals++;
+        if (wait_low > worst_low) worst_low = wait_low;
+        if (wait_high > worst_high) worst_high = wait_high;
+      end
+      change_lo   = previous_lo;
+      change_hi   = sample_hi;
+      have_change = 1;
+      last_count  = count;
+      last_set    = set_now;
+    end
+    if (samples % 16 == 0) begin
+      apb_read(R_WALK_STATUS, status);
+      if (status[1]) break;
+    end
+    if (cycle - started > 600000) fail("sweep not done after 600000 cycles");
+  end
+  walk_victims = victims_seen - walk_victims;
+  random_on    = 1'b0;
+  walk_finish(1000, status);
+  wait_idle();
+  bound_on = 1'b0;
+  log_on   = 1'b0;
+
+  bound = head_life + recall_life + WALK_PASS + WALK_WAIT_MARGIN;
+  $display("tb_top: walk bound from the traffic: A %0d, L %0d plus one pass, %0d intervals measured",
+           head_life, recall_life, intervals);
+  $display("tb_top: worst walk pass wait between %0d and %0d cycles, %0d victim recalls in the sweep",
+           worst_low, worst_high, walk_victims);
+  $display("TARGET walk_pass_wait %0d %0d %s", worst_low, bound, verdict(worst_low <= bound));
+  if (intervals == 0) fail("no walk pass wait was measured on one set");
+  if (walk_victims == 0) fail("no victim recall was made while the sweep ran");
+  if (worst_low > bound)
+    fail($sformatf("a walk pass waited at least %0d cycles, above A + L + %0d = %0d", worst_low,
+                   WALK_WAIT_MARGIN, bound));
+  log_faults_end();
+  finish_test();
+endtask
+
 // ---- Dispatch ---------------------------------------------------------------------------------------
 task automatic run_maint_test(string name);
   case (name)
@@ -1047,6 +1312,7 @@ task automatic run_maint_test(string name);
     "maint_range_fenced": t_maint_range_fenced();
     "maint_scrub":        t_maint_scrub();
     "maint_overflow":     t_maint_overflow();
+    "maint_walk_bound":   t_maint_walk_bound();
     default:              fail($sformatf("unknown test %s", name));
   endcase
 endtask

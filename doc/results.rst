@@ -216,4 +216,14 @@ a weakness found by review, with its reason.
         tests run on the FM32 build only.
    13   hk_race, at about 870 lines of logic, is above the size at which a module is
         split, and is not split yet.
+   14   The cycle in which the trackers take an operation is not seen at the ports, so the
+        reference model keeps an agent request and an I/O operation on one line unordered
+        until a commit shows their order. A fault that lets an I/O operation pass an agent
+        request that the trackers had already taken, with entries and data that fit the
+        other order, would not be caught.
+   15   ``top/io_order_race`` shows both orders in each listed seed (ReadUnique first in
+        19 to 21 of 24 rounds, the I/O write first in the rest), but in none of them does
+        the write commit first after the ReadUnique was accepted, the case that needs
+        agent requests waiting in the inbound request buffer. Only
+        ``top/io_backpressure`` seed 1 is known to reach that case.
    ===  ====================================================================================

@@ -1170,7 +1170,8 @@ always @(posedge clk) begin
 end
 
 // A sweep while agents stream misses into one full set, which keeps every
-// recall tracker busy with victims. The wait of a walk pass is taken as the
+// recall tracker busy with victims, and overload keeps the general trackers
+// full. The wait of a walk pass is taken as the
 // specification defines it, from one change of WALK_RECALLS.COUNT to the next
 // while WALK_PROGRESS.SET stays on one set. The registers are sampled, so the
 // wait is known only within the sample interval, and the verdict takes its
@@ -1213,16 +1214,16 @@ task automatic t_maint_walk_bound();
   end
   settle(5);
 
-  // Fresh ReadShared misses, all into one set. Sixteen outstanding keep
-  // every recall tracker busy, and more would only lengthen the queue of
-  // misses in the set, and with it A.
-  active_agents  = NUM_AGENTS - 8;
-  stream_mode    = 1;
-  stream_from    = 0;
-  cold_set       = hot_set;
-  global_max_out = 16;
-  issue_pm       = 300;
-  wd_idle        = 8000;
+  // Sixteen agents keep the general trackers full and credit grants owed,
+  // so recalls have only the reserved trackers, and eight stream fresh
+  // ReadShared misses into one full set, which keeps those busy with victims
+  pool_large(1024);
+  active_agents = 24;
+  stream_mode   = 1;
+  stream_from   = 16;
+  cold_set      = hot_set;
+  issue_pm      = 300;
+  wd_idle       = 8000;
   commit_log.delete();
   accept_log.delete();
   bound_commits = 0;

@@ -226,4 +226,18 @@ a weakness found by review, with its reason.
         the write commit first after the ReadUnique was accepted, the case that needs
         agent requests waiting in the inbound request buffer. Only
         ``top/io_backpressure`` seed 1 is known to reach that case.
+   16   ``top/maint_walk_bound`` takes A and L of the walk pass bound from above out of the
+        port traffic and the commits: a transaction from its acceptance, a recall from its
+        commit, each to its last message or the memory write of its dirty data, plus 4
+        cycles to the release and one pass for a queued walk recall. A then includes the
+        time requests wait in their line's wait list and for a claim in the full set, so
+        the bound is loose: seeds 1 and 2 give bounds of 1,872 and 1,504 cycles against
+        worst waits of at most 168 and 224. The registers are sampled about every six
+        cycles and the verdict takes the lower end of each wait. The 24 cycles that the
+        specification adds for a pass refused because its line's head was released, or a
+        request for its line allocated, in the cycle of its decision cannot be seen at the
+        ports and are not allowed for. The test checks that victim recalls go on during the
+        sweep and that every request completes, but not the share of released recall
+        trackers that the specification gives victims. It passes on the walk of this
+        release, whose refused pass is issued again after a tracker release or 16 cycles.
    ===  ====================================================================================

@@ -1286,10 +1286,10 @@ task automatic t_maint_walk_bound();
   log_on   = 1'b0;
 
   bound = head_life + recall_life + WALK_PASS + WALK_WAIT_MARGIN;
-  $display("tb_top: walk bound from the traffic: A %0d, L %0d plus one pass, %0d intervals measured",
-           head_life, recall_life, intervals);
-  $display("tb_top: worst walk pass wait between %0d and %0d cycles, %0d victim recalls in the sweep",
-           worst_low, worst_high, walk_victims);
+  $display("tb_top: walk bound from the traffic: A %0d, L %0d plus one pass, %0d %s", head_life,
+           recall_life, intervals, "intervals measured");
+  $display("tb_top: worst walk pass wait between %0d and %0d cycles, %0d %s", worst_low,
+           worst_high, walk_victims, "victim recalls in the sweep");
   $display("TARGET walk_pass_wait %0d %0d %s", worst_low, bound, verdict(worst_low <= bound));
   if (intervals == 0) fail("no walk pass wait was measured on one set");
   if (walk_victims == 0) fail("no victim recall was made while the sweep ran");

@@ -700,15 +700,6 @@ a weakness found by review, with its reason.
    12   Review row 16 is run for the Atomic and the victim recall of a line with all eight
         LP64 groups set (``top64/coarse_all_acks``), but not for the I/O write, and only five
         of the I/O tests run on the LP64 build.
-   13   ``top/io_backpressure`` seed 1 fails (listed as known). An agent ReadUnique accepted
-        at the link waits in the inbound request buffer while an I/O write to its line
-        enters the trackers and commits first. The specification orders requests to one
-        line by their acceptance in one place and, for I/O operations, by the order the
-        trackers take them in another. The design follows the second and the reference
-        model the first, so the specification must settle which order holds.
-   14   ``top/io_same_id`` seed 1 fails (listed as known) through a fault of the test: its
-        closing ReadShared commands are sent whatever the agent holds, and in this seed
-        agent 4 still holds its line in S from the random traffic.
    15   ``top64/maint_errors`` seed 1 fails (listed as known). In its wrong-sender case the
         log holds a STRAY record from agent 2a at cycle 19,047 where the test expects a
         SENDER record from agent 2d. The test had not run on LP64 before, and the cause has
@@ -739,4 +730,28 @@ a weakness found by review, with its reason.
    18   ``io_rlast`` is unknown after reset until the first R beat is queued, because it is
         stored with its beat (``make gl-reset``). It is taken as R payload, qualified by
         RVALID.
+   14   The cycle in which the trackers take an operation is not seen at the ports, so the
+        reference model keeps an agent request and an I/O operation on one line unordered
+        until a commit shows their order. A fault that lets an I/O operation pass an agent
+        request that the trackers had already taken, with entries and data that fit the
+        other order, would not be caught.
+   15   ``top/io_order_race`` shows both orders in each listed seed (ReadUnique first in
+        19 to 21 of 24 rounds, the I/O write first in the rest), but in none of them does
+        the write commit first after the ReadUnique was accepted, the case that needs
+        agent requests waiting in the inbound request buffer. Only
+        ``top/io_backpressure`` seed 1 is known to reach that case.
+   16   ``top/maint_walk_bound`` takes A and L of the walk pass bound from above out of the
+        port traffic and the commits: a transaction from its acceptance, a recall from its
+        commit, each to its last message or the memory write of its dirty data, plus 4
+        cycles to the release and one pass for a queued walk recall. A then includes the
+        time requests wait in their line's wait list and for a claim in the full set, so
+        the bound is loose: seeds 1 and 2 give bounds of 1,872 and 1,504 cycles against
+        worst waits of at most 168 and 224. The registers are sampled about every six
+        cycles and the verdict takes the lower end of each wait. The 24 cycles that the
+        specification adds for a pass refused because its line's head was released, or a
+        request for its line allocated, in the cycle of its decision cannot be seen at the
+        ports and are not allowed for. The test checks that victim recalls go on during the
+        sweep and that every request completes, but not the share of released recall
+        trackers that the specification gives victims. It passes on the walk of this
+        release, whose refused pass is issued again after a tracker release or 16 cycles.
    ===  ====================================================================================

@@ -3,29 +3,34 @@
 -- ============================================================================
 
 -- ---- Sizes -------------------------------------------------------------------
--- One set of two ways with four lines, so misses need victims, two claims
--- can be pending and a recall can run on a general tracker. Writes to other
--- sets of the bank are an input that stalls the P2 read.
+-- One set of two ways with four lines, so misses need victims and a recall
+-- can run on a general tracker. With one way and three lines a miss can find
+-- the way claimed and park. Operations of other sets appear only as cycles in
+-- which P1 takes nothing.
 const
   NumWays    : 2;
   NumLines   : 4;
   NumGen     : 3;
   NumRecall  : 1;
   NumTrk     : NumGen + NumRecall;
+  MaxEnds    : 2;
 
 type
   Way     : scalarset(NumWays);
   Line    : scalarset(NumLines);
   Trk     : scalarset(NumTrk);
-  Stage   : 1 .. 6;
+  Stage   : 2 .. 6;
   QIdx    : 0 .. NumTrk;
 
   -- A read needs a way on a miss. A drop empties its way on a hit and needs
   -- none on a miss (WriteBack or Evict of the last holder, Atomic).
   Kind    : enum { KRead, KDrop };
   OpKind  : enum { LkReq, LkInstall };
-  TState  : enum { TFree, TWait, TReady, TPipe, TClaim, TActive };
-  Act     : enum { AHit, AMiss, AEmpty, AVictim, AClaim, AInstall };
+
+  -- TEnding is an active tracker whose release takes effect at the end of
+  -- the cycle. It still holds its line and way until then.
+  TState  : enum { TFree, TWait, TReady, TPipe, TClaim, TParked, TActive, TEnding };
+  Act     : enum { AHit, AMiss, AEmpty, AVictim, AClaim, APark, AInstall, AReplay };
 
   Entry : record
     valid : boolean;
@@ -51,7 +56,6 @@ type
   PipeOp : record
     valid   : boolean;
     op      : OpKind;
-    fresh   : boolean;
     kind    : Kind;
     tid     : Trk;
     line    : Line;
@@ -62,6 +66,8 @@ type
     act     : Act;
     way     : Way;
     victim  : Line;
+    present : boolean;
+    match   : array [Trk] of boolean;
   end;
 
   Header : record
@@ -70,23 +76,30 @@ type
     kind  : Kind;
   end;
 
+  -- The request allocated by P1 in this cycle, if any
+  NewReq : record
+    valid : boolean;
+    tid   : Trk;
+    line  : Line;
+  end;
+
+  Cycle : record
+    hdr     : Header;
+    takeTrk : boolean;
+    tid     : Trk;
+    takeHdr : boolean;
+    stall   : boolean;
+  end;
+
 var
-  ram       : array [Way] of Entry;
-  trk       : array [Trk] of Tracker;
-  reserved  : array [Trk] of boolean;
-  lq        : array [Line] of LineQueue;
-  src       : array [0 .. NumTrk - 1] of Trk;
-  srcN      : QIdx;
-  pipe      : array [Stage] of PipeOp;
-  ingress   : Header;
-  bankWrite : boolean;
+  ram      : array [Way] of Entry;
+  trk      : array [Trk] of Tracker;
+  reserved : array [Trk] of boolean;
+  lq       : array [Line] of LineQueue;
+  pipe     : array [Stage] of PipeOp;
+  wake     : boolean;
 
--- ---- Trackers and wait lists -----------------------------------------------------
-function LineBusy(l: Line): boolean;
-begin
-  return lq[l].n > 0;
-end;
-
+-- ---- Trackers and wait lists -------------------------------------------------
 procedure ClearOp(s: Stage);
 begin
   undefine pipe[s];
@@ -97,14 +110,6 @@ procedure FreeTracker(t: Trk);
 begin
   undefine trk[t];
   trk[t].st := TFree;
-end;
-
-procedure PushSource(t: Trk);
-begin
-  assert srcN < NumTrk "source queue overflow";
-  src[srcN] := t;
-  srcN := srcN + 1;
-  trk[t].st := TReady;
 end;
 
 procedure PopQueue(l: Line);
@@ -138,14 +143,14 @@ begin
   lq[l].n := lq[l].n + 1;
 end;
 
--- The head leaves its list and the next entry starts its pass.
+-- The head leaves its list and the next entry becomes ready to look up.
 procedure EndHead(l: Line; t: Trk);
 begin
   assert lq[l].n > 0 & lq[l].q[0] = t "ending tracker not at the head";
   PopQueue(l);
   FreeTracker(t);
   if lq[l].n > 0 then
-    PushSource(lq[l].q[0]);
+    trk[lq[l].q[0]].st := TReady;
   end;
 end;
 
@@ -170,28 +175,59 @@ begin
   return r;
 end;
 
--- A recall takes a reserved tracker, else a free general one.
-function FreeRecall(): boolean;
+-- A recall takes a reserved tracker, else a free general one that the
+-- request allocated in the same cycle has not taken.
+function RecallOk(t: Trk; a: NewReq): boolean;
 begin
-  return exists t: Trk do trk[t].st = TFree end;
+  return trk[t].st = TFree & !(a.valid & t = a.tid);
 end;
 
-function PickRecall(): Trk;
+function FreeRecall(a: NewReq): boolean;
+begin
+  return exists t: Trk do RecallOk(t, a) end;
+end;
+
+function NewOn(a: NewReq; l: Line): boolean;
+begin
+  return a.valid & a.line = l;
+end;
+
+function PickRecall(a: NewReq): Trk;
 var
   r     : Trk;
   found : boolean;
 begin
   found := false;
   for t: Trk do
-    if !found & reserved[t] & trk[t].st = TFree then
+    if !found & reserved[t] & RecallOk(t, a) then
       r := t;
       found := true;
     end;
   end;
-  if !found then
-    r := PickGeneral();
+  for t: Trk do
+    if !found & RecallOk(t, a) then
+      r := t;
+      found := true;
+    end;
   end;
   return r;
+end;
+
+-- A tracker on the line, released or not in this cycle
+function OnLine(l: Line): boolean;
+begin
+  return exists t: Trk do trk[t].st != TFree & trk[t].line = l end;
+end;
+
+-- A tracker on the line that stays after this cycle
+function LineHeld(l: Line): boolean;
+begin
+  return exists t: Trk do trk[t].st != TFree & trk[t].st != TEnding & trk[t].line = l end;
+end;
+
+function IsHead(t: Trk): boolean;
+begin
+  return trk[t].st != TFree & trk[t].st != TWait & trk[t].st != TEnding;
 end;
 
 function Holding(w: Way): boolean;
@@ -204,7 +240,25 @@ begin
   return exists t: Trk do trk[t].st != TFree & trk[t].install & trk[t].claimWay = w end;
 end;
 
--- ---- P4 choice -------------------------------------------------------------------
+function EndCount(): QIdx;
+var
+  n : QIdx;
+begin
+  n := 0;
+  for t: Trk do
+    if trk[t].st = TEnding then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function PipeEmpty(): boolean;
+begin
+  return forall s: Stage do !pipe[s].valid end;
+end;
+
+-- ---- P4 choice ---------------------------------------------------------------
 -- Empty ways first, then idle held ways, then a claim on a busy way.
 function EmptyOk(w: Way): boolean;
 begin
@@ -232,56 +286,45 @@ begin
   return ClaimOk(w);
 end;
 
-function NeedsChoice(): boolean;
+function ReadMiss(): boolean;
 begin
-  return pipe[4].valid & !pipe[4].chosen & pipe[4].op = LkReq & pipe[4].kind = KRead
+  return pipe[4].valid & pipe[4].op = LkReq & pipe[4].kind = KRead
        & !(exists w: Way do pipe[4].row[w].valid & pipe[4].row[w].tag = pipe[4].line end);
 end;
 
--- ---- Stage actions ---------------------------------------------------------------
--- P1: CAM search and allocation of a new request
-procedure AllocateP1();
-var
-  l : Line;
-  t : Trk;
+-- A miss that finds every way claimed has no choice to make and parks.
+function NeedsChoice(): boolean;
 begin
-  if !pipe[1].valid | !pipe[1].fresh then
-    return;
-  end;
-  l := pipe[1].line;
-  if !FreeGeneral() then
-    cover "request retried" true;
-    ClearOp(1);
-    return;
-  end;
-  t := PickGeneral();
-  trk[t].line := l;
-  trk[t].kind := pipe[1].kind;
-  trk[t].install := false;
-  trk[t].hasWay := false;
-  Append(l, t);
-  if lq[l].n > 1 then
-    trk[t].st := TWait;
-    ClearOp(1);
-  else
-    trk[t].st := TPipe;
-    pipe[1].fresh := false;
-    pipe[1].tid := t;
-  end;
+  return ReadMiss() & !pipe[4].chosen & (exists w: Way do ChoiceOk(w) end);
 end;
 
--- P4: hit or miss; the way of a read miss was picked by its own rule
-procedure DecideP4();
+-- A pass that starts a snoop job or takes a recall tracker can be refused
+-- because the snoop unit or the allocation port is busy.
+function StallOk(): boolean;
+begin
+  return pipe[5].valid
+       & (pipe[5].act = AHit | pipe[5].act = AVictim | pipe[5].act = AClaim
+          | (pipe[5].act = AInstall & pipe[5].present));
+end;
+
+-- ---- Stage actions -----------------------------------------------------------
+-- P4: hit or miss, the victim or claim line, and the CAM search on that line.
+-- The search sees the request allocated by P1 in this cycle and is
+-- registered for P5.
+procedure DecideP4(a: NewReq);
 var
   hit : boolean;
   w   : Way;
+  v   : Line;
 begin
   if !pipe[4].valid then
     return;
   end;
   if pipe[4].op = LkInstall then
+    w := trk[pipe[4].tid].claimWay;
     pipe[4].act := AInstall;
-    pipe[4].way := trk[pipe[4].tid].claimWay;
+    pipe[4].way := w;
+    pipe[4].present := pipe[4].row[w].valid & pipe[4].row[w].tag = pipe[4].line;
   else
     hit := false;
     for x: Way do
@@ -294,19 +337,28 @@ begin
       pipe[4].act := AHit;
     elsif pipe[4].kind = KDrop then
       pipe[4].act := AMiss;
+    elsif !pipe[4].chosen then
+      assert !(exists x: Way do ChoiceOk(x) end) "read miss without a way";
+      cover "a miss parks" true;
+      pipe[4].act := APark;
     else
-      assert pipe[4].chosen "read miss without a way";
       cover "a miss passes over an empty claimed way"
         exists x: Way do !pipe[4].row[x].valid & pipe[4].claimed[x] end;
       w := pipe[4].way;
       if exists x: Way do EmptyOk(x) end then
         pipe[4].act := AEmpty;
-      elsif exists x: Way do VictimOk(x) end then
-        pipe[4].act := AVictim;
-        pipe[4].victim := pipe[4].row[w].tag;
       else
-        pipe[4].act := AClaim;
-        pipe[4].victim := pipe[4].row[w].tag;
+        v := pipe[4].row[w].tag;
+        pipe[4].victim := v;
+        if exists x: Way do VictimOk(x) end then
+          pipe[4].act := AVictim;
+        else
+          pipe[4].act := AClaim;
+        end;
+        for t: Trk do
+          pipe[4].match[t] := (trk[t].st != TFree & trk[t].line = v) | (NewOn(a, v) & t = a.tid);
+        end;
+        cover "victim search sees a request allocated in its cycle" NewOn(a, v);
       end;
     end;
   end;
@@ -316,58 +368,101 @@ begin
   undefine pipe[4].chosen;
 end;
 
--- P5: recall allocation with the CAM search on the victim line. A victim must
--- be idle and a claimed line busy, or the operation replays.
-procedure DecideP5(var replay: boolean);
+-- P5: the registered search decides. A victim line with any tracker, one
+-- released in this cycle included, and a claim line without a head that
+-- stays replay, and so does a pass refused for want of a recall tracker.
+procedure DecideP5(a: NewReq; stall: boolean);
 var
-  v  : Line;
-  rt : Trk;
+  v     : Line;
+  t     : Trk;
+  rt    : Trk;
+  found : boolean;
+  head  : boolean;
+  now   : boolean;
 begin
-  replay := false;
   if !pipe[5].valid then
     return;
   end;
-  if pipe[5].act != AVictim & pipe[5].act != AClaim then
-    return;
+  t := pipe[5].tid;
+  if stall then
+    cover "P5 refused by a busy snoop unit or allocation port" true;
+    pipe[5].act := AReplay;
   end;
-  v := pipe[5].victim;
-  if (pipe[5].act = AVictim) = LineBusy(v) | !FreeRecall() then
-    cover "victim replays on a busy line" pipe[5].act = AVictim & LineBusy(v);
-    cover "claim replays on an idle line" pipe[5].act = AClaim & !LineBusy(v);
-    cover "replay without a recall tracker" !FreeRecall();
-    replay := true;
-    return;
-  end;
-  rt := PickRecall();
-  cover "recall on a general tracker" !reserved[rt];
-  trk[rt].line := v;
-  trk[rt].hasWay := false;
+
   if pipe[5].act = AVictim then
-    trk[rt].install := false;
-    trk[rt].st := TActive;
-    Append(v, rt);
-  else
-    trk[rt].install := true;
-    trk[rt].claimWay := pipe[5].way;
-    trk[rt].claimant := pipe[5].tid;
-    trk[rt].st := TWait;
-    InsertSecond(v, rt);
+    v := pipe[5].victim;
+    found := (exists u: Trk do pipe[5].match[u] & trk[u].st != TFree end) | NewOn(a, v);
+    now := OnLine(v) | NewOn(a, v);
+    assert found = now "registered victim search disagrees with the trackers";
+    if found | !FreeRecall(a) then
+      cover "victim replays on a busy line" found;
+      cover "victim replays on a request allocated in this cycle"
+        NewOn(a, v) & !OnLine(v);
+      cover "replay without a recall tracker" !FreeRecall(a);
+      pipe[5].act := AReplay;
+    else
+      rt := PickRecall(a);
+      cover "recall on a general tracker" !reserved[rt];
+      trk[rt].line := v;
+      trk[rt].kind := KDrop;
+      trk[rt].install := false;
+      trk[rt].hasWay := false;
+      trk[rt].st := TActive;
+      Append(v, rt);
+    end;
+
+  elsif pipe[5].act = AClaim then
+    v := pipe[5].victim;
+    head := exists u: Trk do pipe[5].match[u] & IsHead(u) end;
+    assert head = (exists u: Trk do IsHead(u) & trk[u].line = v end)
+      "registered claim search disagrees with the trackers";
+    if !head | !FreeRecall(a) then
+      cover "claim replays on an idle line" !OnLine(v) & !NewOn(a, v);
+      cover "claim replays as its head is released" !head & OnLine(v);
+      cover "claim replays on a request allocated in this cycle"
+        !OnLine(v) & NewOn(a, v);
+      cover "claim replays without a recall tracker" head;
+      pipe[5].act := AReplay;
+    else
+      cover "claim placed" true;
+      cover "claim placed beside a new request on its line" NewOn(a, v);
+      rt := PickRecall(a);
+      trk[rt].line := v;
+      trk[rt].kind := KDrop;
+      trk[rt].install := true;
+      trk[rt].claimWay := pipe[5].way;
+      trk[rt].claimant := t;
+      trk[rt].hasWay := false;
+      trk[rt].st := TWait;
+      InsertSecond(v, rt);
+      trk[t].st := TClaim;
+    end;
+  end;
+
+  undefine pipe[5].match;
+  if pipe[5].act = AReplay then
+    undefine pipe[5].way;
+    undefine pipe[5].victim;
+    undefine pipe[5].present;
   end;
 end;
 
--- P6: row write and commit
+-- P6: row write, holds and the end of a replay or an install
 procedure CommitP6();
 var
-  w  : Way;
-  t  : Trk;
-  c  : Trk;
-  v  : Line;
+  w : Way;
+  t : Trk;
+  c : Trk;
+  v : Line;
 begin
   if !pipe[6].valid then
     return;
   end;
   t := pipe[6].tid;
   switch pipe[6].act
+  case AReplay:
+    trk[t].st := TReady;
+
   case AHit:
     w := pipe[6].way;
     assert ram[w].valid & ram[w].tag = pipe[6].line "hit way changed";
@@ -382,6 +477,13 @@ begin
 
   case AMiss:
     trk[t].st := TActive;
+
+  case APark:
+    if wake then
+      trk[t].st := TReady;
+    else
+      trk[t].st := TParked;
+    end;
 
   case AEmpty, AVictim:
     w := pipe[6].way;
@@ -401,26 +503,25 @@ begin
     trk[t].way := w;
 
   case AClaim:
-    cover "claim placed" true;
-    trk[t].st := TClaim;
+    assert trk[t].st = TClaim "claim without a waiting claimant";
 
   case AInstall:
     w := pipe[6].way;
     c := trk[t].claimant;
+    v := pipe[6].line;
     assert trk[c].st = TClaim "install without a waiting claimant";
     assert !Holding(w) "claimed way still held";
-    v := pipe[6].line;
-    cover "install finds the victim" ram[w].valid;
-    cover "install finds the way empty" !ram[w].valid;
-    if ram[w].valid then
-      assert ram[w].tag = v "claimed way changed line";
-      trk[t].install := false;
-      undefine trk[t].claimWay;
-      undefine trk[t].claimant;
-      trk[t].st := TActive;
+    cover "install finds the victim" pipe[6].present;
+    cover "install finds the way empty" !pipe[6].present;
+    if pipe[6].present then
+      assert ram[w].valid & ram[w].tag = v "claimed way changed line";
     else
-      EndHead(v, t);
+      assert !ram[w].valid "claimed way holds another line";
     end;
+    trk[t].install := false;
+    undefine trk[t].claimWay;
+    undefine trk[t].claimant;
+    trk[t].st := TActive;
     ram[w].valid := true;
     ram[w].tag := trk[c].line;
     trk[c].st := TActive;
@@ -429,7 +530,120 @@ begin
   end;
 end;
 
--- ---- Start state -----------------------------------------------------------------
+function Installs(): boolean;
+begin
+  return pipe[6].valid & pipe[6].act = AInstall;
+end;
+
+-- ---- Clock -------------------------------------------------------------------
+-- One cycle. The header, if any, is allocated on the trackers free at the
+-- start of the cycle, and its CAM search does not see trackers released in
+-- it. P1 takes the header or a ready tracker only while no operation is in
+-- P2 to P6, which is the set interlock. Releases take effect at the end.
+procedure Clock(c: Cycle);
+var
+  a        : NewReq;
+  hdrHit   : boolean;
+  wakeNext : boolean;
+  op       : PipeOp;
+  t        : Trk;
+begin
+  undefine a;
+  a.valid := false;
+  hdrHit := false;
+  if c.hdr.valid then
+    if FreeGeneral() then
+      a.valid := true;
+      a.tid := PickGeneral();
+      a.line := c.hdr.line;
+      hdrHit := LineHeld(a.line);
+    else
+      cover "request retried" true;
+    end;
+  end;
+  cover "P1 waits on the set interlock"
+    !PipeEmpty() & ((exists u: Trk do trk[u].st = TReady end) | (a.valid & !hdrHit));
+
+  -- P6 to P4, with the wake-up of parked misses a cycle after an install
+  wakeNext := Installs();
+  CommitP6();
+  DecideP5(a, c.stall);
+  DecideP4(a);
+
+  -- P2 busy-way query, which still sees trackers released in this cycle
+  if pipe[2].valid then
+    for w: Way do
+      pipe[2].busy[w] := Holding(w);
+      pipe[2].claimed[w] := Claimed(w);
+    end;
+    pipe[2].chosen := false;
+  end;
+
+  -- releases and wake-up
+  for u: Trk do
+    if trk[u].st = TEnding then
+      EndHead(trk[u].line, u);
+    elsif trk[u].st = TParked & wake then
+      cover "a parked miss is woken" true;
+      trk[u].st := TReady;
+    end;
+  end;
+  wake := wakeNext;
+
+  -- P1 allocation
+  if a.valid then
+    t := a.tid;
+    trk[t].line := a.line;
+    trk[t].kind := c.hdr.kind;
+    trk[t].install := false;
+    trk[t].hasWay := false;
+    Append(a.line, t);
+    assert (lq[a.line].n > 1) = hdrHit "request CAM disagrees with its wait list";
+    if hdrHit then
+      trk[t].st := TWait;
+    elsif c.takeHdr then
+      trk[t].st := TPipe;
+    else
+      trk[t].st := TReady;
+    end;
+  end;
+
+  -- P1 take, reading the row
+  undefine op;
+  op.valid := false;
+  if c.takeHdr then
+    assert a.valid & !hdrHit "P1 takes a header that was not allocated";
+    op.valid := true;
+    op.op := LkReq;
+    op.kind := c.hdr.kind;
+    op.tid := a.tid;
+    op.line := a.line;
+  elsif c.takeTrk then
+    t := c.tid;
+    op.valid := true;
+    op.tid := t;
+    op.line := trk[t].line;
+    if trk[t].install then
+      op.op := LkInstall;
+    else
+      op.op := LkReq;
+      op.kind := trk[t].kind;
+    end;
+    trk[t].st := TPipe;
+  end;
+  if op.valid then
+    op.row := ram;
+  end;
+
+  -- advance
+  pipe[6] := pipe[5];
+  pipe[5] := pipe[4];
+  pipe[4] := pipe[3];
+  pipe[3] := pipe[2];
+  pipe[2] := op;
+end;
+
+-- ---- Start state -------------------------------------------------------------
 startstate "reset"
 var
   n : 0 .. NumTrk;
@@ -448,44 +662,22 @@ begin
   for l: Line do
     lq[l].n := 0;
   end;
-  undefine src;
-  srcN := 0;
   for s: Stage do
     ClearOp(s);
   end;
-  undefine ingress;
-  ingress.valid := false;
-  bankWrite := false;
+  wake := false;
 end;
 
--- ---- Inputs ----------------------------------------------------------------------
--- The ingress holds one request header until P1 takes it.
-ruleset l: Line; k: Kind do
-  rule "request header arrives"
-    !ingress.valid
-  ==>
-  begin
-    ingress.valid := true;
-    ingress.line := l;
-    ingress.kind := k;
-  end;
-end;
-
--- A transaction ends when its responses are in, at any cycle boundary.
+-- ---- Inputs ------------------------------------------------------------------
+-- A transaction ends when its responses are in. At most two trackers are
+-- released in one cycle.
 ruleset t: Trk do
   rule "transaction ends"
-    trk[t].st = TActive
+    trk[t].st = TActive & EndCount() < MaxEnds
   ==>
   begin
-    EndHead(trk[t].line, t);
+    trk[t].st := TEnding;
   end;
-end;
-
-rule "another set of the bank is written"
-  !bankWrite
-==>
-begin
-  bankWrite := true;
 end;
 
 ruleset w: Way do
@@ -498,103 +690,103 @@ ruleset w: Way do
   end;
 end;
 
--- ---- Clock -----------------------------------------------------------------------
--- P1 waits while an older operation on the set is in P2 to P6. A write takes
--- the bank, so a P2 read in the same cycle waits.
-rule "clock"
-  !NeedsChoice()
-==>
-var
-  p1Move  : boolean;
-  p2Stall : boolean;
-  replay  : boolean;
-  head    : Trk;
+-- ---- Cycles ------------------------------------------------------------------
+-- Each cycle may bring a request header, and P1 may take a ready tracker, the
+-- new header or nothing. Taking nothing stands for an operation of another
+-- set and for a P6 write to another set of the bank, and any order among
+-- ready trackers covers the age order of the issue queue.
+function CycleOk(stall: boolean): boolean;
 begin
-  p2Stall := pipe[2].valid & (pipe[6].valid | bankWrite);
-
-  -- P1 allocation first, so the P5 search sees a tracker allocated this cycle
-  AllocateP1();
-  p1Move := pipe[1].valid
-          & !(exists s: Stage do s >= 2 & pipe[s].valid end)
-          & (!pipe[2].valid | !p2Stall);
-  cover "P2 read waits for a write" p2Stall;
-  cover "P1 waits on the set interlock" pipe[1].valid & !pipe[1].fresh & !p1Move;
-
-  CommitP6();
-  DecideP5(replay);
-  DecideP4();
-
-  -- P3 busy-way mask from the trackers
-  if pipe[3].valid then
-    for w: Way do
-      pipe[3].busy[w] := Holding(w);
-      pipe[3].claimed[w] := Claimed(w);
-    end;
-    pipe[3].chosen := false;
-  end;
-
-  -- P2 read
-  if pipe[2].valid & !p2Stall then
-    pipe[2].row := ram;
-  end;
-
-  -- a replay returns to the sources with its tracker
-  if replay then
-    PushSource(pipe[5].tid);
-    ClearOp(5);
-  end;
-
-  -- advance
-  pipe[6] := pipe[5];
-  pipe[5] := pipe[4];
-  pipe[4] := pipe[3];
-  if p2Stall then
-    ClearOp(3);
-  else
-    pipe[3] := pipe[2];
-    ClearOp(2);
-    if p1Move then
-      pipe[2] := pipe[1];
-      ClearOp(1);
-    end;
-  end;
-
-  -- P1 entry: successors and replays first, then the ingress header
-  if !pipe[1].valid then
-    if srcN > 0 then
-      head := src[0];
-      for i := 0 to NumTrk - 1 do
-        if i + 1 < srcN then
-          src[i] := src[i + 1];
-        end;
-      end;
-      srcN := srcN - 1;
-      undefine src[srcN];
-      pipe[1].valid := true;
-      pipe[1].fresh := false;
-      pipe[1].tid := head;
-      pipe[1].line := trk[head].line;
-      if trk[head].install then
-        pipe[1].op := LkInstall;
-      else
-        pipe[1].op := LkReq;
-        pipe[1].kind := trk[head].kind;
-      end;
-      trk[head].st := TPipe;
-    elsif ingress.valid then
-      pipe[1].valid := true;
-      pipe[1].fresh := true;
-      pipe[1].op := LkReq;
-      pipe[1].line := ingress.line;
-      pipe[1].kind := ingress.kind;
-      undefine ingress;
-      ingress.valid := false;
-    end;
-  end;
-  bankWrite := false;
+  return !NeedsChoice() & (!stall | StallOk());
 end;
 
--- ---- Invariants ------------------------------------------------------------------
+ruleset stall: boolean do
+  rule "clock"
+    CycleOk(stall)
+  ==>
+  var
+    c : Cycle;
+  begin
+    undefine c;
+    c.hdr.valid := false;
+    c.takeTrk := false;
+    c.takeHdr := false;
+    c.stall := stall;
+    Clock(c);
+  end;
+
+  ruleset t: Trk do
+    rule "clock, P1 takes a ready tracker"
+      CycleOk(stall) & PipeEmpty() & trk[t].st = TReady
+    ==>
+    var
+      c : Cycle;
+    begin
+      undefine c;
+      c.hdr.valid := false;
+      c.takeTrk := true;
+      c.tid := t;
+      c.takeHdr := false;
+      c.stall := stall;
+      Clock(c);
+    end;
+  end;
+
+  ruleset l: Line; k: Kind do
+    rule "clock with a header"
+      CycleOk(stall)
+    ==>
+    var
+      c : Cycle;
+    begin
+      undefine c;
+      c.hdr.valid := true;
+      c.hdr.line := l;
+      c.hdr.kind := k;
+      c.takeTrk := false;
+      c.takeHdr := false;
+      c.stall := stall;
+      Clock(c);
+    end;
+
+    rule "clock with a header that P1 takes"
+      CycleOk(stall) & PipeEmpty() & FreeGeneral() & !LineHeld(l)
+    ==>
+    var
+      c : Cycle;
+    begin
+      undefine c;
+      c.hdr.valid := true;
+      c.hdr.line := l;
+      c.hdr.kind := k;
+      c.takeTrk := false;
+      c.takeHdr := true;
+      c.stall := stall;
+      Clock(c);
+    end;
+
+    ruleset t: Trk do
+      rule "clock with a header, P1 takes a ready tracker"
+        CycleOk(stall) & PipeEmpty() & trk[t].st = TReady
+      ==>
+      var
+        c : Cycle;
+      begin
+        undefine c;
+        c.hdr.valid := true;
+        c.hdr.line := l;
+        c.hdr.kind := k;
+        c.takeTrk := true;
+        c.tid := t;
+        c.takeHdr := false;
+        c.stall := stall;
+        Clock(c);
+      end;
+    end;
+  end;
+end;
+
+-- ---- Invariants --------------------------------------------------------------
 invariant "a line is never in two ways"
   forall w: Way do
     forall x: Way do
@@ -642,6 +834,5 @@ cover "a claimed way is empty"
   exists w: Way do Claimed(w) & !ram[w].valid end;
 
 liveness "the pipeline can drain"
-  srcN = 0
-  & (forall t: Trk do trk[t].st = TFree end)
-  & (forall s: Stage do !pipe[s].valid end);
+  (forall t: Trk do trk[t].st = TFree end)
+  & PipeEmpty();

@@ -18,28 +18,39 @@ MODEL_FULL_TIMEOUT ?= 3600
 MODEL_ONE_LINE := -e 's/^\(  NumLines *:\).*/\1 1;/' -e 's/^\(  MaxRequests *:\).*/\1 3;/'
 MODEL_COARSE   := -e 's/^\(  NumPointers *:\).*/\1 1;/'
 
+# The pipeline model is checked with two ways, where a miss can pass over a
+# claimed way, and with one way and three lines, where a miss can find the way
+# claimed and park. Filling two ways with claims takes five lines and seven
+# trackers, which do not fit the time. Each run drops the covers it cannot
+# reach.
+MODEL_PIPE_TWO := -e '/cover "a miss parks"/d' -e '/cover "a parked miss is woken"/d'
+MODEL_PIPE_ONE := -e 's/^\(  NumWays *:\).*/\1 1;/' -e 's/^\(  NumLines *:\).*/\1 3;/' \
+                  -e '/cover "a miss passes over an empty claimed way"/,+1d'
+
 MODEL_PROTOCOL := protocol_fm_one protocol_lp_one protocol_fm_two protocol_lp_two
-MODEL_VARIANTS := $(MODEL_PROTOCOL) pipe
+MODEL_PIPE     := pipe pipe_park
+MODEL_VARIANTS := $(MODEL_PROTOCOL) $(MODEL_PIPE)
 
 protocol_fm_one_SRC := hk_protocol.m
 protocol_lp_one_SRC := hk_protocol.m
 protocol_fm_two_SRC := hk_protocol.m
 protocol_lp_two_SRC := hk_protocol.m
 pipe_SRC            := hk_pipe.m
+pipe_park_SRC       := hk_pipe.m
 
 protocol_fm_one_SED := $(MODEL_ONE_LINE)
 protocol_lp_one_SED := $(MODEL_ONE_LINE) $(MODEL_COARSE)
 protocol_fm_two_SED :=
 protocol_lp_two_SED := $(MODEL_COARSE)
-pipe_SED            :=
+pipe_SED            := $(MODEL_PIPE_TWO)
+pipe_park_SED       := $(MODEL_PIPE_ONE)
 
 MODEL_RUMUR_FLAGS := --threads 1 --deadlock-detection stuttering --colour off
 
 # ---- Build -------------------------------------------------------------------
 # Each variant is built twice: with symmetry reduction for the check, and
 # without it (suffix _full) for the unreduced state counts. The unreduced
-# protocol runs take longer than the check budget, and the unreduced pipeline
-# is not run at all.
+# protocol runs take longer than the check budget.
 define model_variant
 $(MODEL_BUILD)/$(1).m: $(MODEL_SRC)/$($(1)_SRC) $(MODEL_SRC)/model.mk
 	@mkdir -p $(MODEL_BUILD)
@@ -79,7 +90,7 @@ endef
 model: $(addprefix $(MODEL_BUILD)/,$(MODEL_VARIANTS))
 	$(call model_run,$(MODEL_VARIANTS),$(MODEL_TIMEOUT))
 
-model-full: $(addprefix $(MODEL_BUILD)/,$(addsuffix _full,$(MODEL_PROTOCOL)))
-	$(call model_run,$(addsuffix _full,$(MODEL_PROTOCOL)),$(MODEL_FULL_TIMEOUT))
+model-full: $(addprefix $(MODEL_BUILD)/,$(addsuffix _full,$(MODEL_PROTOCOL) $(MODEL_PIPE)))
+	$(call model_run,$(addsuffix _full,$(MODEL_PROTOCOL) $(MODEL_PIPE)),$(MODEL_FULL_TIMEOUT))
 
 .DEFAULT_GOAL := $(MODEL_GOAL)

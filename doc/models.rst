@@ -163,7 +163,7 @@ The model leaves out the following:
 ------------
 
 The model steps the pipeline one cycle per ``clock`` rule, with stages P1 to
-P6 as the specification places them. Its tables and inputs are listed below.
+P6 as the RTL places them. Its tables and inputs are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -172,36 +172,55 @@ P6 as the specification places them. Its tables and inputs are listed below.
    * - Element
      - Contents
    * - Filter row
-     - One set of two ways for four lines, each way valid with its tag
+     - One set of two ways for four lines (one way for three lines in
+       pipe_park), each way valid with its tag
    * - Trackers
      - Three general trackers and one reserved recall tracker, each with its
        line, request kind, recorded way, and for a claim recall the claimed
        way and the waiting request
    * - Wait lists
      - Per line, in FIFO order, with the head as the active transaction
-   * - Sources
-     - Successors and replays in age order, ahead of the ingress header
    * - Stage registers
-     - Operation, tracker, line, the row read at P2, the busy and claimed
-       masks sampled at P3, and the P4 decision
+     - P2 to P6, each with the operation, its tracker and line, the row read
+       in P1, the busy and claimed masks of the P2 query, the P4 decision and
+       the registered victim search
    * - Inputs
-     - A request header (read, which needs a way on a miss, or drop, which
-       empties its way on a hit), the end of any active transaction, and a
-       write to another set of the bank
+     - In every cycle a request header (read, which needs a way on a miss, or
+       drop, which empties its way on a hit), the release of up to two active
+       transactions, and a refusal of P5 for a busy snoop unit or allocation
+       port
 
-Each stage acts as follows. P1 runs the CAM search and allocation of a new
-request, which joins the wait list if its line is busy, and holds an operation
-while its set is in P2 to P6. P2 reads the row unless the bank is written in
-that cycle. P3 samples the busy-way mask from the recorded ways and the claimed
-mask from the claim recalls. P4 decides hit or miss and, for a read miss, picks
-an empty unclaimed way, else an idle unclaimed held way as victim, else claims
-an unclaimed held way. The pick among allowed ways is free, which covers the S
-over E preference and the pseudo-random choice. P5 allocates the recall tracker
-and searches the CAM on the victim line in the same cycle. A victim line with
-any tracker replays the operation, and so does a claimed line with none. The
-search sees a tracker allocated by P1 in that cycle. P6 writes the row and
-commits. An install pass moves the victim into its recall tracker if the way
-still holds it, and writes the waiting request's line into the way.
+A cycle acts as follows. P1 allocates the header of the cycle on the trackers
+that were free at its start. Its CAM search does not see trackers released in
+that cycle, and the request joins the wait list of its line, where it waits
+if the line is held. P1 then takes at most one operation, either a ready
+tracker or the new request, and reads its row. It takes one only while no
+operation is in P2 to P6, which is the same-set interlock. The model may also
+take nothing, which stands for an operation of another set and for the P6
+write of another set of the bank, and ready trackers are taken in any order,
+which covers the age order of the issue queue. P2 queries the busy-way mask
+from the trackers' recorded ways and the claimed mask from the claim recalls,
+counting trackers released in that cycle.
+
+P4 decides hit or miss and, for a read miss, picks an empty unclaimed way, else
+an idle unclaimed held way as victim, else claims an unclaimed held way. A
+miss that finds every way claimed parks. The pick among allowed ways is free,
+which covers the S over E preference and the pseudo-random choice. P4 then
+searches the trackers for the victim or claimed line, including the request
+that P1 allocates in the same cycle, and registers the result.
+
+P5 decides from the registered search. A victim replays if any tracker holds
+its line, one released in that cycle included, and also if P1 allocates a
+request for that line in the same cycle. A claim replays unless its line has
+a head (a tracker that is not waiting) that stays beyond the cycle. Either
+replays when no recall tracker is free, and a pass that needs a snoop job or a
+recall tracker can also be refused. Otherwise P5 allocates the recall tracker,
+active at once for a victim and directly behind the head for a claim, and
+the claiming miss waits. P6 writes the row and records the way that the
+tracker holds, and a replayed or parked operation returns its tracker to the
+ready or parked state there. An install pass moves the victim into its recall
+tracker if the way still holds it, and writes the waiting request's line into
+the way. A parked miss becomes ready in the cycle after an install in its set.
 
 3.2 Properties
 --------------
@@ -224,18 +243,27 @@ The table below lists the properties of the pipeline model.
    * - Claim safety
      - A claimed way is never filled by another miss, and one claim is
        pending per way at most
+   * - Registered search
+     - At P5 the search registered in P4 gives the same answer as a search of
+       the trackers of that cycle, for victims and for claims
    * - Wait list order
-     - Only the head of a line is in flight, every other entry waits, and
-       every busy tracker is queued on its own line
+     - Only the head of a line is in flight, every other entry waits, every
+       busy tracker is queued on its own line, and a new request waits
+       exactly when its wait list already has an entry
    * - Deadlock and completion
      - rumur's deadlock check, and a ``liveness`` property that the pipeline
        can always drain
    * - Reachability
-     - ``cover`` properties for a victim replay, a claim replay, a replay for
-       want of a recall tracker, a recall on a general tracker, an install
-       that finds the victim and one that finds the way empty, a miss passing
-       over an empty claimed way, a P2 read waiting for a write, and P1
-       waiting on the interlock
+     - ``cover`` properties for a victim replay on a held line and on a
+       request allocated in its P5 cycle, a search that sees a request
+       allocated in its P4 cycle, claim replays on an idle line, on a
+       released head and on a request allocated in the cycle, replays for
+       want of a recall tracker, a P5 refusal, a recall on a general tracker,
+       a claim placed beside a new request, an install that finds the victim
+       and one that finds the way empty, a miss passing over an empty claimed
+       way, a parked miss woken, and P1 waiting on the interlock. The two-way
+       run drops the parking covers and the one-way run the cover of a
+       claimed way passed over, because neither can reach them
 
 3.3 What is left out
 --------------------
@@ -243,12 +271,20 @@ The table below lists the properties of the pipeline model.
 The model leaves out the directory state and sharers, which the protocol model
 covers, SECDED and fenced ways, I/O, maintenance and scrub sources, and the
 Retry and grant queue (a header finding no general tracker is dropped). Other
-sets of the bank appear only as writes that stall the P2 read. Two pending
-claims need four general trackers, which did not fit the time, so the limit of
-one claim per way is checked only as an invariant. A miss that finds every way
-claimed cannot arise with four lines in two ways and is asserted never to
-happen. At most one transaction ends per step, and several ends in one cycle
-appear as consecutive steps.
+sets of the bank appear only as cycles in which P1 takes nothing, which also
+stands for the cycle a new request that hit the CAM spends in P2 before it is
+dropped. The refusal in P5 is free, so the delay of an allocation pulse and a
+busy snoop unit are covered but not their timing. Two pending claims in two
+ways need four general and two recall trackers, and a miss that finds both
+ways claimed needs a fifth line and a fifth general tracker. The two-way model
+with four general and two recall trackers, run by hand outside ``make model``,
+had 303,008 states and took 350 s, past the time limit. The limit of one claim
+per way is therefore checked only as an invariant, and parking is checked with
+one way and three lines, where a miss cannot pass over an empty claimed way.
+The
+``liveness`` property asks only that the pipeline can drain. A run without the
+busy-way mask passes it and only loses the claim covers, so the model does not
+show that a miss in a full set stops replaying.
 
 4 Running
 =========
@@ -258,9 +294,9 @@ cover or time limit fails. It generates each variant from the model source by
 changing constants, translates it with rumur (``--threads 1``), and compiles the
 C with ``cc -O2 -mcx16``. Build products go to ``$(MODEL_BUILD)``, which is
 ``build/model`` by default. Each run is limited to ``MODEL_TIMEOUT`` seconds
-(300). ``make model-full`` runs the protocol variants without symmetry
-reduction for the state counts of section 5. It takes longer than the check
-budget and is limited by ``MODEL_FULL_TIMEOUT`` (3600 seconds per run).
+(300). ``make model-full`` runs every variant without symmetry reduction for
+the state counts of section 5. It takes longer than the check budget and is
+limited by ``MODEL_FULL_TIMEOUT`` (3600 seconds per run).
 
 The variants are listed in the table below.
 
@@ -290,19 +326,30 @@ The variants are listed in the table below.
      - One outstanding in total
    * - pipe
      - None
-     - 4 in one set
+     - 4 in one set of 2 ways
+     - Three general trackers
+   * - pipe_park
+     - None
+     - 3 in one set of 1 way
      - Three general trackers
 
 5 Results
 =========
 
-All runs pass, the unreduced protocol runs included. They were made with rumur
-v2025.02.02 on one core, and the times include the liveness check. The table
-below gives the states and the run time of each, with symmetry reduction over
-agents, lines and values (ways, lines and trackers for the pipeline) and
-without it. The unreduced runs exceed the five-minute budget, so ``make model``
-runs only the reduced ones. The unreduced pipeline was stopped after 300 s
-with 2.9 million states still queued.
+Every check of ``make model`` passes. The table below gives the figures of one
+complete ``make model`` run, made with rumur v2025.02.02 on one core per run,
+with symmetry reduction over agents, lines and values (ways, lines and
+trackers for the pipeline). The times include the liveness check. Other jobs
+shared the processors during the run, so the times are longer than on an idle
+machine and vary between runs. An earlier run under heavier load found no
+error but exceeded the 300 s limit on protocol_fm_two and protocol_lp_two,
+which then passed with ``MODEL_TIMEOUT=1500`` in 270 s and 426 s.
+
+The unreduced figures come from ``make model-full``, which exceeds the
+five-minute budget. protocol_lp_two without reduction takes about fifty
+minutes and was not rerun for this release, nor was the unreduced two-way
+pipeline. The protocol model has not changed since its last unreduced run,
+which counted 8,367,464 states.
 
 .. list-table::
    :header-rows: 1
@@ -315,37 +362,44 @@ with 2.9 million states still queued.
      - Time
    * - protocol_fm_one
      - 542,079
-     - 67 s
+     - 108 s
      - 6,479,446
-     - 533 s
+     - 2,420 s
    * - protocol_lp_one
      - 559,989
-     - 65 s
+     - 114 s
      - 6,694,494
-     - 533 s
+     - 1,146 s
    * - protocol_fm_two
      - 276,117
-     - 77 s
+     - 197 s
      - 4,624,456
-     - 821 s
+     - 3,145 s
    * - protocol_lp_two
      - 471,389
-     - 137 s
-     - 8,367,464
-     - 2,985 s
+     - 275 s
+     - Not rerun
+     -
    * - pipe
-     - 1,487,195
-     - 148 s
-     - Not finished
-     - Over 10 million states after 300 s
+     - 34,288
+     - 57 s
+     - Not run
+     -
+   * - pipe_park
+     - 9,403
+     - 12 s
+     - 278,977
+     - 268 s
 
 6 Findings and decisions
 ========================
 
 The protocol as decided passes both models. Each mechanism was then removed in
 turn, and every removal gave a counterexample. The table below gives each trace
-in short and the rule it confirms. Every rule is part of the protocol, and
-every row has a directed test in the top-level testbench.
+in short and the rule it confirms. Every rule is part of the protocol. Rows 1
+to 12 have a directed test in the top-level testbench, and row 13 has none
+yet. The pipeline rows 8 to 13 were produced again with the model as it stands
+now, each by removing its rule from a copy of the model.
 
 .. list-table::
    :header-rows: 1
@@ -393,15 +447,18 @@ every row has a directed test in the top-level testbench.
      - A read or CleanUnique holds its line until CompAck, and a forward
        until FwdAck as well
    * - 8
-     - Without the P5 CAM search, line Y's transaction ends, its successor
-       becomes head without a recorded way, and a miss in the set picks Y's
-       way as victim. The recall joins the list behind the successor, so two
-       transactions run on Y
+     - Without the victim search, a request for Y that P1 allocates while the
+       miss is in P4 or P5 has no recorded way, and a miss in the set picks
+       Y's way as victim. The recall joins Y's list beside that request, so
+       two transactions run on Y
      - A victim whose line has any tracker replays
    * - 9
-     - Neither CAM search of one cycle sees the other. A new request for Y
-       becomes head in P1 in the cycle P5 allocates the recall for Y
-     - The P5 search sees a P1 allocation of the same cycle
+     - The search is made in P4 and registered. If it misses a request for Y
+       allocated in the P4 cycle, the recall is queued behind that request as
+       a second active transaction. If P5 misses a request for Y allocated in
+       its own cycle, the request and the recall both become heads of Y
+     - The P4 search compares the request allocated in its cycle, and P5
+       refuses a victim named by a request allocated in the P5 cycle
    * - 10
      - Without the set interlock, two misses read the same empty row in
        consecutive cycles and both fill the same way
@@ -411,11 +468,18 @@ every row has a directed test in the top-level testbench.
        miss on another line fills it before the install
      - A claimed way is excluded from every other miss, even when empty
    * - 12
-     - The victim line's transaction ends between the miss's P3 and P5, so
-       the claim recall would be queued on an idle line with no transaction
-       to wait behind
-     - A claim whose line has no tracker at P5 replays, and the next pass
-       finds the way idle
+     - The victim line's transaction ends between the miss's P2 query and
+       P5, so the claim recall would be queued on an idle line with no
+       transaction to wait behind
+     - A claim whose line has no head at P5 replays, and the next pass finds
+       the way idle
+   * - 13
+     - The head of the claimed line Y is released in the claim's P5 cycle,
+       and P1 allocates a request for Y in the same cycle. That request's CAM
+       search sees neither the released head nor the new recall, so it
+       becomes a head of Y beside the recall
+     - A claim also replays when the head of its line is released in the P5
+       cycle
 
 The models also settled the following points. An install can find the
 claimed way empty, because the claim can be queued behind a head that has not

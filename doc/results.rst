@@ -143,9 +143,11 @@ recalled with its dirty data in memory. The maintenance tests check every
 register, every error class's log record and the interrupt.
 
 The protocol models (``make model``, outside continuous integration) are
-described in ``doc/models.rst``. They were not rerun for this release, and
-their pipeline model still describes the recall search in P5, where the RTL now
-makes it in P4 and registers the result.
+described in ``doc/models.rst``. The pipeline model now follows the RTL's
+stages, with the victim search made in P4 and registered for P5, and ``make
+model`` was rerun on both sharer encodings and on a two-way and a one-way
+pipeline. No check found an error, but on a loaded machine some runs exceeded
+the 300 s limit (``doc/models.rst``, section 5).
 
 Not run in this release: the formal proofs, coverage measurement, the layout
 and equivalence of ``make pnr``, and a simulation of the synthesized netlist
@@ -225,4 +227,11 @@ a weakness found by review, with its reason.
    15   ``top/io_same_id`` seed 1 fails (listed as known) through a fault of the test: its
         closing ReadShared commands are sent whatever the agent holds, and in this seed
         agent 4 still holds its line in S from the random traffic.
+   16   Counterexample 13 of the pipeline model (``doc/models.rst``, section 6), a claim
+        whose line's head is released in the claim's P5 cycle while P1 allocates a request
+        for that line, has no directed test yet.
+   17   The pipeline model checks only that the pipeline can drain. A copy without the
+        busy-way mask fails only on the claim covers it no longer reaches, so the model
+        does not show that a miss in a full set stops replaying. Review row 6 rests on
+        ``top/set_full`` alone.
    ===  ====================================================================================

@@ -347,9 +347,9 @@ which then passed with ``MODEL_TIMEOUT=1500`` in 270 s and 426 s.
 
 The unreduced figures come from ``make model-full``, which exceeds the
 five-minute budget. protocol_lp_two without reduction takes about fifty
-minutes and was not rerun for this release, nor was the unreduced two-way
-pipeline. The protocol model has not changed since its last unreduced run,
-which counted 8,367,464 states.
+minutes and was not rerun for this release. The protocol model has not
+changed since its last unreduced run, which counted 8,367,464 states. The
+unreduced two-way pipeline was stopped after 38 minutes without a result.
 
 .. list-table::
    :header-rows: 1
@@ -383,8 +383,8 @@ which counted 8,367,464 states.
    * - pipe
      - 34,288
      - 57 s
-     - Not run
-     -
+     - Not finished
+     - Stopped at 2,275 s
    * - pipe_park
      - 9,403
      - 12 s

@@ -80,6 +80,8 @@ enum {
   IO_STAT_MAX_CANDIDATES,
   IO_STAT_R_BEATS,
   IO_STAT_B_RESPONSES,
+  IO_STAT_COARSE_INVALIDATIONS,
+  IO_STAT_MAX_ACKS,
   IO_STAT_COUNT
 };
 
@@ -99,7 +101,9 @@ static const char *const io_stat_names[IO_STAT_COUNT] = {
   "io_moved_lookups",
   "io_max_candidates",
   "io_r_beats",
-  "io_b_responses"
+  "io_b_responses",
+  "io_coarse_invalidations",
+  "io_max_acks"
 };
 
 static io_op    *ops;
@@ -420,6 +424,14 @@ static void apply_read(io_op *o, int dirty, const hkm_val *dirty_val, int dirty_
   o->state = IOS_APPLIED;
 }
 
+// Writes that invalidate a coarse entry, and the largest ack count of a write
+static void count_acks(const io_op *o, const hkm_entry *pre, const hkm_dec *d) {
+  int acks = hkm_popcount(d->snp_to);
+  if (!o->write || d->snp_op != OP_SNP_INV) return;
+  if (pre->coarse) io_stat[IO_STAT_COARSE_INVALIDATIONS]++;
+  if (acks > io_stat[IO_STAT_MAX_ACKS]) io_stat[IO_STAT_MAX_ACKS] = acks;
+}
+
 // Look the operation up now, with the tracker tid when one is known.
 static int lookup(int i, const hkm_dec *d, int tid, const hkm_entry *pre) {
   io_op *o = &ops[i];
@@ -465,6 +477,7 @@ static int lookup(int i, const hkm_dec *d, int tid, const hkm_entry *pre) {
   o->ti = ti;
   if (d->snp_op == OP_SNP_COPY) io_stat[IO_STAT_SNOOP_COPIES]++;
   if (o->write && d->snp_to) io_stat[IO_STAT_WRITE_INVALIDATIONS]++;
+  count_acks(o, pre, d);
   hkm_trace("I/O %s looks up line=%llx snoops=%llx tid=%d", io_name(o), (unsigned long long)ln->addr,
             (unsigned long long)d->snp_to, tid);
   hkm_check_cover(o->line, "I/O lookup");
@@ -547,6 +560,7 @@ static int take_over(int i, int tid) {
   o->state = IOS_ACTIVE;
   o->ti = ti;
   io_stat[IO_STAT_MOVED_LOOKUPS]++;
+  count_acks(o, &n->pre, &d);
   hkm_trace("home moves the lookup on line %llx from agent %d txn %d to I/O %s",
             (unsigned long long)ln->addr, t->agent, t->txn, io_name(o));
   hkm_tx_release(ti);

@@ -588,6 +588,7 @@ task automatic run_test_io(string name, output bit found);
     "io_set_writes":   t_io_set_writes();
     "io_rready_stall": t_io_rready_stall();
     "io_throughput":   t_io_throughput();
+    "io_coarse_write": t_io_coarse_write();
     default:           found = 1'b0;
   endcase
 endtask

@@ -1047,6 +1047,7 @@ task automatic run_maint_test(string name);
     "maint_range_fenced": t_maint_range_fenced();
     "maint_scrub":        t_maint_scrub();
     "maint_overflow":     t_maint_overflow();
+    "maint_coarse_walk":  t_maint_coarse_walk();
     default:              fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -547,6 +547,7 @@ module tb_top;
   `include "hk_tb_tests.svh"
   `include "hk_tb_tests_maint.svh"
   `include "hk_tb_tests_io.svh"
+  `include "hk_tb_tests_coarse.svh"
 
   bit io_test;
 

@@ -2555,6 +2555,44 @@ static void sc_io_partial_dirty(void) {
   read_miss_v(1, RS, 2, 25, l, &vm);
 }
 
+// Every group set, then a full-line I/O write: all 64 agents are snooped and
+// B follows the last ack. With early set, B comes after 63 acks.
+static void io_coarse_write(int early) {
+  unsigned long long l = lineaddr(28, 18);
+  line_t v0 = initial(l);
+  line_t vw = pattern(28);
+  uint64_t sh = (1ull << 0) | (1ull << 8);
+  read_miss(0, RS, 1, 1, l);
+  share_clean(0, 8, 1, 2, l, &v0);
+  for (int g = 2; g < 8; g++) {
+    sh |= 1ull << (8 * g);
+    if (g >= 4) {
+      sh = 0;
+      for (int j = 0; j <= g; j++) sh |= 0xffull << (8 * j);
+    }
+    read_shared_hit(8 * g, 1, 3 + g, l, sh, &v0);
+  }
+  io_aw(3, l << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&vw);
+  commit(l, I, 0, 0, 12);
+  tick();
+  for (int a = 0; a < 64; a++) snp_inv(a, 12, l);
+  for (int a = 0; a < (early ? 63 : 64); a++) snp_resp(a, 12, l);
+  mem_write(l, &vw, 0);
+  io_b(3, 0);
+  tick();
+  if (!early) read_miss_v(5, RS, 2, 13, l, &vw);
+}
+
+static void sc_lp64_io_coarse_write(void) {
+  io_coarse_write(0);
+}
+
+static void bad_coarse_io_write_early(void) {
+  io_coarse_write(1);
+}
+
 // A write to an uncached line shows only in its data, here first in the
 // CompData of a read that looked up after it
 static void sc_io_quiet_write(void) {
@@ -2736,6 +2774,8 @@ static const scenario_t scenarios[] = {
   {"bad_poisoned_write_lost",       bad_poisoned_write_lost,          0, 32},
   {"bad_coarse_atomic_early",       bad_coarse_atomic_early,          0, 64},
   {"lp64_coarse",                   sc_lp64_coarse,                   1, 64},
+  {"lp64_io_coarse_write",          sc_lp64_io_coarse_write,          1, 64},
+  {"bad_coarse_io_write_early",     bad_coarse_io_write_early,        0, 64},
   {"random_1",                      sc_random_1,                      1, 32},
   {"random_2",                      sc_random_2,                      1, 32},
   {"random_3",                      sc_random_3,                      1, 32},

@@ -477,7 +477,7 @@ static int lookup(int i, const hkm_dec *d, int tid, const hkm_entry *pre) {
   o->ti = ti;
   if (d->snp_op == OP_SNP_COPY) io_stat[IO_STAT_SNOOP_COPIES]++;
   if (o->write && d->snp_to) io_stat[IO_STAT_WRITE_INVALIDATIONS]++;
-  count_acks(o, pre, d);
+  count_acks(o, &t->pre, d);
   hkm_trace("I/O %s looks up line=%llx snoops=%llx tid=%d", io_name(o), (unsigned long long)ln->addr,
             (unsigned long long)d->snp_to, tid);
   hkm_check_cover(o->line, "I/O lookup");

@@ -23,6 +23,7 @@ import "DPI-C" function int hkm_maint_regs_check();
 // Random traffic runs on the lower half of the agents, and directed steps use
 // the upper half, whose agents then go idle between commands
 localparam int DIRECTED = NUM_AGENTS / 2;
+localparam int SENDER_GROUP = NUM_AGENTS / 8;
 
 function automatic int dir_agent(int k);
   return DIRECTED + k;
@@ -471,6 +472,7 @@ task automatic t_maint_errors();
   int               counts[ERR_CLASSES];
   bit        [31:0] value;
   longint           wrong;
+  int               stray;
   quiet_background(1500);
   net_delay_max = 6;
   need("fenced_miss");
@@ -588,8 +590,11 @@ task automatic t_maint_errors();
   expect_field("PROTO STRAY source", r.src, dir_agent(9));
   random_on = 1'b1;
 
-  // A snoop answer from an agent the live tracker did not snoop
-  line = mk_line(16, 308);
+  // A snoop answer from an agent the live tracker did not snoop. The sender
+  // check of an invalidation of several sharers knows only their groups of
+  // four agents (eight in LP64), so the stray comes from the next group.
+  stray = (dir_agent(10) / SENDER_GROUP + 1) * SENDER_GROUP + 1;
+  line  = mk_line(16, 308);
   run_cmd(dir_agent(10), OP_READ_SHARED, line);
   run_cmd(dir_agent(11), OP_READ_SHARED, line);
   snp_watch_line = line;
@@ -600,13 +605,13 @@ task automatic t_maint_errors();
   send_cmd(dir_agent(12), OP_READ_UNIQUE, line);
   while (snp_watch_htid < 0) @(negedge clk);
   repeat (5) @(negedge clk);
-  send_stray(dir_agent(13), OP_SNP_RESP, snp_watch_htid, 0, line, 64'h0);
+  send_stray(stray, OP_SNP_RESP, snp_watch_htid, 0, line, 64'h0);
   log_take(EC_PROTO, '0, 2000, r, have);
   net_extra_src[dir_agent(10)] = 0;
   net_extra_src[dir_agent(11)] = 0;
   expect_field("PROTO SENDER detail", r.detail, PK_SENDER);
   expect_field("PROTO SENDER line", r.line, line);
-  expect_field("PROTO SENDER source", r.src, dir_agent(13));
+  expect_field("PROTO SENDER source", r.src, stray);
   wait_agent(dir_agent(12));
 
   irq_check(EC_PROTO, "PROTO");

@@ -104,10 +104,11 @@ below, and each fix is part of that work.
    No.  Failing case                                    Severity    Fix                                                Covered by
    ===  ==============================================  ==========  =================================================  ==============================
    16   An LP64 invalidation of a coarse entry can      Coherence   The LP64 ack count holds 0 to 64. Only             top64/coarse_all_acks (Atomic
-        need 64 acks, which a counter sized for 63                  ReadUnique and CleanUnique leave out the           and victim recall); the I/O
-        loads as 0                                                  requester; Atomics, I/O writes, victim recalls     write case is not yet run
-                                                                    and walk recalls snoop every agent of every
-                                                                    set group
+        need 64 acks, which a counter sized for 63                  ReadUnique and CleanUnique leave out the           and victim recall),
+        loads as 0                                                  requester; Atomics, I/O writes, victim recalls     top64/io_coarse_write (I/O
+                                                                    and walk recalls snoop every agent of every        writes),
+                                                                    set group                                          top64/maint_coarse_walk
+                                                                                                                       (range clean and sweep)
    17   I/O reads, I/O writes and range cleans in a     Stale data  An I/O read or write that misses in such a set     top/maint_range_fenced,
         set with a fenced way treat memory as           or lost     gets SLVERR, changes nothing and writes no         top/io_fenced
         current                                         write       memory; range and sweep status report that a

@@ -95,7 +95,7 @@ whether they close.
    =======  ==============================================================  ==========
    FM32     Grant reservation count (hk_retry) to the tracker wait-list     -534
             links
-   LP64     I/O AWLEN input through the burst check to the I/O slot     -564
+   LP64     I/O AWLEN input through the burst check to the I/O slot         -564
             release flags
    =======  ==============================================================  ==========
 
@@ -118,6 +118,8 @@ gives what each one covers and its result on this release.
                      and of hk_dir_pipe, and the top-level testbench against the C reference model on
                      both builds, on fixed seeds under Verilator, with a subset also under the second
                      simulator. In a clean clone, 167 runs passed and the two listed in section
+                     4 failed. The 33 LP64 I/O and maintenance runs added after that run were
+                     run on their own under Verilator: 31 passed and the two listed in section
                      4 failed
    ``make mutants``  36 one-line deliberate faults applied to copies of the RTL
                      (``dv/mutants/mutants.tsv``), three of them drawn for the I/O unit
@@ -211,18 +213,20 @@ a weakness found by review, with its reason.
         the check that every walk recall has ended at DONE. It also stamps a fence when the
         test injects the upset, where the design stamps it when a pass finds it, so the
         fence tests let a pass find each upset before the next FLUSH_DONE write.
-   12   Review row 16 is run for the Atomic and the victim recall of a line with all eight
-        LP64 groups set (``top64/coarse_all_acks``), but not for the I/O write, and the I/O
-        tests run on the FM32 build only.
-   13   hk_race, at about 870 lines of logic, is above the size at which a module is
+   12   hk_race, at about 870 lines of logic, is above the size at which a module is
         split, and is not split yet.
-   14   ``top/io_backpressure`` seed 1 fails (listed as known). An agent ReadUnique accepted
+   13   ``top/io_backpressure`` seed 1 fails (listed as known). An agent ReadUnique accepted
         at the link waits in the inbound request buffer while an I/O write to its line
         enters the trackers and commits first. The specification orders requests to one
         line by their acceptance in one place and, for I/O operations, by the order the
         trackers take them in another. The design follows the second and the reference
         model the first, so the specification must settle which order holds.
-   15   ``top/io_same_id`` seed 1 fails (listed as known) through a fault of the test: its
+        ``top64/io_backpressure`` seed 1 fails in the same way (listed as known): an I/O
+        read looks up and sends SnpCopy while a credited ReadShared to its line, accepted
+        at the link 26 cycles before the read's AR handshake, has not looked up. The port
+        trace fits this cause, but the request's place in the home was not observed.
+   14   ``top/io_same_id`` seed 1 fails (listed as known) through a fault of the test: its
         closing ReadShared commands are sent whatever the agent holds, and in this seed
-        agent 4 still holds its line in S from the random traffic.
+        agent 4 still holds its line in S from the random traffic. ``top64/io_same_id``
+        seed 1 fails in the same way, with agent 0 (listed as known).
    ===  ====================================================================================

@@ -699,13 +699,6 @@ a weakness found by review, with its reason.
         the check that every walk recall has ended at DONE. It also stamps a fence when the
         test injects the upset, where the design stamps it when a pass finds it, so the
         fence tests let a pass find each upset before the next FLUSH_DONE write.
-   12   Review row 16 is run for the Atomic and the victim recall of a line with all eight
-        LP64 groups set (``top64/coarse_all_acks``), but not for the I/O write, and only five
-        of the I/O tests run on the LP64 build.
-   15   ``top64/maint_errors`` seed 1 fails (listed as known). In its wrong-sender case the
-        log holds a STRAY record from agent 2a at cycle 19,047 where the test expects a
-        SENDER record from agent 2d. The test had not run on LP64 before, and the cause has
-        not been analysed.
    16   No test leaves a single-bit or a double-bit filter error as the lowest error of its
         set in way group 2 (ways 6 to 8), so those two cover points are waived. On LP64 the
         single-bit point of group 3, the double-bit point of group 1 and the interrupt are

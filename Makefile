@@ -19,11 +19,11 @@ include tools/tools.mk
 
 PHONY_VARIANTS = $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS)) \
                  $(addprefix synth-,$(VARIANTS)) $(addprefix pnr-,$(VARIANTS)) \
-                 $(addprefix eqcheck-,$(VARIANTS)) $(addprefix gl-,$(VARIANTS))
+                 $(addprefix equiv-,$(VARIANTS)) $(addprefix gl-,$(VARIANTS))
 
 SBY ?= sby
 
-.PHONY: all lint test model-test coverage elab synth pnr eqcheck gl model mutants mutant-equiv io_throughput formal clean $(PHONY_VARIANTS)
+.PHONY: all lint test model-test coverage elab synth pnr equiv gl model mutants mutant-equiv io_throughput formal clean $(PHONY_VARIANTS)
 
 all: lint test elab
 
@@ -153,10 +153,10 @@ $(addprefix pnr-,$(VARIANTS)): pnr-%: $(BUILD)/synth/%/hk_top.v
 	  --out $(BUILD)/pnr/$*/summary.txt
 
 # ---- Equivalence of the routed netlists ------------------------------------------
-eqcheck: $(addprefix eqcheck-,$(VARIANTS))
+equiv: $(addprefix equiv-,$(VARIANTS))
 
-$(addprefix eqcheck-,$(VARIANTS)): eqcheck-%:
-	$(call EQ_RUN,$(BUILD)/eqcheck/$*,$(call PNR_RESULTS,$(BUILD)/pnr/$*,$*)/6_final.v,$(BUILD)/synth/$*/stages,$(DEFINES_$*))
+$(addprefix equiv-,$(VARIANTS)): equiv-%:
+	$(call EQ_RUN,$(BUILD)/equiv/$*,$(call PNR_RESULTS,$(BUILD)/pnr/$*,$*)/6_final.v,$(BUILD)/synth/$*/stages,$(DEFINES_$*))
 
 # ---- Synthesized netlist in simulation ---------------------------------------------
 # gl-reset-*: from unknown state, every control output is known once reset ends.

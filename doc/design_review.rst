@@ -114,9 +114,10 @@ below, and each fix is part of that work.
         current                                         write       memory; range and sweep status report that a
                                                                     fenced way was met, and it is logged
    18   A maintenance walk cannot finish a full set     Incomplete  The walk stays on a set until every entry to       top/maint_sweep_full,
-        in one pass, and a held line replays its        clean or    recall is recalled or has a recall queued          top/maint_range_hot
-        recall forever                                  unbounded   behind its active transaction; done waits for
-                                                        walk        every queued recall and its memory write
+        in one pass, and a held line replays its        clean or    recall is recalled or has a recall queued          top/maint_range_hot,
+        recall forever                                  unbounded   behind its line's head; done waits for every       top/maint_walk_bound and
+                                                        walk        queued recall and its memory write. The wait of    top64/maint_walk_bound
+                                                                    a refused pass is bounded by the claim of row 21   (bound of row 21)
    19   A double-bit upset after the flush write and    Coherence   Fences carry a sequence number; the flush          top/maint_fence_flush
         before the sweep reaches its set is cleared                 write captures it, and the sweep clears only
         by that sweep                                               ways fenced before it

@@ -33,7 +33,7 @@ below gives the figures of both builds with the test that measured each one.
 
 The warm and overload figures are not targets of the requirements, which set
 the cold-miss condition, but they are printed beside it. Their causes, and the
-reason for the LP64 fairness figure, are given in section 5.
+reason for the LP64 fairness figure, are given in section 6.
 
 The I/O port has no performance target. ``make io_throughput`` runs
 ``top/io_throughput``, which streams 600 full-line reads and then 600
@@ -182,13 +182,13 @@ tried by hand on the placed design of run 4, where they read every net as
 unrouted and a slack for each check and corner. ``make pnr`` fails until the
 figures of a routed design are read and met.
 
-``make eqcheck`` proves the routed netlist of each build (``6_final.v``) equal
+``make equiv`` proves the routed netlist of each build (``6_final.v``) equal
 to its RTL. The reference is written by the synthesis tool from the RTL with
 the macros as library cells, so they are compared at their pins, and the stages
 kept by ``make synth`` guide the search. Because the reference holds x
 constants, which synthesis may give any value, an x of the reference matches
 any value of the netlist. No routed netlist exists yet, so the target has not
-run on one. It was run by hand, through ``tools/eqcheck.sh``, on the synthesized
+run on one. It was run by hand, through the equivalence script in ``tools/``, on the synthesized
 netlists of this release. The FM32 netlist was proved equivalent in about 8
 minutes on four threads, with registers matched freely rather than one to one
 and the 37 macros compared at their pins. The checker's guard against pulses
@@ -204,7 +204,25 @@ gives what each one covers and its result on this release.
 
 .. table:: Checks
 
-   =================  ====================================================================The top-level testbench surrounds the block with 32 behavioural L2 agents (64
+   =================  ==================================================================================
+   Target             Content and result
+   =================  ==================================================================================
+   ``make lint``      Verilator ``-Wall`` with and without the bound checkers, and slang, on the FM32
+                      and LP64 builds. No warning; each waiver in the source carries its reason
+   ``make elab``      The synthesis tool's lint of the whole design with the chip rules, on both
+                      builds: no latch, loop, undriven or multiply driven net
+   ``make test``      The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
+                      and of hk_dir_pipe, and the top-level testbench against the C reference model on
+                      both builds, on fixed seeds under Verilator, with a subset also under the second
+                      simulator. @@TEST@@
+   ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
+                      the Verilator runs of ``make test`` on both builds (section 4.1). @@COV@@
+   ``make formal``    SymbiYosys proofs of tracker allocation, credit grants, wait-list order and
+                      the committed directory entry (section 5). @@FORMAL@@
+   ``make mutants``   @@MUT@@
+   =================  ==================================================================================
+
+The top-level testbench surrounds the block with 32 behavioural L2 agents (64
 on the LP64 build), a network model that delays and reorders every message,
 including FwdData, an AXI memory model of 50-cycle latency with reordering and
 error injection, an AXI I/O master with random IDs, bursts, strobes and
@@ -227,8 +245,7 @@ model`` was rerun on both sharer encodings and on a two-way and a one-way
 pipeline. No check found an error, but on a loaded machine some runs exceeded
 the 300 s limit (``doc/models.rst``, section 5).
 
-The
-synthesized netlist is simulated by ``make gl`` (outside continuous
+The synthesized netlist is simulated by ``make gl`` (outside continuous
 integration), in the second simulator with the kit's cell models and no timing.
 ``make gl-reset-fm32`` and ``make gl-reset-lp64`` start the netlist from
 unknown values with every input known and idle, hold reset for 8 cycles and
@@ -680,80 +697,75 @@ a weakness found by review, with its reason.
         agent in a snooped group, or a second answer from a snooped agent, is taken and can
         end the wait early. Only an agent that breaks the protocol sends one.
    7    The layout (``make pnr``) was run four times on FM32 at full size and did not reach
-        routing (section 3), LP64 was not laid out, and ``make eqcheck`` has not run on
+        routing (section 3), LP64 was not laid out, and ``make equiv`` has not run on
         a routed netlist. The best figures after the clock tree are setup -5.7 ps (run 2,
         on a netlist with one I/O change not in this release) and hold -221 ps (run 4).
-   8    Three mutants survive and are open (rows 22, 28 and 31 of ``dv/mutants/mutants.tsv``).
-        Each is equivalent at the block's ports by reasoning, as its row says, but no
-        equivalence check has proved it and no test sees it. Two more are waived.
-   9    The random I/O master never has two writes with different IDs outstanding to one
-        line. Their order is free, and when neither snoops, nothing at the ports shows
-        which went first, so the reference model could not check the final value.
-   10   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
-        that has not shown a lookup, in AR order. A read that looked up without a snoop
-        shows it only by its data, so until then it is checked against any value the line
-        held unowned while it was outstanding.
-   11   During a walk, the reference model cannot tell a walk recall from an Atomic that hits
-        the same line, because both commit state I and snoop every holder. It takes the
-        walk's recall, and leaves such recalls out of the ``WALK_RECALLS`` bound and out of
-        the check that every walk recall has ended at DONE. It also stamps a fence when the
-        test injects the upset, where the design stamps it when a pass finds it, so the
-        fence tests let a pass find each upset before the next FLUSH_DONE write.
-   16   No test leaves a single-bit or a double-bit filter error as the lowest error of its
-        set in way group 2 (ways 6 to 8), so those two cover points are waived. On LP64 the
-        single-bit point of group 3, the double-bit point of group 1 and the interrupt are
-        reached only by ``top64/maint_errors``, which fails.
-   17   The FENCE error class has no cover point that can be hit. ``hk_tb_cov_log`` watches
-        the report inputs of the maintenance unit, and FENCE records are made by the walk
-        inside it. The maintenance tests check the FENCE record through the registers, but
-        coverage does not count it.
-   16   Only tracker allocation and the committed entry are proved for every depth. Wait-list
-        order, grant order and the grant and head bounds are bounded proofs (depths 10, 12,
-        30 and 20 from reset) at 4 trackers, and the full-size head bound of 132 cycles is
-        checked only by the assertions in simulation. The proofs also leave the ack
-        counters out (section 4).
-   16   With the ports timed against the ideal clock, hold fails by up to 674 ps on about
+   8    With the ports timed against the ideal clock, hold fails by up to 674 ps on about
         65,000 endpoints behind the input ports after the clock tree (``make pnr``, runs 1
         and 2), and repair cannot pad them. The tree reaches the registers 490 to 750 ps
         after the port edge. With the ports timed against ``clk_port``, aligned with the
         tree (run 4), hold still fails by 221 ps after 24 repair passes and setup by
         257.7 ps at the ports, because one latency pair serves both corners (section 3).
-   17   Two input-to-output paths are combinational: ARVALID to AWREADY and AWVALID to
+   9    Two input-to-output paths are combinational: ARVALID to AWREADY and AWVALID to
         ARREADY of the I/O port when one slot is left, and rst_n to AWREADY, ARREADY,
-        RVALID and, at placement, APB PRDATA. A change that made the readies alternate without looking at the valids
-        failed ``top/io_random`` seed 2 in the second simulator and is not in this release.
-   18   ``io_rlast`` is unknown after reset until the first R beat is queued, because it is
+        RVALID and, at placement, APB PRDATA. A change that made the readies alternate
+        without looking at the valids failed ``top/io_random`` seed 2 in the second simulator and is not in this release.
+   10   ``io_rlast`` is unknown after reset until the first R beat is queued, because it is
         stored with its beat (``make gl-reset``). It is taken as R payload, qualified by
         RVALID.
-   14   The cycle in which the trackers take an operation is not seen at the ports, so the
+   11   @@MUTANTS@@
+   12   Only tracker allocation and the committed entry are proved for every depth. Wait-list
+        order, grant order and the grant and head bounds are bounded proofs (depths 10, 12,
+        30 and 20 from reset) at 4 trackers, and the full-size head bound of 132 cycles is
+        checked only by the assertions in simulation. The proofs also leave the ack
+        counters out (section 5).
+   13   No test leaves a single-bit or a double-bit filter error as the lowest error of its
+        set in way group 2 (ways 6 to 8), so those two cover points are waived.
+   14   The FENCE error class has no cover point that can be hit. ``hk_tb_cov_log`` watches
+        the report inputs of the maintenance unit, and FENCE records are made by the walk
+        inside it. The maintenance tests check the FENCE record through the registers, but
+        coverage does not count it.
+   15   The cycle in which the trackers take an operation is not seen at the ports, so the
         reference model keeps an agent request and an I/O operation on one line unordered
         until a commit shows their order. A fault that lets an I/O operation pass an agent
         request that the trackers had already taken, with entries and data that fit the
         other order, would not be caught.
-   15   ``top/io_order_race`` shows both orders in each listed seed (ReadUnique first in
+   16   ``top/io_order_race`` shows both orders in each listed seed (ReadUnique first in
         19 to 21 of 24 rounds, the I/O write first in the rest), but in none of them does
         the write commit first after the ReadUnique was accepted, the case that needs
         agent requests waiting in the inbound request buffer. Only
         ``top/io_backpressure`` seed 1 is known to reach that case.
-   16   ``top/maint_walk_bound`` takes A and L of the walk pass bound from above out of the
+   17   ``top/maint_walk_bound`` takes A and L of the walk pass bound from above out of the
         port traffic and the commits: a transaction from its acceptance, a recall from its
         commit, each to its last message or the memory write of its dirty data, plus 4
         cycles to the release and one pass for a queued walk recall. A then includes the
         time requests wait in their line's wait list and for a claim in the full set, so
         the bound is loose: seeds 1 and 2 give bounds of 1,872 and 1,504 cycles against
-        worst waits of at most 168 and 224. The registers are sampled about every six
+        worst waits of at most 168 and 224 (measured on the walk before its claim). The registers are sampled about every six
         cycles and the verdict takes the lower end of each wait. The 24 cycles that the
         specification adds for a pass refused because its line's head was released, or a
         request for its line allocated, in the cycle of its decision cannot be seen at the
         ports and are not allowed for. The test checks that victim recalls go on during the
         sweep and that every request completes, but not the share of released recall
-        trackers that the specification gives victims. It passes on the walk of this
-        release, whose refused pass is issued again after a tracker release or 16 cycles.
-   16   Counterexample 13 of the pipeline model (``doc/models.rst``, section 6), a claim
+        trackers that the specification gives victims.
+   18   Counterexample 13 of the pipeline model (``doc/models.rst``, section 6), a claim
         whose line's head is released in the claim's P5 cycle while P1 allocates a request
         for that line, has no directed test yet.
-   17   The pipeline model checks only that the pipeline can drain. A copy without the
+   19   The pipeline model checks only that the pipeline can drain. A copy without the
         busy-way mask fails only on the claim covers it no longer reaches, so the model
         does not show that a miss in a full set stops replaying. Review row 6 rests on
         ``top/set_full`` alone.
+   20   The random I/O master never has two writes with different IDs outstanding to one
+        line. Their order is free, and when neither snoops, nothing at the ports shows
+        which went first, so the reference model could not check the final value.
+   21   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
+        that has not shown a lookup, in AR order. A read that looked up without a snoop
+        shows it only by its data, so until then it is checked against any value the line
+        held unowned while it was outstanding.
+   22   During a walk, the reference model cannot tell a walk recall from an Atomic that hits
+        the same line, because both commit state I and snoop every holder. It takes the
+        walk's recall, and leaves such recalls out of the ``WALK_RECALLS`` bound and out of
+        the check that every walk recall has ended at DONE. It also stamps a fence when the
+        test injects the upset, where the design stamps it when a pass finds it, so the
+        fence tests let a pass find each upset before the next FLUSH_DONE write.
    ===  ====================================================================================

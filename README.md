@@ -72,7 +72,7 @@ the protocol models (outside continuous integration) and `make synth`
 synthesizes both variants of the full design. Outside continuous integration,
 `make pnr` places and routes each variant whole (not unit by unit) with the
 stock OpenROAD-flow-scripts from `syn/config.mk` and `syn/hk_top.sdc`, `make
-eqcheck` proves each routed netlist equal to its RTL, and `make gl` simulates
+equiv` proves each routed netlist equal to its RTL, and `make gl` simulates
 the synthesized netlists. `make formal` runs the SymbiYosys proofs
 of tracker allocation, grant order and bound, wait-list order and exclusive
 ownership, the tracker proofs on a reduced-size build selected by
@@ -107,8 +107,8 @@ that is not in this release. The runs and their causes are in
 | Worst setup slack after the clock tree, worst corner | 0 ps or more | -5.7 ps in run 2, -257.7 ps in run 4 (missed) | not run | `make pnr` |
 | Worst hold slack after the clock tree, worst corner | 0 ps or more | -674 ps in run 2, -221 ps in run 4 (missed) | not run | `make pnr` |
 | Routed nets, router DRC, area, utilization | all routed, none | not reached | not run | `make pnr` |
-| Routed netlist equal to its RTL | proved | not reached | not run | `make eqcheck` |
-| Synthesized netlist equal to its RTL (by hand) | proved | proved | proved | `tools/eqcheck.sh` |
+| Routed netlist equal to its RTL | proved | not reached | not run | `make equiv` |
+| Synthesized netlist equal to its RTL (by hand) | proved | proved | proved | equivalence check of `tools/`, by hand |
 | Synthesized netlist leaves reset with control outputs known | yes | yes | yes | `make gl` |
 | Synthesized netlist runs the smoke test beside the RTL | yes | yes | yes | `make gl` |
 

@@ -218,7 +218,7 @@ gives what each one covers and its result on this release.
    ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
                       the Verilator runs of ``make test`` on both builds (section 4.1). @@COV@@
    ``make formal``    SymbiYosys proofs of tracker allocation, credit grants, wait-list order and
-                      the committed directory entry (section 5). @@FORMAL@@
+                      the committed directory entry (section 5). All seven tasks passed
    ``make mutants``   @@MUT@@
    =================  ==================================================================================
 
@@ -713,7 +713,12 @@ a weakness found by review, with its reason.
    10   ``io_rlast`` is unknown after reset until the first R beat is queued, because it is
         stored with its beat (``make gl-reset``). It is taken as R payload, qualified by
         RVALID.
-   11   @@MUTANTS@@
+   11   Two mutants survive and are open (rows 46 and 52 of ``dv/mutants/mutants.tsv``).
+        Each is equivalent at the block's ports by reasoning, as its row says, but no test
+        sees it and no proof covers it. Row 46 changes when a waiting read drop is sent,
+        which only the read path through hk_race and hk_mem together shows, and the
+        equivalence check of row 52 on hk_mem_rd ended three times without an answer.
+        Rows 2 and 3 are waived.
    12   Only tracker allocation and the committed entry are proved for every depth. Wait-list
         order, grant order and the grant and head bounds are bounded proofs (depths 10, 12,
         30 and 20 from reset) at 4 trackers, and the full-size head bound of 132 cycles is

@@ -214,9 +214,12 @@ gives what each one covers and its result on this release.
    ``make test``      The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
                       and of hk_dir_pipe, and the top-level testbench against the C reference model on
                       both builds, on fixed seeds under Verilator, with a subset also under the second
-                      simulator. @@TEST@@
+                      simulator. In a clean clone, all 209 runs passed, and no test is listed as a
+                      known failure
    ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
-                      the Verilator runs of ``make test`` on both builds (section 4.1). @@COV@@
+                      the Verilator runs of ``make test`` on both builds (section 4.1). FM32 reaches
+                      99.7% of lines and 98.7% of branches, LP64 99.2% and 97.4%. Every cover point
+                      is hit except the three waived ones of section 4.1 on each build
    ``make formal``    SymbiYosys proofs of tracker allocation, credit grants, wait-list order and
                       the committed directory entry (section 5). All seven tasks passed
    ``make mutants``   @@MUT@@
@@ -323,22 +326,19 @@ Counting costs little in ``make test``. Against a build without it, three
 top-level runs (``random_large``, ``stream`` and ``maint_sweep_full``, seed 1)
 took 8% to 29% more CPU time, and the generated C++ of the FM32 top-level
 testbench grew by 10%, with its largest file, which sets the build time, within
-1% of its size. The whole list with coverage took 75 minutes with four jobs,
-66 of them for the top-level build, on a machine heavily loaded by other work,
-so that time does not stand for an unloaded machine.
+1% of its size. The time of each target in continuous integration is given in
+section 4.
 
-The table below gives the figures of both builds, measured by ``make coverage``.
-The LP64 runs include the 15 I/O and maintenance runs that were added to the
-LP64 list in this release. They ran on the same LP64 build, after the rest of
-the list, and ``top64/maint_errors`` fails there (section 4).
+The table below gives the figures of both builds, measured by ``make coverage``
+in a clean clone after ``make test``.
 
 .. table:: Line and branch coverage
 
    =====  ====  ========================  ========================  ======
    Build  Runs  Lines                     Branches                  Target
    =====  ====  ========================  ========================  ======
-   FM32   97    2,642 of 2,651 (99.7%)    1,165 of 1,180 (98.7%)    90%
-   LP64   59    2,781 of 2,804 (99.2%)    1,192 of 1,223 (97.5%)    90%
+   FM32   103   2,666 of 2,675 (99.7%)    1,180 of 1,195 (98.7%)    90%
+   LP64   81    2,805 of 2,828 (99.2%)    1,206 of 1,238 (97.4%)    90%
    =====  ====  ========================  ========================  ======
 
 The table below gives the figures of each design file, measured by ``make
@@ -347,7 +347,8 @@ coverage``. Files that hold only continuous assignments and instances (such as
 
 .. table:: Line and branch coverage by file
 
-   ========================  ==========  ==========  ==========  ===   File                      FM32 lines  FM32 arms   LP64 lines  LP64 arms
+   ========================  ==========  ==========  ==========  ==========
+   File                      FM32 lines  FM32 arms   LP64 lines  LP64 arms
    ========================  ==========  ==========  ==========  ==========
    hk_atomic.sv                  100.0%      100.0%      100.0%      100.0%
    hk_atomic_alu.sv              100.0%      100.0%      100.0%      100.0%
@@ -365,22 +366,25 @@ coverage``. Files that hold only continuous assignments and instances (such as
    hk_maint_apb.sv               100.0%      100.0%      100.0%      100.0%
    hk_maint_log.sv               100.0%      100.0%      100.0%      100.0%
    hk_maint_scrub.sv             100.0%       83.3%      100.0%       83.3%
-   hk_maint_walk.sv               98.5%       97.1%       98.5%       97.1%
+   hk_maint_walk.sv               98.4%       96.9%       98.4%       96.9%
    hk_mem.sv                     100.0%      100.0%      100.0%      100.0%
    hk_mem_rd.sv                  100.0%      100.0%      100.0%      100.0%
    hk_mem_wbuf.sv                100.0%      100.0%      100.0%      100.0%
-   hk_race.sv                    100.0%      100.0%      100.0%      100.0%
    hk_race_check.sv              100.0%       96.9%      100.0%       96.9%
    hk_race_decide.sv              96.6%       95.2%      100.0%       95.2%
+   hk_race_effect.sv             100.0%      100.0%      100.0%      100.0%
    hk_race_pick.sv               100.0%      100.0%      100.0%      100.0%
+   hk_race_progress.sv           100.0%      100.0%      100.0%      100.0%
    hk_race_queue.sv              100.0%      100.0%      100.0%      100.0%
+   hk_race_send.sv               100.0%      100.0%      100.0%      100.0%
    hk_race_slot.sv               100.0%      100.0%      100.0%      100.0%
    hk_retry.sv                   100.0%      100.0%      100.0%      100.0%
    hk_secded_dec.sv              100.0%      100.0%      100.0%      100.0%
    hk_snoop.sv                    95.2%       84.6%       95.2%       84.6%
    hk_sram.sv                    100.0%      100.0%      100.0%      100.0%
-   hk_tracker.sv                 100.0%       99.2%       98.9%       96.2%
+   hk_tracker.sv                 100.0%       99.2%       98.8%       95.1%
    hk_tracker_issue.sv           100.0%      100.0%      100.0%      100.0%
+   hk_tracker_recall.sv          100.0%      100.0%      100.0%      100.0%
    hk_pkg.sv                          -           -       91.5%       72.1%
    ========================  ==========  ==========  ==========  ==========
 
@@ -405,121 +409,121 @@ point that the build does not have.
    ============================================================  ==========  ==========
    Cover point                                                   FM32        LP64
    ============================================================  ==========  ==========
-   hk_io_chk.c_all_slots                                         92,836      16,087
-   hk_race_chk.c_forward                                         49,636      33,460
-   hk_race_chk.c_install                                         12          12
-   hk_race_chk.c_replay                                          1,572       1,881
-   hk_race_chk.c_two_releases                                    3,411       2,226
-   hk_tb_cov_log.c_double_bit_group0                             5           4
-   hk_tb_cov_log.c_double_bit_group1                             1           0, waived
-   hk_tb_cov_log.c_double_bit_group2                             0, waived   0, waived
-   hk_tb_cov_log.c_double_bit_group3                             1           1
-   hk_tb_cov_log.c_log_corr                                      6           5
-   hk_tb_cov_log.c_log_fence                                     0, waived   0, waived
-   hk_tb_cov_log.c_log_mem_rd                                    1,713       878
-   hk_tb_cov_log.c_log_mem_wr                                    337         153
-   hk_tb_cov_log.c_log_poison                                    298         142
-   hk_tb_cov_log.c_log_proto                                     230         225
-   hk_tb_cov_log.c_log_uncorr                                    7           5
-   hk_tb_cov_log.c_proto_opcode                                  2           1
-   hk_tb_cov_log.c_proto_owner                                   11          10
-   hk_tb_cov_log.c_proto_sender                                  7           6
-   hk_tb_cov_log.c_proto_slice                                   2           1
-   hk_tb_cov_log.c_proto_stray                                   208         207
-   hk_tb_cov_log.c_single_bit_group0                             3           3
-   hk_tb_cov_log.c_single_bit_group1                             2           2
-   hk_tb_cov_log.c_single_bit_group2                             0, waived   0, waived
-   hk_tb_cov_log.c_single_bit_group3                             1           0, waived
-   hk_tb_cov_race.c_atomic_add                                   2,212       1,332
-   hk_tb_cov_race.c_atomic_cas                                   2,259       1,385
-   hk_tb_cov_race.c_atomic_e                                     6,685       4,104
-   hk_tb_cov_race.c_atomic_fenced                                2           2
-   hk_tb_cov_race.c_atomic_i                                     4,379       2,703
-   hk_tb_cov_race.c_atomic_s                                     4,681       2,594
-   hk_tb_cov_race.c_atomic_smax                                  2,273       1,380
-   hk_tb_cov_race.c_atomic_smin                                  2,238       1,365
-   hk_tb_cov_race.c_atomic_swap                                  2,279       1,363
-   hk_tb_cov_race.c_atomic_umax                                  2,306       1,473
-   hk_tb_cov_race.c_atomic_umin                                  2,169       1,313
-   hk_tb_cov_race.c_claim_install                                12          12
-   hk_tb_cov_race.c_claim_queued                                 12          12
-   hk_tb_cov_race.c_clean_unique_e                               740         421
-   hk_tb_cov_race.c_clean_unique_i                               215         95
-   hk_tb_cov_race.c_clean_unique_s                               810         261
-   hk_tb_cov_race.c_evict_e                                      3,602       3,045
-   hk_tb_cov_race.c_evict_i                                      236         246
-   hk_tb_cov_race.c_evict_s                                      898         464
-   hk_tb_cov_race.c_fenced_miss                                  24          15
-   hk_tb_cov_race.c_io_fenced_miss                               6           6
-   hk_tb_cov_race.c_read_shared_e                                27,803      18,926
-   hk_tb_cov_race.c_read_shared_i                                28,361      23,530
-   hk_tb_cov_race.c_read_shared_s                                18,770      11,537
-   hk_tb_cov_race.c_read_unique_e                                20,304      14,011
-   hk_tb_cov_race.c_read_unique_i                                15,157      11,293
-   hk_tb_cov_race.c_read_unique_s                                13,683      8,322
-   hk_tb_cov_race.c_recall_trackers_busy                         164         617
-   hk_tb_cov_race.c_set_full_claim                               12          12
-   hk_tb_cov_race.c_victim                                       892         992
-   hk_tb_cov_race.c_victim_with_waiting_request                  59          73
-   hk_tb_cov_race.c_walk_recall_queued                           180         115
-   hk_tb_cov_race.c_write_back_e                                 2,175       1,741
-   hk_tb_cov_race.c_write_back_i                                 148         73
-   hk_tb_cov_race.c_write_back_s                                 389         214
-   hk_tb_cov_retry.c_credited_admit                              113,355     91,678
-   hk_tb_cov_retry.c_grant_sent                                  113,395     91,709
-   hk_tb_cov_retry.c_retry_sent                                  114,788     93,984
-   hk_tb_cov_retry.c_trackers_full                               7,780       13,884
-   hk_tb_cov_top.c_err_queue_overflow                            1           1
-   hk_tb_cov_top.c_io_read_bad_burst                             12          1
-   hk_tb_cov_top.c_io_read_slverr                                62          15
-   hk_tb_cov_top.c_io_write_bad_burst                            9           2
-   hk_tb_cov_top.c_io_write_slverr                               16          9
-   hk_tb_cov_top.c_irq                                           6           0, waived
-   hk_tb_cov_top.c_mem_read_error                                2,286       1,168
-   hk_tb_cov_top.c_mem_write_error                               337         153
-   hk_tb_cov_top.c_model_acks_before_data                        20,672      13,060
-   hk_tb_cov_top.c_model_bad_request                             4           2
-   hk_tb_cov_top.c_model_clean_unique_after_invalidation         1,393       764
-   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack                 7,280       5,290
-   hk_tb_cov_top.c_model_credited_request                        102,166     82,445
-   hk_tb_cov_top.c_model_dirty_snoop_data                        1,167       289
-   hk_tb_cov_top.c_model_dropped_stray                           215         213
-   hk_tb_cov_top.c_model_evict_stale                             1,467       950
-   hk_tb_cov_top.c_model_fenced_miss                             18          11
-   hk_tb_cov_top.c_model_forward_to_pending_write_back           1,261       775
-   hk_tb_cov_top.c_model_grant                                   113,391     91,707
-   hk_tb_cov_top.c_model_grant_before_retry                      489         485
-   hk_tb_cov_top.c_model_invalidation_to_pending_drop            1,750       1,178
-   hk_tb_cov_top.c_model_io_dirty_merge                          50          8
-   hk_tb_cov_top.c_model_io_fenced_miss                          4           4
-   hk_tb_cov_top.c_model_io_poison_error                         2           2
-   hk_tb_cov_top.c_model_io_read_error                           2           2
-   hk_tb_cov_top.c_model_io_refused_burst                        21          3
-   hk_tb_cov_top.c_model_io_snoop_copy                           800         112
-   hk_tb_cov_top.c_model_io_write_invalidation                   1,293       203
-   hk_tb_cov_top.c_model_memory_read_error                       465         246
-   hk_tb_cov_top.c_model_poisoned_response                       9,900       4,496
-   hk_tb_cov_top.c_model_read_from_owner                         11          10
-   hk_tb_cov_top.c_model_retry                                   114,783     93,981
-   hk_tb_cov_top.c_model_write_back_from_sharer                  58          42
-   hk_tb_cov_top.c_model_write_back_stale                        880         544
-   hk_tb_cov_race.c_atomic_coarse                                -           219
-   hk_tb_cov_race.c_clean_unique_coarse                          -           52
-   hk_tb_cov_race.c_coarse_to_pointer                            -           1,040
-   hk_tb_cov_race.c_evict_coarse                                 -           80
-   hk_tb_cov_race.c_pointer_to_coarse                            -           1,232
-   hk_tb_cov_race.c_read_shared_coarse                           -           1,124
-   hk_tb_cov_race.c_read_unique_coarse                           -           755
-   hk_tb_cov_race.c_write_back_coarse                            -           26
-   hk_tb_cov_top.c_model_clean_unique_coarse                     -           52
-   hk_tb_cov_top.c_model_coarse_acks_before_data                 -           58
-   hk_tb_cov_top.c_model_coarse_atomic                           -           202
-   hk_tb_cov_top.c_model_coarse_conversion                       -           1,232
-   hk_tb_cov_top.c_model_coarse_invalidation                     -           1,074
-   hk_tb_cov_top.c_model_coarse_recall                           -           65
-   hk_tb_cov_top.c_model_evict_coarse                            -           60
-   hk_tb_cov_top.c_model_pointer_return                          -           1,074
-   hk_tb_cov_top.c_model_write_back_coarse                       -           18
+   hk_io_chk.c_all_slots                                         125,333     124,783   
+   hk_race_chk.c_forward                                         53,933      48,893    
+   hk_race_chk.c_install                                         826         834       
+   hk_race_chk.c_replay                                          3,698       4,014     
+   hk_race_chk.c_two_releases                                    3,899       3,140     
+   hk_tb_cov_log.c_double_bit_group0                             5           5         
+   hk_tb_cov_log.c_double_bit_group1                             1           1         
+   hk_tb_cov_log.c_double_bit_group2                             0, waived   0, waived 
+   hk_tb_cov_log.c_double_bit_group3                             1           1         
+   hk_tb_cov_log.c_log_corr                                      6           6         
+   hk_tb_cov_log.c_log_fence                                     0, waived   0, waived 
+   hk_tb_cov_log.c_log_mem_rd                                    1,713       879       
+   hk_tb_cov_log.c_log_mem_wr                                    337         154       
+   hk_tb_cov_log.c_log_poison                                    298         143       
+   hk_tb_cov_log.c_log_proto                                     230         230       
+   hk_tb_cov_log.c_log_uncorr                                    7           7         
+   hk_tb_cov_log.c_proto_opcode                                  2           2         
+   hk_tb_cov_log.c_proto_owner                                   11          11        
+   hk_tb_cov_log.c_proto_sender                                  7           7         
+   hk_tb_cov_log.c_proto_slice                                   2           2         
+   hk_tb_cov_log.c_proto_stray                                   208         208       
+   hk_tb_cov_log.c_single_bit_group0                             3           3         
+   hk_tb_cov_log.c_single_bit_group1                             2           2         
+   hk_tb_cov_log.c_single_bit_group2                             0, waived   0, waived 
+   hk_tb_cov_log.c_single_bit_group3                             1           1         
+   hk_tb_cov_race.c_atomic_add                                   2,323       1,705     
+   hk_tb_cov_race.c_atomic_cas                                   2,399       1,734     
+   hk_tb_cov_race.c_atomic_coarse                                -           329       
+   hk_tb_cov_race.c_atomic_e                                     7,005       5,125     
+   hk_tb_cov_race.c_atomic_fenced                                2           3         
+   hk_tb_cov_race.c_atomic_i                                     4,642       3,346     
+   hk_tb_cov_race.c_atomic_s                                     4,864       3,461     
+   hk_tb_cov_race.c_atomic_smax                                  2,357       1,786     
+   hk_tb_cov_race.c_atomic_smin                                  2,359       1,756     
+   hk_tb_cov_race.c_atomic_swap                                  2,420       1,707     
+   hk_tb_cov_race.c_atomic_umax                                  2,421       1,891     
+   hk_tb_cov_race.c_atomic_umin                                  2,223       1,670     
+   hk_tb_cov_race.c_claim_install                                826         834       
+   hk_tb_cov_race.c_claim_queued                                 826         834       
+   hk_tb_cov_race.c_clean_unique_coarse                          -           82        
+   hk_tb_cov_race.c_clean_unique_e                               919         730       
+   hk_tb_cov_race.c_clean_unique_i                               236         136       
+   hk_tb_cov_race.c_clean_unique_s                               977         459       
+   hk_tb_cov_race.c_coarse_to_pointer                            -           1,838     
+   hk_tb_cov_race.c_evict_coarse                                 -           114       
+   hk_tb_cov_race.c_evict_e                                      3,791       3,330     
+   hk_tb_cov_race.c_evict_i                                      256         285       
+   hk_tb_cov_race.c_evict_s                                      1,051       646       
+   hk_tb_cov_race.c_fenced_miss                                  24          25        
+   hk_tb_cov_race.c_io_fenced_miss                               6           6         
+   hk_tb_cov_race.c_pointer_to_coarse                            -           2,149     
+   hk_tb_cov_race.c_read_shared_coarse                           -           1,932     
+   hk_tb_cov_race.c_read_shared_e                                29,990      27,400    
+   hk_tb_cov_race.c_read_shared_i                                32,796      29,205    
+   hk_tb_cov_race.c_read_shared_s                                20,186      18,147    
+   hk_tb_cov_race.c_read_unique_coarse                           -           1,315     
+   hk_tb_cov_race.c_read_unique_e                                22,141      19,957    
+   hk_tb_cov_race.c_read_unique_i                                16,071      14,024    
+   hk_tb_cov_race.c_read_unique_s                                14,863      12,997    
+   hk_tb_cov_race.c_recall_trackers_busy                         164         617       
+   hk_tb_cov_race.c_set_full_claim                               826         834       
+   hk_tb_cov_race.c_victim                                       1,769       1,892     
+   hk_tb_cov_race.c_victim_with_waiting_request                  64          67        
+   hk_tb_cov_race.c_walk_recall_queued                           218         188       
+   hk_tb_cov_race.c_write_back_coarse                            -           35        
+   hk_tb_cov_race.c_write_back_e                                 2,251       1,875     
+   hk_tb_cov_race.c_write_back_i                                 156         89        
+   hk_tb_cov_race.c_write_back_s                                 459         304       
+   hk_tb_cov_retry.c_credited_admit                              125,310     129,858   
+   hk_tb_cov_retry.c_grant_sent                                  125,350     129,897   
+   hk_tb_cov_retry.c_retry_sent                                  126,743     133,095   
+   hk_tb_cov_retry.c_trackers_full                               8,196       18,831    
+   hk_tb_cov_top.c_err_queue_overflow                            1           1         
+   hk_tb_cov_top.c_io_read_bad_burst                             17          23        
+   hk_tb_cov_top.c_io_read_slverr                                114         235       
+   hk_tb_cov_top.c_io_write_bad_burst                            12          6         
+   hk_tb_cov_top.c_io_write_slverr                               19          13        
+   hk_tb_cov_top.c_irq                                           6           6         
+   hk_tb_cov_top.c_mem_read_error                                2,286       1,169     
+   hk_tb_cov_top.c_mem_write_error                               337         154       
+   hk_tb_cov_top.c_model_acks_before_data                        22,829      19,739    
+   hk_tb_cov_top.c_model_bad_request                             4           4         
+   hk_tb_cov_top.c_model_clean_unique_after_invalidation         1,700       1,304     
+   hk_tb_cov_top.c_model_clean_unique_coarse                     -           82        
+   hk_tb_cov_top.c_model_coarse_acks_before_data                 -           108       
+   hk_tb_cov_top.c_model_coarse_atomic                           -           303       
+   hk_tb_cov_top.c_model_coarse_conversion                       -           2,149     
+   hk_tb_cov_top.c_model_coarse_invalidation                     -           1,816     
+   hk_tb_cov_top.c_model_coarse_recall                           -           116       
+   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack                 7,660       7,257     
+   hk_tb_cov_top.c_model_credited_request                        113,249     117,119   
+   hk_tb_cov_top.c_model_dirty_snoop_data                        1,314       1,113     
+   hk_tb_cov_top.c_model_dropped_stray                           215         215       
+   hk_tb_cov_top.c_model_evict_coarse                            -           86        
+   hk_tb_cov_top.c_model_evict_stale                             1,774       1,413     
+   hk_tb_cov_top.c_model_fenced_miss                             18          20        
+   hk_tb_cov_top.c_model_forward_to_pending_write_back           1,464       1,108     
+   hk_tb_cov_top.c_model_grant                                   125,346     129,894   
+   hk_tb_cov_top.c_model_grant_before_retry                      489         485       
+   hk_tb_cov_top.c_model_invalidation_to_pending_drop            2,079       1,707     
+   hk_tb_cov_top.c_model_io_dirty_merge                          55          51        
+   hk_tb_cov_top.c_model_io_fenced_miss                          4           4         
+   hk_tb_cov_top.c_model_io_poison_error                         2           2         
+   hk_tb_cov_top.c_model_io_read_error                           2           2         
+   hk_tb_cov_top.c_model_io_refused_burst                        29          29        
+   hk_tb_cov_top.c_model_io_snoop_copy                           894         817       
+   hk_tb_cov_top.c_model_io_write_invalidation                   1,621       1,468     
+   hk_tb_cov_top.c_model_memory_read_error                       465         248       
+   hk_tb_cov_top.c_model_pointer_return                          -           1,816     
+   hk_tb_cov_top.c_model_poisoned_response                       9,900       4,507     
+   hk_tb_cov_top.c_model_read_from_owner                         11          11        
+   hk_tb_cov_top.c_model_retry                                   126,738     133,090   
+   hk_tb_cov_top.c_model_write_back_coarse                       -           23        
+   hk_tb_cov_top.c_model_write_back_from_sharer                  55          49        
+   hk_tb_cov_top.c_model_write_back_stale                        1,017       735       
    ============================================================  ==========  ==========
 
 Every exclusion is one line of ``dv/coverage_waivers.txt`` with its reason, and

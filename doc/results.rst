@@ -222,8 +222,22 @@ gives what each one covers and its result on this release.
                       is hit except the three waived ones of section 4.1 on each build
    ``make formal``    SymbiYosys proofs of tracker allocation, credit grants, wait-list order and
                       the committed directory entry (section 5). All seven tasks passed
-   ``make mutants``   @@MUT@@
+   ``make mutants``   63 one-line deliberate faults applied to copies of the RTL
+                      (``dv/mutants/mutants.tsv``), drawn so that each unit's share of the rows is
+                      within one row of its share of the logic lines. 56 are killed by their tests,
+                      3 are proved equal to their unit from reset by the equivalence check (rows
+                      28, 31 and 44), 2 are waived (rows 2 and 3) and 2 survive as open rows
+                      listed in section 6 (rows 46 and 52). The clean-clone run used the table
+                      as drawn, in which rows 41, 45, 48, 58 and 66 named tests that do not reach
+                      their lines and row 44 had no proof. Those six rows were then run alone
+                      with the tests and proof that the table now names
    =================  ==================================================================================
+
+One run of ``.ci/run`` in a clean clone on eight cores took 62 minutes, above
+the half-hour aim: ``make lint`` and ``make elab`` about 2, ``make test`` 33
+(most of it the build of the two top-level testbenches, whose largest
+generated file compiles alone), ``make coverage`` and ``make formal`` under 1
+each with the four proof jobs in parallel, and ``make mutants`` 26.
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64
 on the LP64 build), a network model that delays and reorders every message,
@@ -409,121 +423,121 @@ point that the build does not have.
    ============================================================  ==========  ==========
    Cover point                                                   FM32        LP64
    ============================================================  ==========  ==========
-   hk_io_chk.c_all_slots                                         125,333     124,783   
-   hk_race_chk.c_forward                                         53,933      48,893    
-   hk_race_chk.c_install                                         826         834       
-   hk_race_chk.c_replay                                          3,698       4,014     
-   hk_race_chk.c_two_releases                                    3,899       3,140     
-   hk_tb_cov_log.c_double_bit_group0                             5           5         
-   hk_tb_cov_log.c_double_bit_group1                             1           1         
-   hk_tb_cov_log.c_double_bit_group2                             0, waived   0, waived 
-   hk_tb_cov_log.c_double_bit_group3                             1           1         
-   hk_tb_cov_log.c_log_corr                                      6           6         
-   hk_tb_cov_log.c_log_fence                                     0, waived   0, waived 
-   hk_tb_cov_log.c_log_mem_rd                                    1,713       879       
-   hk_tb_cov_log.c_log_mem_wr                                    337         154       
-   hk_tb_cov_log.c_log_poison                                    298         143       
-   hk_tb_cov_log.c_log_proto                                     230         230       
-   hk_tb_cov_log.c_log_uncorr                                    7           7         
-   hk_tb_cov_log.c_proto_opcode                                  2           2         
-   hk_tb_cov_log.c_proto_owner                                   11          11        
-   hk_tb_cov_log.c_proto_sender                                  7           7         
-   hk_tb_cov_log.c_proto_slice                                   2           2         
-   hk_tb_cov_log.c_proto_stray                                   208         208       
-   hk_tb_cov_log.c_single_bit_group0                             3           3         
-   hk_tb_cov_log.c_single_bit_group1                             2           2         
-   hk_tb_cov_log.c_single_bit_group2                             0, waived   0, waived 
-   hk_tb_cov_log.c_single_bit_group3                             1           1         
-   hk_tb_cov_race.c_atomic_add                                   2,323       1,705     
-   hk_tb_cov_race.c_atomic_cas                                   2,399       1,734     
-   hk_tb_cov_race.c_atomic_coarse                                -           329       
-   hk_tb_cov_race.c_atomic_e                                     7,005       5,125     
-   hk_tb_cov_race.c_atomic_fenced                                2           3         
-   hk_tb_cov_race.c_atomic_i                                     4,642       3,346     
-   hk_tb_cov_race.c_atomic_s                                     4,864       3,461     
-   hk_tb_cov_race.c_atomic_smax                                  2,357       1,786     
-   hk_tb_cov_race.c_atomic_smin                                  2,359       1,756     
-   hk_tb_cov_race.c_atomic_swap                                  2,420       1,707     
-   hk_tb_cov_race.c_atomic_umax                                  2,421       1,891     
-   hk_tb_cov_race.c_atomic_umin                                  2,223       1,670     
-   hk_tb_cov_race.c_claim_install                                826         834       
-   hk_tb_cov_race.c_claim_queued                                 826         834       
-   hk_tb_cov_race.c_clean_unique_coarse                          -           82        
-   hk_tb_cov_race.c_clean_unique_e                               919         730       
-   hk_tb_cov_race.c_clean_unique_i                               236         136       
-   hk_tb_cov_race.c_clean_unique_s                               977         459       
-   hk_tb_cov_race.c_coarse_to_pointer                            -           1,838     
-   hk_tb_cov_race.c_evict_coarse                                 -           114       
-   hk_tb_cov_race.c_evict_e                                      3,791       3,330     
-   hk_tb_cov_race.c_evict_i                                      256         285       
-   hk_tb_cov_race.c_evict_s                                      1,051       646       
-   hk_tb_cov_race.c_fenced_miss                                  24          25        
-   hk_tb_cov_race.c_io_fenced_miss                               6           6         
-   hk_tb_cov_race.c_pointer_to_coarse                            -           2,149     
-   hk_tb_cov_race.c_read_shared_coarse                           -           1,932     
-   hk_tb_cov_race.c_read_shared_e                                29,990      27,400    
-   hk_tb_cov_race.c_read_shared_i                                32,796      29,205    
-   hk_tb_cov_race.c_read_shared_s                                20,186      18,147    
-   hk_tb_cov_race.c_read_unique_coarse                           -           1,315     
-   hk_tb_cov_race.c_read_unique_e                                22,141      19,957    
-   hk_tb_cov_race.c_read_unique_i                                16,071      14,024    
-   hk_tb_cov_race.c_read_unique_s                                14,863      12,997    
-   hk_tb_cov_race.c_recall_trackers_busy                         164         617       
-   hk_tb_cov_race.c_set_full_claim                               826         834       
-   hk_tb_cov_race.c_victim                                       1,769       1,892     
-   hk_tb_cov_race.c_victim_with_waiting_request                  64          67        
-   hk_tb_cov_race.c_walk_recall_queued                           218         188       
-   hk_tb_cov_race.c_write_back_coarse                            -           35        
-   hk_tb_cov_race.c_write_back_e                                 2,251       1,875     
-   hk_tb_cov_race.c_write_back_i                                 156         89        
-   hk_tb_cov_race.c_write_back_s                                 459         304       
-   hk_tb_cov_retry.c_credited_admit                              125,310     129,858   
-   hk_tb_cov_retry.c_grant_sent                                  125,350     129,897   
-   hk_tb_cov_retry.c_retry_sent                                  126,743     133,095   
-   hk_tb_cov_retry.c_trackers_full                               8,196       18,831    
-   hk_tb_cov_top.c_err_queue_overflow                            1           1         
-   hk_tb_cov_top.c_io_read_bad_burst                             17          23        
-   hk_tb_cov_top.c_io_read_slverr                                114         235       
-   hk_tb_cov_top.c_io_write_bad_burst                            12          6         
-   hk_tb_cov_top.c_io_write_slverr                               19          13        
-   hk_tb_cov_top.c_irq                                           6           6         
-   hk_tb_cov_top.c_mem_read_error                                2,286       1,169     
-   hk_tb_cov_top.c_mem_write_error                               337         154       
-   hk_tb_cov_top.c_model_acks_before_data                        22,829      19,739    
-   hk_tb_cov_top.c_model_bad_request                             4           4         
-   hk_tb_cov_top.c_model_clean_unique_after_invalidation         1,700       1,304     
-   hk_tb_cov_top.c_model_clean_unique_coarse                     -           82        
-   hk_tb_cov_top.c_model_coarse_acks_before_data                 -           108       
-   hk_tb_cov_top.c_model_coarse_atomic                           -           303       
-   hk_tb_cov_top.c_model_coarse_conversion                       -           2,149     
-   hk_tb_cov_top.c_model_coarse_invalidation                     -           1,816     
-   hk_tb_cov_top.c_model_coarse_recall                           -           116       
-   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack                 7,660       7,257     
-   hk_tb_cov_top.c_model_credited_request                        113,249     117,119   
-   hk_tb_cov_top.c_model_dirty_snoop_data                        1,314       1,113     
-   hk_tb_cov_top.c_model_dropped_stray                           215         215       
-   hk_tb_cov_top.c_model_evict_coarse                            -           86        
-   hk_tb_cov_top.c_model_evict_stale                             1,774       1,413     
-   hk_tb_cov_top.c_model_fenced_miss                             18          20        
-   hk_tb_cov_top.c_model_forward_to_pending_write_back           1,464       1,108     
-   hk_tb_cov_top.c_model_grant                                   125,346     129,894   
-   hk_tb_cov_top.c_model_grant_before_retry                      489         485       
-   hk_tb_cov_top.c_model_invalidation_to_pending_drop            2,079       1,707     
-   hk_tb_cov_top.c_model_io_dirty_merge                          55          51        
-   hk_tb_cov_top.c_model_io_fenced_miss                          4           4         
-   hk_tb_cov_top.c_model_io_poison_error                         2           2         
-   hk_tb_cov_top.c_model_io_read_error                           2           2         
-   hk_tb_cov_top.c_model_io_refused_burst                        29          29        
-   hk_tb_cov_top.c_model_io_snoop_copy                           894         817       
-   hk_tb_cov_top.c_model_io_write_invalidation                   1,621       1,468     
-   hk_tb_cov_top.c_model_memory_read_error                       465         248       
-   hk_tb_cov_top.c_model_pointer_return                          -           1,816     
-   hk_tb_cov_top.c_model_poisoned_response                       9,900       4,507     
-   hk_tb_cov_top.c_model_read_from_owner                         11          11        
-   hk_tb_cov_top.c_model_retry                                   126,738     133,090   
-   hk_tb_cov_top.c_model_write_back_coarse                       -           23        
-   hk_tb_cov_top.c_model_write_back_from_sharer                  55          49        
-   hk_tb_cov_top.c_model_write_back_stale                        1,017       735       
+   hk_io_chk.c_all_slots                                         125,333     124,783
+   hk_race_chk.c_forward                                         53,933      48,893
+   hk_race_chk.c_install                                         826         834
+   hk_race_chk.c_replay                                          3,698       4,014
+   hk_race_chk.c_two_releases                                    3,899       3,140
+   hk_tb_cov_log.c_double_bit_group0                             5           5
+   hk_tb_cov_log.c_double_bit_group1                             1           1
+   hk_tb_cov_log.c_double_bit_group2                             0, waived   0, waived
+   hk_tb_cov_log.c_double_bit_group3                             1           1
+   hk_tb_cov_log.c_log_corr                                      6           6
+   hk_tb_cov_log.c_log_fence                                     0, waived   0, waived
+   hk_tb_cov_log.c_log_mem_rd                                    1,713       879
+   hk_tb_cov_log.c_log_mem_wr                                    337         154
+   hk_tb_cov_log.c_log_poison                                    298         143
+   hk_tb_cov_log.c_log_proto                                     230         230
+   hk_tb_cov_log.c_log_uncorr                                    7           7
+   hk_tb_cov_log.c_proto_opcode                                  2           2
+   hk_tb_cov_log.c_proto_owner                                   11          11
+   hk_tb_cov_log.c_proto_sender                                  7           7
+   hk_tb_cov_log.c_proto_slice                                   2           2
+   hk_tb_cov_log.c_proto_stray                                   208         208
+   hk_tb_cov_log.c_single_bit_group0                             3           3
+   hk_tb_cov_log.c_single_bit_group1                             2           2
+   hk_tb_cov_log.c_single_bit_group2                             0, waived   0, waived
+   hk_tb_cov_log.c_single_bit_group3                             1           1
+   hk_tb_cov_race.c_atomic_add                                   2,323       1,705
+   hk_tb_cov_race.c_atomic_cas                                   2,399       1,734
+   hk_tb_cov_race.c_atomic_coarse                                -           329
+   hk_tb_cov_race.c_atomic_e                                     7,005       5,125
+   hk_tb_cov_race.c_atomic_fenced                                2           3
+   hk_tb_cov_race.c_atomic_i                                     4,642       3,346
+   hk_tb_cov_race.c_atomic_s                                     4,864       3,461
+   hk_tb_cov_race.c_atomic_smax                                  2,357       1,786
+   hk_tb_cov_race.c_atomic_smin                                  2,359       1,756
+   hk_tb_cov_race.c_atomic_swap                                  2,420       1,707
+   hk_tb_cov_race.c_atomic_umax                                  2,421       1,891
+   hk_tb_cov_race.c_atomic_umin                                  2,223       1,670
+   hk_tb_cov_race.c_claim_install                                826         834
+   hk_tb_cov_race.c_claim_queued                                 826         834
+   hk_tb_cov_race.c_clean_unique_coarse                          -           82
+   hk_tb_cov_race.c_clean_unique_e                               919         730
+   hk_tb_cov_race.c_clean_unique_i                               236         136
+   hk_tb_cov_race.c_clean_unique_s                               977         459
+   hk_tb_cov_race.c_coarse_to_pointer                            -           1,838
+   hk_tb_cov_race.c_evict_coarse                                 -           114
+   hk_tb_cov_race.c_evict_e                                      3,791       3,330
+   hk_tb_cov_race.c_evict_i                                      256         285
+   hk_tb_cov_race.c_evict_s                                      1,051       646
+   hk_tb_cov_race.c_fenced_miss                                  24          25
+   hk_tb_cov_race.c_io_fenced_miss                               6           6
+   hk_tb_cov_race.c_pointer_to_coarse                            -           2,149
+   hk_tb_cov_race.c_read_shared_coarse                           -           1,932
+   hk_tb_cov_race.c_read_shared_e                                29,990      27,400
+   hk_tb_cov_race.c_read_shared_i                                32,796      29,205
+   hk_tb_cov_race.c_read_shared_s                                20,186      18,147
+   hk_tb_cov_race.c_read_unique_coarse                           -           1,315
+   hk_tb_cov_race.c_read_unique_e                                22,141      19,957
+   hk_tb_cov_race.c_read_unique_i                                16,071      14,024
+   hk_tb_cov_race.c_read_unique_s                                14,863      12,997
+   hk_tb_cov_race.c_recall_trackers_busy                         164         617
+   hk_tb_cov_race.c_set_full_claim                               826         834
+   hk_tb_cov_race.c_victim                                       1,769       1,892
+   hk_tb_cov_race.c_victim_with_waiting_request                  64          67
+   hk_tb_cov_race.c_walk_recall_queued                           218         188
+   hk_tb_cov_race.c_write_back_coarse                            -           35
+   hk_tb_cov_race.c_write_back_e                                 2,251       1,875
+   hk_tb_cov_race.c_write_back_i                                 156         89
+   hk_tb_cov_race.c_write_back_s                                 459         304
+   hk_tb_cov_retry.c_credited_admit                              125,310     129,858
+   hk_tb_cov_retry.c_grant_sent                                  125,350     129,897
+   hk_tb_cov_retry.c_retry_sent                                  126,743     133,095
+   hk_tb_cov_retry.c_trackers_full                               8,196       18,831
+   hk_tb_cov_top.c_err_queue_overflow                            1           1
+   hk_tb_cov_top.c_io_read_bad_burst                             17          23
+   hk_tb_cov_top.c_io_read_slverr                                114         235
+   hk_tb_cov_top.c_io_write_bad_burst                            12          6
+   hk_tb_cov_top.c_io_write_slverr                               19          13
+   hk_tb_cov_top.c_irq                                           6           6
+   hk_tb_cov_top.c_mem_read_error                                2,286       1,169
+   hk_tb_cov_top.c_mem_write_error                               337         154
+   hk_tb_cov_top.c_model_acks_before_data                        22,829      19,739
+   hk_tb_cov_top.c_model_bad_request                             4           4
+   hk_tb_cov_top.c_model_clean_unique_after_invalidation         1,700       1,304
+   hk_tb_cov_top.c_model_clean_unique_coarse                     -           82
+   hk_tb_cov_top.c_model_coarse_acks_before_data                 -           108
+   hk_tb_cov_top.c_model_coarse_atomic                           -           303
+   hk_tb_cov_top.c_model_coarse_conversion                       -           2,149
+   hk_tb_cov_top.c_model_coarse_invalidation                     -           1,816
+   hk_tb_cov_top.c_model_coarse_recall                           -           116
+   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack                 7,660       7,257
+   hk_tb_cov_top.c_model_credited_request                        113,249     117,119
+   hk_tb_cov_top.c_model_dirty_snoop_data                        1,314       1,113
+   hk_tb_cov_top.c_model_dropped_stray                           215         215
+   hk_tb_cov_top.c_model_evict_coarse                            -           86
+   hk_tb_cov_top.c_model_evict_stale                             1,774       1,413
+   hk_tb_cov_top.c_model_fenced_miss                             18          20
+   hk_tb_cov_top.c_model_forward_to_pending_write_back           1,464       1,108
+   hk_tb_cov_top.c_model_grant                                   125,346     129,894
+   hk_tb_cov_top.c_model_grant_before_retry                      489         485
+   hk_tb_cov_top.c_model_invalidation_to_pending_drop            2,079       1,707
+   hk_tb_cov_top.c_model_io_dirty_merge                          55          51
+   hk_tb_cov_top.c_model_io_fenced_miss                          4           4
+   hk_tb_cov_top.c_model_io_poison_error                         2           2
+   hk_tb_cov_top.c_model_io_read_error                           2           2
+   hk_tb_cov_top.c_model_io_refused_burst                        29          29
+   hk_tb_cov_top.c_model_io_snoop_copy                           894         817
+   hk_tb_cov_top.c_model_io_write_invalidation                   1,621       1,468
+   hk_tb_cov_top.c_model_memory_read_error                       465         248
+   hk_tb_cov_top.c_model_pointer_return                          -           1,816
+   hk_tb_cov_top.c_model_poisoned_response                       9,900       4,507
+   hk_tb_cov_top.c_model_read_from_owner                         11          11
+   hk_tb_cov_top.c_model_retry                                   126,738     133,090
+   hk_tb_cov_top.c_model_write_back_coarse                       -           23
+   hk_tb_cov_top.c_model_write_back_from_sharer                  55          49
+   hk_tb_cov_top.c_model_write_back_stale                        1,017       735
    ============================================================  ==========  ==========
 
 Every exclusion is one line of ``dv/coverage_waivers.txt`` with its reason, and
@@ -549,14 +563,8 @@ a waiver that matches nothing fails the check. The table below lists them.
    both   cover   hk_tb_cov_log.c_log_fence           FENCE records are made by the walk inside the
                                                       maintenance unit, which this module does not
                                                       see at the unit's report inputs
-   LP64   cover   hk_tb_cov_log.c_single_bit_group3   Only maint_errors reaches it, and that test
-                                                      fails on LP64 (listed as known)
-   LP64   cover   hk_tb_cov_log.c_double_bit_group1   Only maint_errors reaches it, and that test
-                                                      fails on LP64 (listed as known)
-   LP64   cover   hk_tb_cov_top.c_irq                 Only maint_errors reaches it, and that test
-                                                      fails on LP64 (listed as known)
    =====  ======  ==================================  ==============================================
-=======
+
 Formal proofs
 =============
 

@@ -729,7 +729,7 @@ a weakness found by review, with its reason.
         Each is equivalent at the block's ports by reasoning, as its row says, but no test
         sees it and no proof covers it. Row 46 changes when a waiting read drop is sent,
         which only the read path through hk_race and hk_mem together shows, and the
-        equivalence check of row 52 on hk_mem_rd ended three times without an answer.
+        equivalence check of row 52 on hk_mem_rd ended four times without an answer.
         Rows 2 and 3 are waived.
    12   Only tracker allocation and the committed entry are proved for every depth. Wait-list
         order, grant order and the grant and head bounds are bounded proofs (depths 10, 12,

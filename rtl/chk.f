@@ -9,6 +9,7 @@ rtl/chk/hk_tracker_ref.sv
 rtl/chk/hk_tracker_chk.sv
 rtl/chk/hk_retry_chk.sv
 rtl/chk/hk_race_chk.sv
+rtl/chk/hk_race_effect_chk.sv
 rtl/chk/hk_io_chk.sv
 rtl/chk/hk_maint_chk.sv
 rtl/chk/hk_bind.sv

@@ -56,7 +56,11 @@ bind hk_race hk_tb_cov_race u_tb_cov_race (
     .exec_op       (atom.exec_op),
     .exec_fail     (atom.exec_fail),
     .io_ev_valid   (io.ev_valid),
-    .io_ev_fail    (io.ev_fail)
+    .io_ev_fail    (io.ev_fail),
+    .rd_live       (rd_live),
+    .rd_done       (rd_done),
+    .rd_done_tid   (rd_done_tid),
+    .drop_waiting  (drop_waiting)
 );
 
 bind hk_maint hk_tb_cov_log u_tb_cov_log (

@@ -44,7 +44,13 @@ module hk_tb_cov_race
     input atom_op_e exec_op,
     input logic     exec_fail,
     input logic     io_ev_valid,
-    input logic     io_ev_fail
+    input logic     io_ev_fail,
+
+    // ---- Memory reads and drops -------------------------------------------------------
+    input tid_mask_t rd_live,
+    input logic      rd_done,
+    input tid_t      rd_done_tid,
+    input tid_mask_t drop_waiting
 );
 
   default clocking cb @(posedge clk);
@@ -225,5 +231,18 @@ module hk_tb_cov_race
   // ---- I/O operations -----------------------------------------------------------------
   c_io_fenced_miss :
   cover property (io_ev_valid && io_ev_fail);
+
+  // ---- Waiting read drops -------------------------------------------------------------
+  // A drop waits for the port while a read ends, its own or another tracker's
+  tid_mask_t wait_live;
+  tid_mask_t done_bit;
+
+  assign wait_live = drop_waiting & rd_live;
+  assign done_bit  = rd_done ? tid_mask_t'(1) << rd_done_tid : '0;
+
+  c_drop_wait_own_done :
+  cover property ((wait_live & done_bit) != '0);
+  c_drop_wait_other_done :
+  cover property (rd_done && (wait_live & ~done_bit) != '0);
 
 endmodule

@@ -147,6 +147,8 @@ bind hk_race hk_race_chk u_chk (
     .ack_load_cnt(trk.ack_cnt)
 );
 
+bind hk_race_effect hk_race_effect_chk u_chk (.*);
+
 bind hk_io hk_io_chk #(
     .IO_ID_W(IO_ID_W)
 ) u_chk (

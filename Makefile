@@ -97,8 +97,10 @@ mutant-equiv:
 # exits nonzero and fails the target. abc needs a short TMPDIR.
 FORMAL_TRACKER = alloc grant_wait grant_order order head
 FORMAL_ENTRY   = fm32 lp64
+FORMAL_RACE    = drop
 FORMAL_RUNS    = $(addprefix formal-tracker-,$(FORMAL_TRACKER)) \
-                 $(addprefix formal-entry-,$(FORMAL_ENTRY))
+                 $(addprefix formal-entry-,$(FORMAL_ENTRY)) \
+                 $(addprefix formal-race-,$(FORMAL_RACE))
 
 .PHONY: $(FORMAL_RUNS)
 
@@ -115,6 +117,12 @@ $(addprefix formal-entry-,$(FORMAL_ENTRY)): formal-entry-%:
 	TMPDIR=/tmp timeout 600 $(SBY) -f -d $(BUILD)/formal/entry_$* dv/formal/hk_dir_entry.sby $* \
 	  > $(BUILD)/formal/entry_$*.log 2>&1 || { tail -n 20 $(BUILD)/formal/entry_$*.log; exit 1; }
 	grep -E "summary: (Elapsed clock|engine_0|successful)|DONE" $(BUILD)/formal/entry_$*.log
+
+$(addprefix formal-race-,$(FORMAL_RACE)): formal-race-%:
+	mkdir -p $(BUILD)/formal
+	TMPDIR=/tmp timeout 600 $(SBY) -f -d $(BUILD)/formal/race_$* dv/formal/hk_race_effect.sby $* \
+	  > $(BUILD)/formal/race_$*.log 2>&1 || { tail -n 20 $(BUILD)/formal/race_$*.log; exit 1; }
+	grep -E "summary: (Elapsed clock|engine_0|successful)|DONE" $(BUILD)/formal/race_$*.log
 
 # ---- Elaboration -----------------------------------------------------------------
 elab: $(addprefix elab-,$(VARIANTS))

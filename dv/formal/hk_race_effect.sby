@@ -1,0 +1,24 @@
+# ============================================================================
+# hk_race_effect.sby  Read drop port proof at the reduced sizes
+# ============================================================================
+# The LP64 sharer helpers of the package index past the 4-bit sharer field of
+# HK_FORMAL_SMALL, which slang reports as out of range although the drop
+# logic never calls them, so those two checks are turned off.
+
+[tasks]
+drop
+
+[options]
+timeout 300
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -f rtl/hk.f hk_race_effect_fv.sv --top hk_race_effect_fv
+prep -top hk_race_effect_fv
+
+[files]
+rtl rtl
+hk_race_effect_fv.sv dv/formal/hk_race_effect_fv.sv

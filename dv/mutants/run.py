@@ -48,6 +48,29 @@ def prove_equal(top, work, repo):
     return "survived" if result.returncode == 1 else "no-answer"
 
 
+def prove_formal(task, work):
+    """A row whose test is 'formal TASK' runs make formal-TASK in the mutated
+    copy. A failed assertion is a kill, a proof that passes is a survivor, and
+    anything else (a build error, an undecided proof or a time-out) gives no
+    answer."""
+    result = subprocess.run(["make", "-s", f"formal-{task}", "BUILD=build"], cwd=work,
+                            capture_output=True, text=True)
+    with open(os.path.join(work, "formal.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    folder = os.path.join(work, "build", "formal")
+    logs = [name for name in os.listdir(folder) if name.endswith(".log")] \
+        if os.path.isdir(folder) else []
+    if len(logs) != 1:
+        return "no-answer"
+    with open(os.path.join(folder, logs[0])) as handle:
+        text = handle.read()
+    if result.returncode == 0 and "DONE (PASS" in text:
+        return "survived"
+    if result.returncode != 0 and "DONE (FAIL" in text and "failed assertion" in text:
+        return "killed"
+    return "no-answer"
+
+
 def run_one(row, out, repo):
     ident, path, line, _kind, old, new, test = row[:7]
     work = os.path.join(out, f"m{ident}")
@@ -71,6 +94,8 @@ def run_one(row, out, repo):
         handle.write("\n".join(lines))
     if test.startswith("equiv "):
         return ident, prove_equal(test.split()[1], work, repo)
+    if test.startswith("formal "):
+        return ident, prove_formal(test.split()[1], work)
     tb, name, seed = test.split()
     with open(os.path.join(work, "one.list"), "w") as handle:
         handle.write(f"{tb} {name} {seed}\n")

@@ -74,9 +74,9 @@ synthesizes both variants of the full design. Outside continuous integration,
 stock OpenROAD-flow-scripts from `syn/config.mk` and `syn/hk_top.sdc`, `make
 equiv` proves each routed netlist equal to its RTL, and `make gl` simulates
 the synthesized netlists. `make formal` runs the SymbiYosys proofs
-of tracker allocation, grant order and bound, wait-list order and exclusive
-ownership, the tracker proofs on a reduced-size build selected by
-`HK_FORMAL_SMALL`. The tools behind each step are listed in
+of tracker allocation, grant order and bound, wait-list order, exclusive
+ownership and the waiting read drop, the tracker and drop proofs on a
+reduced-size build selected by `HK_FORMAL_SMALL`. The tools behind each step are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results

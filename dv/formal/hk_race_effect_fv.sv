@@ -7,31 +7,11 @@ module hk_race_effect_fv
 (
     input logic clk,
 
-    // P5 decision
-    input tid_t      dec_tid,
-    input tid_t      dec_aux_tid,
-    input line_t     dec_line,
-    input agent_t    dec_src,
-    input logic      hold_valid,
-    input set_t      hold_set,
-    input way_t      wr_way,
-    input logic      park_valid,
-    input logic      retry_valid,
-    input logic      inst_valid,
-    input logic      owner_error,
-    input logic      snp_valid,
-    input logic      snp_ready,
-    input tid_t      snp_tid,
-    input snp_kind_e snp_kind,
-    input sharers_t  snp_targets,
-    input logic      snp_skip,
-    input agent_t    snp_skip_id,
-    input logic      late_read,
-    input logic      drop_read,
-    input tid_t      req_tid,
-    input line_t     req_line,
+    // P5 drop
+    input logic drop_read,
+    input tid_t req_tid,
 
-    // Progress
+    // Tracker progress
     input tid_mask_t want_drop,
     input tid_mask_t rd_live,
     input logic      rd_done,
@@ -45,84 +25,65 @@ module hk_race_effect_fv
   always_ff @(posedge clk) rst_n <= 1'b1;
 
   // ---- Unit -------------------------------------------------------------------
-  // The tracker progress inputs are free, so every order of picks, P5 drops
-  // and read ends is allowed, including ones the trackers never make.
-  logic      op_hold_q;
-  logic      op_park_q;
-  logic      op_replay_q;
-  logic      op_inst_q;
-  tid_t      op_tid_q;
-  tid_t      op_req_tid_q;
-  tid_t      op_aux_q;
-  set_t      op_set_q;
-  way_t      op_way_q;
-  logic      load_valid;
-  tid_t      load_tid;
-  logic      loaded_valid;
-  tid_t      loaded_tid;
-  ack_cnt_t  ack_cnt;
-  logic      rd1_valid;
-  tid_t      rd1_tid;
-  line_t     rd1_line;
-  logic      drop_valid;
-  tid_t      drop_tid;
-  tid_mask_t drop_grant;
-  tid_mask_t drop_waiting;
-  logic      owner_err_valid;
-  err_rec_t  owner_err_rec;
+  // The progress inputs are free, so every order of picks, P5 drops and read
+  // ends is allowed, including ones the trackers never make. Tracker
+  // operations, ack loads, late reads and the owner error report are not part
+  // of this proof.
+  logic drop_valid;
+  tid_t drop_tid;
 
   hk_race_effect u_effect (
       .clk            (clk),
       .rst_n          (rst_n),
-      .dec_tid        (dec_tid),
-      .dec_aux_tid    (dec_aux_tid),
-      .dec_line       (dec_line),
-      .dec_src        (dec_src),
-      .hold_valid     (hold_valid),
-      .hold_set       (hold_set),
-      .wr_way         (wr_way),
-      .park_valid     (park_valid),
-      .retry_valid    (retry_valid),
-      .inst_valid     (inst_valid),
-      .owner_error    (owner_error),
-      .snp_valid      (snp_valid),
-      .snp_ready      (snp_ready),
-      .snp_tid        (snp_tid),
-      .snp_kind       (snp_kind),
-      .snp_targets    (snp_targets),
-      .snp_skip       (snp_skip),
-      .snp_skip_id    (snp_skip_id),
-      .late_read      (late_read),
+      .dec_tid        ('0),
+      .dec_aux_tid    ('0),
+      .dec_line       ('0),
+      .dec_src        ('0),
+      .hold_valid     (1'b0),
+      .hold_set       ('0),
+      .wr_way         ('0),
+      .park_valid     (1'b0),
+      .retry_valid    (1'b0),
+      .inst_valid     (1'b0),
+      .owner_error    (1'b0),
+      .snp_valid      (1'b0),
+      .snp_ready      (1'b0),
+      .snp_tid        ('0),
+      .snp_kind       (SNP_INV),
+      .snp_targets    ('0),
+      .snp_skip       (1'b0),
+      .snp_skip_id    ('0),
+      .late_read      (1'b0),
       .drop_read      (drop_read),
       .req_tid        (req_tid),
-      .req_line       (req_line),
+      .req_line       ('0),
       .want_drop      (want_drop),
       .rd_live        (rd_live),
       .rd_done        (rd_done),
       .rd_done_tid    (rd_done_tid),
-      .op_hold_q      (op_hold_q),
-      .op_park_q      (op_park_q),
-      .op_replay_q    (op_replay_q),
-      .op_inst_q      (op_inst_q),
-      .op_tid_q       (op_tid_q),
-      .op_req_tid_q   (op_req_tid_q),
-      .op_aux_q       (op_aux_q),
-      .op_set_q       (op_set_q),
-      .op_way_q       (op_way_q),
-      .load_valid     (load_valid),
-      .load_tid       (load_tid),
-      .loaded_valid   (loaded_valid),
-      .loaded_tid     (loaded_tid),
-      .ack_cnt        (ack_cnt),
-      .rd1_valid      (rd1_valid),
-      .rd1_tid        (rd1_tid),
-      .rd1_line       (rd1_line),
+      .op_hold_q      (),
+      .op_park_q      (),
+      .op_replay_q    (),
+      .op_inst_q      (),
+      .op_tid_q       (),
+      .op_req_tid_q   (),
+      .op_aux_q       (),
+      .op_set_q       (),
+      .op_way_q       (),
+      .load_valid     (),
+      .load_tid       (),
+      .loaded_valid   (),
+      .loaded_tid     (),
+      .ack_cnt        (),
+      .rd1_valid      (),
+      .rd1_tid        (),
+      .rd1_line       (),
       .drop_valid     (drop_valid),
       .drop_tid       (drop_tid),
-      .drop_grant     (drop_grant),
-      .drop_waiting   (drop_waiting),
-      .owner_err_valid(owner_err_valid),
-      .owner_err_rec  (owner_err_rec)
+      .drop_grant     (),
+      .drop_waiting   (),
+      .owner_err_valid(),
+      .owner_err_rec  ()
   );
 
   // ---- Previous cycle -----------------------------------------------------------

@@ -2,8 +2,8 @@
 # hk_race_effect.sby  Read drop port proof at the reduced sizes
 # ============================================================================
 # The LP64 sharer helpers of the package index past the 4-bit sharer field of
-# HK_FORMAL_SMALL, which slang reports as out of range although the drop
-# logic never calls them, so those two checks are turned off.
+# HK_FORMAL_SMALL in branches that this build never takes. slang reports them
+# as out of range all the same, so those two checks are turned off.
 
 [tasks]
 drop

@@ -23,7 +23,7 @@ PHONY_VARIANTS = $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS)) \
 
 SBY ?= sby
 
-.PHONY: all lint test model-test coverage elab synth pnr equiv gl model mutants mutant-equiv io_throughput formal clean $(PHONY_VARIANTS)
+.PHONY: all lint test model-test coverage elab synth pnr equiv gl model mutants mutant-equiv mutant-prove io_throughput formal clean $(PHONY_VARIANTS)
 
 all: lint test elab
 
@@ -91,6 +91,15 @@ MUTANT_EQUIV_SRC = $(shell cat rtl/hk.f) dv/mutants/hk_mem_wbuf_view.sv
 
 mutant-equiv:
 	$(MUTANT_EQUIV) $(EQUIV_OUT) $(EQUIV_TOP) $(CURDIR) $(EQUIV_CANDIDATE) $(MUTANT_EQUIV_SRC)
+
+# The same proof with the open tools, for a unit on which the check above
+# gave no answer. PROVE_HINTS holds REG=COND pairs that the proof also checks.
+MUTANT_PROVE_SRC = $(MUTANT_EQUIV_SRC) dv/mutants/hk_mem_rd_flat.sv
+
+mutant-prove:
+	python3 dv/mutants/prove_equal.py --top $(PROVE_TOP) --gold $(CURDIR) \
+	  --gate $(PROVE_CANDIDATE) --out $(PROVE_OUT) $(addprefix --hint ,$(PROVE_HINTS)) \
+	  $(MUTANT_PROVE_SRC)
 
 # ---- Formal proofs ------------------------------------------------------------------
 # One SymbiYosys task per property group. A failed, undecided or timed-out task

@@ -4,8 +4,8 @@
 # ============================================================================
 """Every row of the table is a deliberate test bug. A mutant is killed when its
 catching test fails (an assertion, a model error or the cycle watchdog). A
-row whose test is 'equiv TOP' is instead proved equal to the original unit
-TOP from reset. A mutant that does not build, whose old text is no longer on
+row whose test is 'equiv TOP' or 'prove TOP' is instead proved equal to the
+original unit TOP from reset. A mutant that does not build, whose old text is no longer on
 its line, or whose proof gives no answer, is reported as such and fails the
 run."""
 import argparse
@@ -48,6 +48,24 @@ def prove_equal(top, work, repo):
     return "survived" if result.returncode == 1 else "no-answer"
 
 
+def prove_open(top, hints, work, repo):
+    """A row whose test is 'prove TOP [REG=COND ...]' is proved equal with the
+    open tools, each REG=COND a hint that the proof checks as well. make
+    folds every failure into one status, so the verdict is read from the
+    prover's last line."""
+    result = subprocess.run(["make", "-s", "mutant-prove", f"PROVE_TOP={top}",
+                             f"PROVE_HINTS={' '.join(hints)}",
+                             f"PROVE_OUT={os.path.join(work, 'prove')}",
+                             f"PROVE_CANDIDATE={work}"],
+                            cwd=repo, capture_output=True, text=True)
+    with open(os.path.join(work, "prove.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    verdict = result.stdout.strip().split("\n")[-1].split()
+    if result.returncode == 0 and verdict[-1:] == ["equal"]:
+        return "equivalent"
+    return "survived" if verdict[2:3] == ["different,"] else "no-answer"
+
+
 def run_one(row, out, repo):
     ident, path, line, _kind, old, new, test = row[:7]
     work = os.path.join(out, f"m{ident}")
@@ -71,6 +89,8 @@ def run_one(row, out, repo):
         handle.write("\n".join(lines))
     if test.startswith("equiv "):
         return ident, prove_equal(test.split()[1], work, repo)
+    if test.startswith("prove "):
+        return ident, prove_open(test.split()[1], test.split()[2:], work, repo)
     tb, name, seed = test.split()
     with open(os.path.join(work, "one.list"), "w") as handle:
         handle.write(f"{tb} {name} {seed}\n")

@@ -94,7 +94,7 @@ mutant-equiv:
 
 # The same proof with the open tools, for a unit on which the check above
 # gave no answer. PROVE_HINTS holds REG=COND pairs that the proof also checks.
-MUTANT_PROVE_SRC = $(MUTANT_EQUIV_SRC) dv/mutants/hk_mem_rd_flat.sv
+MUTANT_PROVE_SRC = $(MUTANT_EQUIV_SRC)
 
 mutant-prove:
 	python3 dv/mutants/prove_equal.py --top $(PROVE_TOP) --gold $(CURDIR) \

@@ -4,25 +4,15 @@
 # ============================================================================
 """Prove a mutated copy of one unit equal to the original from reset.
 
-Yosys reads each copy, maps its memories to registers and turns every register
-into a pair of ports, its value and its next value. Registers are paired by
-name. Both copies start in one arbitrary state, shared register by register,
-and reset is asserted in the first cycle.
+Both copies start in one arbitrary state, shared register by register, and
+reset is asserted in the first cycle. The proof holds each register pair once
+and checks, in every cycle, that both copies compute the same next value for
+it and drive the same outputs, so by induction the copies never part. A hinted
+register REG=COND is kept in both copies and needs to agree only while COND is
+set. Hints are checked like the rest and never assumed, so a wrong hint gives
+no answer rather than a pass.
 
-The proof runs on a product in which each pair is one register, loaded from
-the original copy, and checks in every cycle that both copies compute the same
-next value for it and drive the same outputs. By induction over the cycles the
-two copies then never part. A register named in a hint keeps one register per
-copy, and the check asks only that the two agree while the hint's condition
-register is set. Everything is checked and nothing is assumed, so a wrong hint
-gives no answer, never a false pass. ABC proves the check by induction, after
-structural hashing has merged the logic that the two copies share.
-
-When the proof fails, a bounded search on a product of two whole copies looks
-for an output difference.
-
-Exit status: 0 equal, 1 an output difference, 2 no answer (a tool error, a
-time-out or an undecided proof)."""
+Exit status: 0 equal, 1 an output difference, 2 no answer."""
 import argparse
 import json
 import os
@@ -37,8 +27,9 @@ NO_ANSWER = 2
 # ---- Per-copy netlist -------------------------------------------------------
 # Read ports keep no register of their own, so every register of a memory
 # becomes a named word. Undefined constants become zero in both copies alike.
+# An interface port at the top becomes one plain port per signal.
 COPY_SCRIPT = """
-read_slang {sources} --top {top}
+read_slang --allow-toplevel-iface-ports {sources} --top {top}
 hierarchy -top {top}
 proc
 flatten
@@ -110,9 +101,8 @@ def split(ports):
 
 
 def write_product(path, name, gold, gate, clock, reset, hints, whole):
-    """A product of the two copies. With whole set, every register stays in
-    both copies and the output is an output difference. Otherwise a paired
-    register is held once and the output is the check described above."""
+    """With whole set, every register stays in both copies and bad is an
+    output difference, for the search. Otherwise bad is the proof's check."""
     gold_state, gold_in, gold_out = split(gold)
     gate_state, gate_in, gate_out = split(gate)
     if gold_in != gate_in or gold_out != gate_out:
@@ -272,7 +262,8 @@ def main():
         log = run(["yosys-abc", "-c", f"read_aiger check.aig; strash; "
                    f"bmc3 -F {args.depth + 1}; ind -F {args.depth + 1} -v"],
                   out, os.path.join(out, "induction.log"), args.timeout)
-        proved = log is not None and "was asserted in frame" not in log \
+        base = re.search(r"No output asserted in (\d+) frames", log or "")
+        proved = base is not None and int(base.group(1)) >= args.depth + 1 \
             and "Networks are equivalent" in log
     if proved:
         print(f"prove_equal: {args.top} equal")

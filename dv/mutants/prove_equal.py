@@ -39,7 +39,7 @@ opt_clean
 async2sync
 dffunmap
 opt_clean
-expose -dff -evert-dff
+expose -dff -evert-dff -sep ~
 opt_clean
 select -assert-none t:$*ff* t:$*latch* t:$mem* t:$sr
 setundef -zero
@@ -92,11 +92,12 @@ def escaped(name):
 
 
 def split(ports):
-    """State ports end in .q (value) and .d (next value), clocks in .c."""
-    state = {p[:-2] for p, (d, _) in ports.items() if p.endswith(".q") and d == "input"}
-    inputs = {p for p, (d, _) in ports.items() if d == "input" and not p.endswith(".q")}
+    """State ports end in ~q (value) and ~d (next value), clocks in ~c. The
+    separator is one that no SystemVerilog name or interface port holds."""
+    state = {p[:-2] for p, (d, _) in ports.items() if p.endswith("~q") and d == "input"}
+    inputs = {p for p, (d, _) in ports.items() if d == "input" and not p.endswith("~q")}
     outputs = {p for p, (d, _) in ports.items()
-               if d == "output" and not p.endswith((".d", ".c"))}
+               if d == "output" and not p.endswith(("~d", "~c"))}
     return state, inputs, outputs
 
 
@@ -121,14 +122,14 @@ def write_product(path, name, gold, gate, clock, reset, hints, whole):
     # A register found in one copy only, or with another width, starts from
     # a value of its own.
     paired = sorted(s for s in gold_state & gate_state
-                    if gold[s + ".q"][1] == gate[s + ".q"][1])
+                    if gold[s + "~q"][1] == gate[s + "~q"][1])
     lone = {"gold": sorted(gold_state - set(paired)), "gate": sorted(gate_state - set(paired))}
     split_pairs = paired if whole else sorted(hints)
     merged = [s for s in paired if s not in split_pairs]
     data_in = sorted(gold_in - {clock, reset})
 
     def width(ports, register):
-        return ports[register + ".q"][1]
+        return ports[register + "~q"][1]
 
     def vector(bits):
         return f"[{bits - 1}:0]"
@@ -175,11 +176,11 @@ def write_product(path, name, gold, gate, clock, reset, hints, whole):
         connections = [f"    .{escaped(clock)}({clock})", f"    .{escaped(reset)}(reset_in)"]
         connections += [f"    .{escaped(p)}(in_{i + 1})" for i, p in enumerate(data_in)]
         for i, s in enumerate(paired):
-            connections.append(f"    .{escaped(s + '.q')}({value[(side, s)]})")
-            connections.append(f"    .{escaped(s + '.d')}(d_{side}_{i})")
+            connections.append(f"    .{escaped(s + '~q')}({value[(side, s)]})")
+            connections.append(f"    .{escaped(s + '~d')}(d_{side}_{i})")
         for i, s in enumerate(lone[side]):
-            connections.append(f"    .{escaped(s + '.q')}({value[(side, s)]})")
-            connections.append(f"    .{escaped(s + '.d')}(d_lone_{side}_{i})")
+            connections.append(f"    .{escaped(s + '~q')}({value[(side, s)]})")
+            connections.append(f"    .{escaped(s + '~d')}(d_lone_{side}_{i})")
         for i, p in enumerate(outputs):
             lines.append(f"  wire {vector(gold[p][1])} out_{side}_{i};")
             connections.append(f"    .{escaped(p)}(out_{side}_{i})")

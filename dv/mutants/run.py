@@ -5,9 +5,9 @@
 """Every row of the table is a deliberate test bug. A mutant is killed when its
 catching test fails (an assertion, a model error or the cycle watchdog). A
 row whose test is 'equiv TOP' or 'prove TOP' is instead proved equal to the
-original unit TOP from reset. A mutant that does not build, whose old text is no longer on
-its line, or whose proof gives no answer, is reported as such and fails the
-run."""
+original unit TOP from reset. A mutant that does not build, whose old text is
+no longer on its line, or whose proof gives no answer, is reported as such and
+fails the run."""
 import argparse
 import concurrent.futures
 import os

@@ -94,12 +94,10 @@ mutant-equiv:
 
 # The same proof with the open tools, for a unit on which the check above
 # gave no answer. PROVE_HINTS holds REG=COND pairs that the proof also checks.
-MUTANT_PROVE_SRC = $(MUTANT_EQUIV_SRC)
-
 mutant-prove:
 	python3 dv/mutants/prove_equal.py --top $(PROVE_TOP) --gold $(CURDIR) \
 	  --gate $(PROVE_CANDIDATE) --out $(PROVE_OUT) $(addprefix --hint ,$(PROVE_HINTS)) \
-	  $(MUTANT_PROVE_SRC)
+	  $(MUTANT_EQUIV_SRC)
 
 # ---- Formal proofs ------------------------------------------------------------------
 # One SymbiYosys task per property group. A failed, undecided or timed-out task

@@ -53,8 +53,11 @@ report_json: report.json
 log_file: eqcheck.log
 JOB
 
+# The exit status is kept in the output folder as well, because make turns
+# every failure into its own status: 0 equal, 1 a difference, else no answer.
 cd "$out"
 status=0
 eqcheck --config job.yaml > verdict.log 2>&1 || status=$?
+echo "$status" > status
 grep "Verdict:" verdict.log || tail -n 5 verdict.log
 exit $status

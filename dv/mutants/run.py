@@ -43,9 +43,11 @@ def prove_equal(top, work, repo):
                             cwd=repo, capture_output=True, text=True)
     with open(os.path.join(work, "equiv.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
-    if result.returncode == 0:
+    status_file = os.path.join(work, "equiv", "status")
+    status = open(status_file).read().strip() if os.path.exists(status_file) else ""
+    if result.returncode == 0 and status == "0":
         return "equivalent"
-    return "survived" if result.returncode == 1 else "no-answer"
+    return "survived" if status == "1" else "no-answer"
 
 
 def prove_open(top, hints, work, repo):

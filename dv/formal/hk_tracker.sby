@@ -5,6 +5,11 @@
 # tracker. The LP64 sharer helpers of the package index past the 4-bit sharer
 # field of that build, which slang reports as out of range although the
 # trackers never call them, so those two checks are turned off.
+#
+# Every task is a full proof. The k-induction tasks carry their strengthening
+# invariants as assertions, and all but grant_order take the allocation
+# properties of the alloc task as given. The head task takes the issue bound
+# of the issue task as given and proves its obligations.
 
 [tasks]
 alloc
@@ -12,34 +17,35 @@ grant_wait
 grant_order
 order
 head
+issue
 
 [options]
 timeout 480
-alloc: mode prove
-grant_wait: mode bmc
-grant_wait: depth 30
-grant_order: mode bmc
-grant_order: depth 12
-order: mode bmc
-order: depth 10
-head: mode bmc
-head: depth 20
+mode prove
+grant_wait: depth 2
+grant_order: depth 2
+order: depth 2
+head: depth 2
 
 [engines]
 alloc: abc pdr
-grant_wait: abc bmc3
-grant_order: abc bmc3
-order: abc bmc3
-head: abc bmc3
+grant_wait: smtbmc yices
+grant_order: smtbmc yices
+order: smtbmc yices
+head: smtbmc yices
+issue: abc pdr
 
 [script]
 alloc: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_ALLOC -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_fv.sv --top hk_tracker_fv
-grant_wait: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_GRANT_WAIT -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_fv.sv --top hk_tracker_fv
-grant_order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_GRANT_ORDER -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_fv.sv --top hk_tracker_fv
-order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_ORDER -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_fv.sv --top hk_tracker_fv
-head: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_HEAD -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_fv.sv --top hk_tracker_fv
-prep -top hk_tracker_fv
+grant_wait: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_GRANT_WAIT -D FV_GRANT_QUEUE -D FV_ALLOC_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_fv.sv --top hk_tracker_fv
+grant_order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_GRANT_ORDER -D FV_GRANT_QUEUE -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_fv.sv --top hk_tracker_fv
+order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_ORDER -D FV_LIST_INV -D FV_ALLOC_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_fv.sv --top hk_tracker_fv
+head: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_HEAD -D FV_LIST_INV -D FV_ALLOC_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_fv.sv --top hk_tracker_fv
+issue: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -f rtl/hk.f hk_tracker_issue_fv.sv --top hk_tracker_issue_fv
+~issue: prep -top hk_tracker_fv
+issue: prep -top hk_tracker_issue_fv
 
 [files]
 rtl rtl
 hk_tracker_fv.sv dv/formal/hk_tracker_fv.sv
+hk_tracker_issue_fv.sv dv/formal/hk_tracker_issue_fv.sv

@@ -89,10 +89,15 @@ module hk_tracker_fv
   // Two lines, named by a select bit. The recall, claim and walk lines are
   // the victim line the pipeline gave one cycle earlier. The transaction
   // identifier, the busy-way query and the ways are not part of these proofs.
+  logic      vic_sel_q;
   line_t     vic_line_q;
   flit_hdr_t req_hdr;
 
-  always_ff @(posedge clk) vic_line_q <= line_t'(vic_line_sel);
+  // Only the select bit is registered, so the upper line bits stay constant
+  // and drop out of the model.
+  always_ff @(posedge clk) vic_sel_q <= vic_line_sel;
+
+  assign vic_line_q = line_t'(vic_sel_q);
 
   always_comb begin
     req_hdr         = '0;
@@ -234,28 +239,35 @@ module hk_tracker_fv
   // ---- Environment ------------------------------------------------------------
   // Ingress holds a request until it is taken, the I/O unit holds its
   // operation until admitted, and the pipeline takes only what is offered.
-  logic      req_wait_q;
-  flit_hdr_t req_hdr_q;
-  logic      io_wait_q;
-  line_t     io_line_q;
-  opcode_e   io_opcode_q;
-  io_slot_t  io_slot_q;
+  // The header and the I/O operation are built from the select inputs alone,
+  // so holding those holds them.
+  logic    req_wait_q;
+  opcode_e req_opcode_q;
+  agent_t  req_src_q;
+  logic    req_line_q;
+  logic    req_credit_q;
+  logic    io_wait_q;
+  logic    io_line_q;
+  opcode_e io_opcode_q;
 
   always_ff @(posedge clk) begin
-    req_wait_q  <= rst_n && req.valid && !req.ready;
-    req_hdr_q   <= req.hdr;
-    io_wait_q   <= rst_n && io.req_valid && !io.admit;
-    io_line_q   <= io.req_line;
-    io_opcode_q <= io.req_opcode;
-    io_slot_q   <= io.req_slot;
+    req_wait_q   <= rst_n && req.valid && !req.ready;
+    req_opcode_q <= req_opcode;
+    req_src_q    <= req_src;
+    req_line_q   <= req_line_sel;
+    req_credit_q <= req_credit;
+    io_wait_q    <= rst_n && io.req_valid && !io.admit;
+    io_line_q    <= io_line_sel;
+    io_opcode_q  <= io.req_opcode;
   end
 
   m_req_hold :
-  assume property (@(posedge clk) !req_wait_q || (req.valid && req.hdr == req_hdr_q));
+  assume property (@(posedge clk)
+    !req_wait_q || (req.valid && req_opcode == req_opcode_q && req_src == req_src_q
+                    && req_line_sel == req_line_q && req_credit == req_credit_q));
   m_io_hold :
   assume property (@(posedge clk)
-    !io_wait_q || (io.req_valid && io.req_line == io_line_q && io.req_opcode == io_opcode_q
-                   && io.req_slot == io_slot_q));
+    !io_wait_q || (io.req_valid && io_line_sel == io_line_q && io.req_opcode == io_opcode_q));
   m_q_take :
   assume property (@(posedge clk) !lookup.q_take || lookup.q_valid);
   m_n_take :
@@ -273,7 +285,6 @@ module hk_tracker_fv
 
   // ---- Properties ---------------------------------------------------------------
   // Each task proves one group; the others stay assertions of the simulation.
-`ifdef FV_ALLOC
   logic [TID_W:0] free_gen;
 
   always_comb begin
@@ -283,12 +294,24 @@ module hk_tracker_fv
     end
   end
 
+`ifdef FV_ALLOC
   p_alloc :
   assert property (@(posedge clk) !rst_n || ok_alloc);
   p_gen_free :
   assert property (@(posedge clk) !rst_n || u_trk.gen_free == free_gen);
   p_resv :
   assert property (@(posedge clk) !rst_n || u_trk.u_retry.resv_cnt <= u_trk.u_retry.gen_free);
+`endif
+
+  // The other tasks take the allocation properties, which the alloc task
+  // proves for every depth under the same assumptions, as given.
+`ifdef FV_ALLOC_GIVEN
+  g_alloc :
+  assume property (@(posedge clk) !rst_n || ok_alloc);
+  g_gen_free :
+  assume property (@(posedge clk) !rst_n || u_trk.gen_free == free_gen);
+  g_resv :
+  assume property (@(posedge clk) !rst_n || u_trk.u_retry.resv_cnt <= u_trk.u_retry.gen_free);
 `endif
 
 `ifdef FV_GRANT_WAIT
@@ -304,11 +327,276 @@ module hk_tracker_fv
 
   p_grant_wait :
   assert property (@(posedge clk) !rst_n || int'(grant_wait) <= GRANT_WAIT_MAX);
+
+  // ---- Grant wait invariants ------------------------------------------------
+  // Only a waiting I/O operation's turn holds the FIFO head for long. During
+  // the turn every counted cycle also advances the I/O wait, except one
+  // behind a pending request pulse, and each such pulse has spent a
+  // reservation. A full response queue has just taken a grant. Outside a
+  // turn the head is granted at the next counted cycle, so the wait stays
+  // within a full I/O wait, the reservations and one cycle.
+  localparam int IO_WAIT_LIMIT = 15;
+  localparam int RSP_QUEUE_DEPTH = 4;
+  localparam int GW_BOUND = IO_WAIT_LIMIT + NUM_GEN_TRK + 1;
+
+  a_gw_pend :
+  assert property (@(posedge clk)
+    !rst_n || !u_trk.pend_v
+    || (trk.ent_valid[u_trk.pend_tid] && int'(u_trk.pend_tid) < NUM_GEN_TRK));
+  a_gw_turn :
+  assert property (@(posedge clk) !rst_n || !u_trk.u_retry.io_turn || io_wait_q);
+  a_gw_full :
+  assert property (@(posedge clk)
+    !rst_n || int'(u_trk.u_retry.rspq_count) < RSP_QUEUE_DEPTH || grant_wait == '0);
+  a_gw_empty :
+  assert property (@(posedge clk) !rst_n || !u_trk.u_retry.fifo_empty || grant_wait == '0);
+  a_gw_io :
+  assert property (@(posedge clk)
+    !rst_n || !u_trk.u_retry.io_turn
+    || int'(grant_wait) + int'(u_trk.u_retry.resv_cnt) + int'(u_trk.pend_v)
+       <= int'(u_trk.io_wait) + NUM_GEN_TRK);
+  a_gw_bound :
+  assert property (@(posedge clk) !rst_n || int'(grant_wait) <= GW_BOUND);
 `endif
 
 `ifdef FV_GRANT_ORDER
   p_grant_order :
   assert property (@(posedge clk) !rst_n || ok_grant_order);
+`endif
+
+`ifdef FV_LIST_INV
+  // ---- Wait-list invariants -----------------------------------------------
+  // The trackers of a line form one chain in the reference's order: a tracker
+  // has ahead of it only valid trackers of its line, of two such trackers one
+  // is ahead of the other, the next link of a tracker names the tracker
+  // directly behind it, and the tail has none behind it. A tracker waits
+  // exactly when another is ahead of it, and the phases follow the
+  // reference's states.
+  localparam logic [2:0] PH_WAIT = 3'd0;
+  localparam logic [2:0] PH_READY = 3'd1;
+  localparam logic [2:0] PH_ISSUED = 3'd2;
+  localparam logic [2:0] PH_ACTIVE = 3'd3;
+  localparam logic [2:0] PH_PARKED = 3'd4;
+  localparam logic [2:0] PH_INSTALL = 3'd5;
+  localparam logic [2:0] ST_FREE = 3'd0;
+  localparam logic [2:0] ST_WAIT = 3'd1;
+  localparam logic [2:0] ST_PIPE = 3'd2;
+  localparam logic [2:0] ST_ACTIVE = 3'd3;
+  localparam logic [2:0] ST_PARKED = 3'd4;
+  localparam logic [2:0] ST_CLAIM = 3'd5;
+
+  logic inv_view;
+  logic inv_chain;
+  logic inv_link;
+  logic inv_phase;
+  logic inv_late;
+  logic inv_issue;
+
+  always_comb begin
+    logic [2:0] ph;
+    logic [2:0] st;
+    logic       behind;
+
+    inv_view  = u_trk.ent_v == u_ref.sv && u_trk.io_keep == u_ref.keep
+                && u_trk.pend_v == u_ref.pend_v
+                && (!u_trk.pend_v || u_trk.pend_tid == u_ref.pend_tid);
+    inv_chain = 1'b1;
+    inv_link  = 1'b1;
+    inv_phase = 1'b1;
+    inv_late  = 1'b1;
+
+    for (int i = 0; i < NUM_TRK; i++) begin
+      ph = 3'(u_trk.phase_q[i]);
+      st = 3'(u_ref.st[i]);
+
+      if (!u_ref.sv[i]) begin
+        if (u_ref.ahead[i] != '0 || st != ST_FREE) inv_chain = 1'b0;
+        if (u_trk.inst_q[i]) inv_late = 1'b0;
+      end else begin
+        if (u_trk.line_q[i] != u_ref.line_s[i] || st == ST_FREE) inv_view = 1'b0;
+        if (u_ref.ahead[i][i] || (u_ref.ahead[i] & ~u_ref.sv) != '0) inv_chain = 1'b0;
+
+        // Order within a line
+        behind = 1'b0;
+        for (int j = 0; j < NUM_TRK; j++) begin
+          if (u_ref.sv[j] && j != i && u_ref.ahead[j][i]) behind = 1'b1;
+          if (u_ref.ahead[i][j] && u_ref.line_s[j] != u_ref.line_s[i]) inv_chain = 1'b0;
+          if (u_ref.sv[j] && j != i && u_ref.line_s[j] == u_ref.line_s[i]
+              && u_ref.ahead[i][j] == u_ref.ahead[j][i])
+            inv_chain = 1'b0;
+          if (u_ref.ahead[i][j] && (u_ref.ahead[j] & ~u_ref.ahead[i]) != '0) inv_chain = 1'b0;
+        end
+
+        // Links
+        if (u_trk.tail_q[i] == behind) inv_link = 1'b0;
+        if (!u_trk.tail_q[i] && (!u_ref.sv[u_trk.next_q[i]]
+            || u_ref.ahead[u_trk.next_q[i]] != (u_ref.ahead[i] | (tid_mask_t'(1) << i))))
+          inv_link = 1'b0;
+
+        // Phases
+        if ((u_ref.ahead[i] != '0) != (ph == PH_WAIT)) inv_phase = 1'b0;
+        if (u_ref.ahead[i] != '0 && st != ST_WAIT) inv_phase = 1'b0;
+        if (ph == PH_READY && st != ST_WAIT && st != ST_PARKED) inv_phase = 1'b0;
+        if ((ph == PH_ISSUED) != (st == ST_PIPE)) inv_phase = 1'b0;
+        if ((ph == PH_ACTIVE) != (st == ST_ACTIVE)) inv_phase = 1'b0;
+        if ((ph == PH_INSTALL) != (st == ST_CLAIM)) inv_phase = 1'b0;
+        if (ph == PH_PARKED && st != ST_PARKED) inv_phase = 1'b0;
+        if (ph > PH_INSTALL) inv_phase = 1'b0;
+
+        // Install flags, written a cycle after the allocation
+        if (u_trk.rec_late_m[i]) begin
+          if (u_trk.rec_inst_q != u_ref.install[i] || ph == PH_READY) inv_late = 1'b0;
+          if (u_trk.rec_inst_q && u_ref.ahead[i] == '0) inv_late = 1'b0;
+        end else begin
+          if (u_trk.inst_q[i] && !u_ref.install[i]) inv_late = 1'b0;
+          if (u_ref.install[i] && st != ST_ACTIVE && !u_trk.inst_q[i]) inv_late = 1'b0;
+        end
+        if (u_ref.install[i] && u_trk.aux_q[i] != u_ref.aux_s[i]) inv_late = 1'b0;
+
+        // Victim line compares of the previous cycle
+        if (u_trk.new_late_m[i]) begin
+          if (u_trk.new_same != (u_trk.line_q[i] == vic_line_q)) inv_late = 1'b0;
+        end else if (u_trk.rec_late_m[i]) begin
+          if (u_trk.rec_same != (u_trk.line_q[i] == vic_line_q)) inv_late = 1'b0;
+        end else if (u_trk.vic_match_q[i] != (u_trk.line_q[i] == vic_line_q)) begin
+          inv_late = 1'b0;
+        end
+      end
+    end
+    // Allocations of the previous cycle, as the trackers and the age matrix
+    // hold them
+    if ((u_trk.new_late_m & u_trk.rec_late_m) != '0) inv_late = 1'b0;
+    if (((u_trk.new_late_m | u_trk.rec_late_m) & ~u_trk.ent_v) != '0) inv_late = 1'b0;
+    if (u_trk.new_late_m != (u_trk.u_issue.new_valid_q
+                             ? tid_mask_t'(1) << u_trk.u_issue.new_tid_q : '0))
+      inv_late = 1'b0;
+    if (u_trk.rec_late_m != (u_trk.u_issue.rec_valid_q
+                             ? tid_mask_t'(1) << u_trk.u_issue.rec_tid_q : '0))
+      inv_late = 1'b0;
+  end
+
+  // Offered and next trackers are ready, and the offer carries its tracker
+  always_comb begin
+    logic [TID_W-1:0] c;
+    tid_mask_t        aged;
+
+    c = u_trk.u_issue.cand_tid;
+    inv_issue = 1'b1;
+    if (u_trk.u_issue.cand_m != (u_trk.u_issue.cand_valid ? tid_mask_t'(1) << c : '0))
+      inv_issue = 1'b0;
+    if (u_trk.u_issue.next_m != (u_trk.u_issue.next_valid
+                                 ? tid_mask_t'(1) << u_trk.u_issue.next_tid : '0))
+      inv_issue = 1'b0;
+    if ((u_trk.u_issue.cand_m & u_trk.u_issue.next_m) != '0) inv_issue = 1'b0;
+    if (((u_trk.u_issue.cand_m | u_trk.u_issue.next_m | u_trk.u_issue.pool_q)
+         & ~u_trk.ready_m) != '0)
+      inv_issue = 1'b0;
+
+    // The age matrix orders the trackers allocated two or more cycles ago,
+    // and only those are pooled.
+    aged = u_trk.ent_v & ~u_trk.new_late_m & ~u_trk.rec_late_m;
+    if ((u_trk.u_issue.pool_q & ~aged) != '0) inv_issue = 1'b0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      for (int j = 0; j < NUM_TRK; j++) begin
+        if (aged[i] && aged[j]) begin
+          if (i == j && u_trk.u_issue.older[i][j]) inv_issue = 1'b0;
+          if (i != j && u_trk.u_issue.older[i][j] == u_trk.u_issue.older[j][i]) inv_issue = 1'b0;
+          if (u_trk.u_issue.older[i][j] && ((u_trk.u_issue.older[j] & aged)
+                                            & ~u_trk.u_issue.older[i]) != '0)
+            inv_issue = 1'b0;
+        end
+      end
+    end
+
+    if (u_trk.u_issue.cand_valid) begin
+      if (u_trk.q_op_q.tid != c || u_trk.q_op_q.line != u_trk.line_q[c]) inv_issue = 1'b0;
+      if ((u_trk.q_op_q.kind == LK_INSTALL) != u_trk.inst_q[c]) inv_issue = 1'b0;
+      if (u_trk.inst_q[c] && u_trk.q_op_q.aux_tid != u_trk.aux_q[c]) inv_issue = 1'b0;
+    end
+  end
+
+  a_inv_view :
+  assert property (@(posedge clk) !rst_n || inv_view);
+  a_inv_chain :
+  assert property (@(posedge clk) !rst_n || inv_chain);
+  a_inv_link :
+  assert property (@(posedge clk) !rst_n || inv_link);
+  a_inv_phase :
+  assert property (@(posedge clk) !rst_n || inv_phase);
+  a_inv_late :
+  assert property (@(posedge clk) !rst_n || inv_late);
+  a_inv_issue :
+  assert property (@(posedge clk) !rst_n || inv_issue);
+`endif
+
+`ifdef FV_GRANT_QUEUE
+  // ---- Grant queue invariants -----------------------------------------------
+  // The reference queue of unanswered Retries is the grants waiting in the
+  // response queue, oldest first, followed by the grant FIFO. Each agent's
+  // retried requests are its queued Retries and its unspent grants.
+  localparam int GQ_DEPTH = NUM_AGENTS * MAX_AGENT_REQ;
+  localparam int GQ_W = $clog2(GQ_DEPTH);
+  localparam int RQ_DEPTH = 4;
+  localparam int RQ_W = $clog2(RQ_DEPTH);
+
+  logic [GQ_W:0] rq_grants;
+  logic          gq_match;
+  logic          gq_agents;
+
+  always_comb begin
+    logic [GQ_W:0] queued;
+    logic [RQ_W-1:0] slot;
+    logic [GQ_W-1:0] pos;
+
+    rq_grants = '0;
+    gq_match  = 1'b1;
+    for (int k = 0; k < RQ_DEPTH; k++) begin
+      slot = u_trk.u_retry.rspq_rd + RQ_W'(k);
+      pos  = u_ref.gq_rd + GQ_W'(rq_grants);
+      if (k < int'(u_trk.u_retry.rspq_count)
+          && u_trk.u_retry.rspq_mem[slot].opcode == OP_CREDIT_GRANT) begin
+        if (u_trk.u_retry.rspq_mem[slot].dst != u_ref.gq[pos]) gq_match = 1'b0;
+        rq_grants = rq_grants + 1'b1;
+      end
+    end
+    for (int j = 0; j < GQ_DEPTH; j++) begin
+      pos = u_ref.gq_rd + GQ_W'(rq_grants) + GQ_W'(j);
+      if (j < int'(u_trk.u_retry.fifo_count)
+          && u_trk.u_retry.fifo_mem[u_trk.u_retry.fifo_rd + GQ_W'(j)] != u_ref.gq[pos])
+        gq_match = 1'b0;
+    end
+
+    gq_agents = 1'b1;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      queued = '0;
+      for (int j = 0; j < GQ_DEPTH; j++) begin
+        pos = u_ref.gq_rd + GQ_W'(j);
+        if (j < int'(u_ref.gq_count) && u_ref.gq[pos] == agent_t'(a)) queued = queued + 1'b1;
+      end
+      if (int'(u_ref.retried[a]) != int'(queued) + int'(u_ref.unspent[a])) gq_agents = 1'b0;
+      if (int'(u_ref.retried[a]) > MAX_AGENT_REQ) gq_agents = 1'b0;
+    end
+  end
+
+  a_gq_ptr :
+  assert property (@(posedge clk)
+    !rst_n || (u_ref.gq_wr == u_ref.gq_rd + GQ_W'(u_ref.gq_count)
+               && int'(u_ref.gq_count) <= GQ_DEPTH));
+  a_fifo_ptr :
+  assert property (@(posedge clk)
+    !rst_n || (u_trk.u_retry.fifo_wr == u_trk.u_retry.fifo_rd + GQ_W'(u_trk.u_retry.fifo_count)
+               && int'(u_trk.u_retry.fifo_count) <= GQ_DEPTH));
+  a_rspq_ptr :
+  assert property (@(posedge clk)
+    !rst_n || (u_trk.u_retry.rspq_wr == u_trk.u_retry.rspq_rd + RQ_W'(u_trk.u_retry.rspq_count)
+               && int'(u_trk.u_retry.rspq_count) <= RQ_DEPTH));
+  a_gq_count :
+  assert property (@(posedge clk)
+    !rst_n || int'(u_ref.gq_count) == int'(u_trk.u_retry.fifo_count) + int'(rq_grants));
+  a_gq_match :
+  assert property (@(posedge clk) !rst_n || gq_match);
+  a_gq_agents :
+  assert property (@(posedge clk) !rst_n || gq_agents);
 `endif
 
 `ifdef FV_ORDER
@@ -319,6 +607,73 @@ module hk_tracker_fv
 `ifdef FV_HEAD
   p_head :
   assert property (@(posedge clk) !rst_n || ok_head);
+
+  // ---- Issue wait -------------------------------------------------------------
+  // The issue task proves of hk_tracker_issue alone that a ready tracker is
+  // taken within HEAD_WAIT_MAX moving offers, given the obligations below.
+  // Here the obligations are proved of the trackers, the bound is taken as
+  // given, and a waiting head is shown to be a ready tracker. The bound at a
+  // cycle depends only on earlier cycles, in which the obligations hold.
+  localparam int WAIT_W = $clog2(HEAD_WAIT_MAX + 2);
+
+  tid_mask_t         is_valid;
+  tid_mask_t         is_alloc;
+  tid_mask_t         is_taken;
+  tid_mask_t         is_ready_q;
+  tid_mask_t         is_taken_q;
+  logic [WAIT_W-1:0] is_wait     [NUM_TRK];
+  logic              is_late;
+  logic              is_below;
+
+  assign is_alloc = (u_trk.req_alloc ? tid_mask_t'(1) << u_trk.gen_lo : '0)
+                  | (u_trk.rec_alloc ? tid_mask_t'(1) << u_trk.rec_tid : '0);
+  assign is_taken = u_trk.q_fire ? tid_mask_t'(1) << u_trk.cand_tid : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      is_valid   <= '0;
+      is_ready_q <= '0;
+      is_taken_q <= '0;
+    end else begin
+      is_valid   <= (is_valid & ~u_trk.rel_m) | is_alloc;
+      is_ready_q <= u_trk.ready_m;
+      is_taken_q <= is_taken;
+    end
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (!rst_n || !u_trk.ready_m[i] || is_taken[i]) is_wait[i] <= '0;
+      else if (u_trk.cand_load && int'(is_wait[i]) <= HEAD_WAIT_MAX)
+        is_wait[i] <= is_wait[i] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    is_late  = 1'b0;
+    is_below = 1'b1;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (int'(is_wait[i]) > HEAD_WAIT_MAX) is_late = 1'b1;
+      if (u_ref.hcnt[i] > is_wait[i]) is_below = 1'b0;
+    end
+  end
+
+  g_issue_wait :
+  assume property (@(posedge clk) !rst_n || !is_late);
+
+  a_is_valid :
+  assert property (@(posedge clk) !rst_n || is_valid == u_trk.ent_v);
+  a_is_ready :
+  assert property (@(posedge clk) !rst_n || (u_trk.ready_m & ~is_valid) == '0);
+  a_is_release :
+  assert property (@(posedge clk) !rst_n || (u_trk.rel_m & (u_trk.ready_m | ~is_valid)) == '0);
+  a_is_alloc :
+  assert property (@(posedge clk)
+    !rst_n || ((is_alloc & (is_valid | u_trk.rel_m)) == '0
+               && !(u_trk.req_alloc && u_trk.rec_alloc && u_trk.gen_lo == u_trk.rec_tid)));
+  a_is_stay :
+  assert property (@(posedge clk) !rst_n || (is_ready_q & ~is_taken_q & ~u_trk.ready_m) == '0);
+  a_is_leave :
+  assert property (@(posedge clk) !rst_n || (is_taken_q & u_trk.ready_m) == '0);
+  a_is_below :
+  assert property (@(posedge clk) !rst_n || is_below);
 `endif
 
 endmodule

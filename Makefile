@@ -95,7 +95,7 @@ mutant-equiv:
 # ---- Formal proofs ------------------------------------------------------------------
 # One SymbiYosys task per property group. A failed, undecided or timed-out task
 # exits nonzero and fails the target. abc needs a short TMPDIR.
-FORMAL_TRACKER = alloc grant_wait grant_order order head issue
+FORMAL_TRACKER = alloc grant_wait grant_order order head issue issue_pass
 FORMAL_ENTRY   = fm32 lp64
 FORMAL_RUNS    = $(addprefix formal-tracker-,$(FORMAL_TRACKER)) \
                  $(addprefix formal-entry-,$(FORMAL_ENTRY))

@@ -6,10 +6,11 @@
 # field of that build, which slang reports as out of range although the
 # trackers never call them, so those two checks are turned off.
 #
-# Every task is a full proof. The k-induction tasks carry their strengthening
-# invariants as assertions, and all but grant_order take the allocation
-# properties of the alloc task as given. The head task takes the issue bound
-# of the issue task as given and proves its obligations.
+# Every task is a proof for every depth. The k-induction tasks carry their
+# strengthening invariants as assertions, and all but grant_order take the
+# allocation properties of the alloc task as given. The issue tasks take
+# hk_tracker_issue alone, and the head task takes the issue bound as given
+# and proves the obligations it rests on.
 
 [tasks]
 alloc
@@ -18,6 +19,7 @@ grant_order
 order
 head
 issue
+issue_pass
 
 [options]
 timeout 480
@@ -34,18 +36,26 @@ grant_order: smtbmc yices
 order: smtbmc yices
 head: smtbmc yices
 issue: abc pdr
+issue_pass: abc pdr
 
 [script]
-alloc: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_ALLOC -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_fv.sv --top hk_tracker_fv
-grant_wait: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_GRANT_WAIT -D FV_GRANT_QUEUE -D FV_ALLOC_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_fv.sv --top hk_tracker_fv
-grant_order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_GRANT_ORDER -D FV_GRANT_QUEUE -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_fv.sv --top hk_tracker_fv
-order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_ORDER -D FV_LIST_INV -D FV_ALLOC_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_fv.sv --top hk_tracker_fv
-head: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_HEAD -D FV_LIST_INV -D FV_ALLOC_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_fv.sv --top hk_tracker_fv
-issue: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -f rtl/hk.f hk_tracker_issue_fv.sv --top hk_tracker_issue_fv
-~issue: prep -top hk_tracker_fv
+alloc: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_ALLOC -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
+grant_wait: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_GRANT_WAIT -D FV_GRANT_QUEUE -D FV_ALLOC_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
+grant_order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_GRANT_ORDER -D FV_GRANT_QUEUE -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
+order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_ORDER -D FV_LIST_INV -D FV_ALLOC_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
+head: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_HEAD -D FV_LIST_INV -D FV_ALLOC_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
+issue: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -f rtl/hk.f hk_tracker_issue_env.sv hk_tracker_issue_fv.sv --top hk_tracker_issue_fv
+issue_pass: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_ISSUE_PASS -f rtl/hk.f hk_tracker_issue_env.sv hk_tracker_issue_fv.sv --top hk_tracker_issue_fv
+alloc: prep -top hk_tracker_fv
+grant_wait: prep -top hk_tracker_fv
+grant_order: prep -top hk_tracker_fv
+order: prep -top hk_tracker_fv
+head: prep -top hk_tracker_fv
 issue: prep -top hk_tracker_issue_fv
+issue_pass: prep -top hk_tracker_issue_fv
 
 [files]
 rtl rtl
 hk_tracker_fv.sv dv/formal/hk_tracker_fv.sv
+hk_tracker_issue_env.sv dv/formal/hk_tracker_issue_env.sv
 hk_tracker_issue_fv.sv dv/formal/hk_tracker_issue_fv.sv

@@ -294,24 +294,24 @@ module hk_tracker_fv
     end
   end
 
+  // The alloc task proves these properties. The other tasks take them as
+  // given, which is sound because the alloc task proves them for every depth
+  // under the same assumptions.
 `ifdef FV_ALLOC
-  p_alloc :
-  assert property (@(posedge clk) !rst_n || ok_alloc);
-  p_gen_free :
-  assert property (@(posedge clk) !rst_n || u_trk.gen_free == free_gen);
-  p_resv :
-  assert property (@(posedge clk) !rst_n || u_trk.u_retry.resv_cnt <= u_trk.u_retry.gen_free);
+`define FV_ALLOC_CHECK assert
+`elsif FV_ALLOC_GIVEN
+`define FV_ALLOC_CHECK assume
 `endif
 
-  // The other tasks take the allocation properties, which the alloc task
-  // proves for every depth under the same assumptions, as given.
-`ifdef FV_ALLOC_GIVEN
-  g_alloc :
-  assume property (@(posedge clk) !rst_n || ok_alloc);
-  g_gen_free :
-  assume property (@(posedge clk) !rst_n || u_trk.gen_free == free_gen);
-  g_resv :
-  assume property (@(posedge clk) !rst_n || u_trk.u_retry.resv_cnt <= u_trk.u_retry.gen_free);
+`ifdef FV_ALLOC_CHECK
+  p_alloc :
+  `FV_ALLOC_CHECK property (@(posedge clk) !rst_n || ok_alloc);
+  p_gen_free :
+  `FV_ALLOC_CHECK property (@(posedge clk) !rst_n || u_trk.gen_free == free_gen);
+  p_resv :
+  `FV_ALLOC_CHECK property (@(posedge clk)
+    !rst_n || u_trk.u_retry.resv_cnt <= u_trk.u_retry.gen_free);
+`undef FV_ALLOC_CHECK
 `endif
 
 `ifdef FV_GRANT_WAIT
@@ -515,18 +515,9 @@ module hk_tracker_fv
     end
   end
 
-  a_inv_view :
-  assert property (@(posedge clk) !rst_n || inv_view);
-  a_inv_chain :
-  assert property (@(posedge clk) !rst_n || inv_chain);
-  a_inv_link :
-  assert property (@(posedge clk) !rst_n || inv_link);
-  a_inv_phase :
-  assert property (@(posedge clk) !rst_n || inv_phase);
-  a_inv_late :
-  assert property (@(posedge clk) !rst_n || inv_late);
-  a_inv_issue :
-  assert property (@(posedge clk) !rst_n || inv_issue);
+  a_inv_list :
+  assert property (@(posedge clk)
+    !rst_n || (inv_view && inv_chain && inv_link && inv_phase && inv_late && inv_issue));
 `endif
 
 `ifdef FV_GRANT_QUEUE
@@ -610,70 +601,48 @@ module hk_tracker_fv
 
   // ---- Issue wait -------------------------------------------------------------
   // The issue task proves of hk_tracker_issue alone that a ready tracker is
-  // taken within HEAD_WAIT_MAX moving offers, given the obligations below.
-  // Here the obligations are proved of the trackers, the bound is taken as
-  // given, and a waiting head is shown to be a ready tracker. The bound at a
-  // cycle depends only on earlier cycles, in which the obligations hold.
-  localparam int WAIT_W = $clog2(HEAD_WAIT_MAX + 2);
+  // taken within HEAD_WAIT_MAX moving offers, given the obligations of the
+  // trackers. Here the obligations are proved, the bound is taken as given,
+  // and a waiting head is shown to be a ready tracker. The bound at a cycle
+  // depends only on earlier cycles, in which the obligations hold.
+  tid_mask_t is_valid;
+  logic      is_ok;
+  logic      is_late;
+  logic      is_pass_late;
+  logic      is_below;
 
-  tid_mask_t         is_valid;
-  tid_mask_t         is_alloc;
-  tid_mask_t         is_taken;
-  tid_mask_t         is_ready_q;
-  tid_mask_t         is_taken_q;
-  logic [WAIT_W-1:0] is_wait     [NUM_TRK];
-  logic              is_late;
-  logic              is_below;
-
-  assign is_alloc = (u_trk.req_alloc ? tid_mask_t'(1) << u_trk.gen_lo : '0)
-                  | (u_trk.rec_alloc ? tid_mask_t'(1) << u_trk.rec_tid : '0);
-  assign is_taken = u_trk.q_fire ? tid_mask_t'(1) << u_trk.cand_tid : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      is_valid   <= '0;
-      is_ready_q <= '0;
-      is_taken_q <= '0;
-    end else begin
-      is_valid   <= (is_valid & ~u_trk.rel_m) | is_alloc;
-      is_ready_q <= u_trk.ready_m;
-      is_taken_q <= is_taken;
-    end
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (!rst_n || !u_trk.ready_m[i] || is_taken[i]) is_wait[i] <= '0;
-      else if (u_trk.cand_load && int'(is_wait[i]) <= HEAD_WAIT_MAX)
-        is_wait[i] <= is_wait[i] + 1'b1;
-    end
-  end
+  hk_tracker_issue_env #(
+      .HEAD_WAIT_MAX(HEAD_WAIT_MAX)
+  ) u_issue_env (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ready    (u_trk.ready_m),
+      .rel_m    (u_trk.rel_m),
+      .new_valid(u_trk.req_alloc),
+      .new_tid  (u_trk.gen_lo),
+      .rec_valid(u_trk.rec_alloc),
+      .rec_tid  (u_trk.rec_tid),
+      .take     (u_trk.q_fire),
+      .cand_tid (u_trk.cand_tid),
+      .cand_load(u_trk.cand_load),
+      .valid    (is_valid),
+      .obl_ok   (is_ok),
+      .wait_late(is_late),
+      .pass_late(is_pass_late)
+  );
 
   always_comb begin
-    is_late  = 1'b0;
     is_below = 1'b1;
     for (int i = 0; i < NUM_TRK; i++) begin
-      if (int'(is_wait[i]) > HEAD_WAIT_MAX) is_late = 1'b1;
-      if (u_ref.hcnt[i] > is_wait[i]) is_below = 1'b0;
+      if (u_ref.hcnt[i] > u_issue_env.wait_cnt[i]) is_below = 1'b0;
     end
   end
 
   g_issue_wait :
   assume property (@(posedge clk) !rst_n || !is_late);
 
-  a_is_valid :
-  assert property (@(posedge clk) !rst_n || is_valid == u_trk.ent_v);
-  a_is_ready :
-  assert property (@(posedge clk) !rst_n || (u_trk.ready_m & ~is_valid) == '0);
-  a_is_release :
-  assert property (@(posedge clk) !rst_n || (u_trk.rel_m & (u_trk.ready_m | ~is_valid)) == '0);
-  a_is_alloc :
-  assert property (@(posedge clk)
-    !rst_n || ((is_alloc & (is_valid | u_trk.rel_m)) == '0
-               && !(u_trk.req_alloc && u_trk.rec_alloc && u_trk.gen_lo == u_trk.rec_tid)));
-  a_is_stay :
-  assert property (@(posedge clk) !rst_n || (is_ready_q & ~is_taken_q & ~u_trk.ready_m) == '0);
-  a_is_leave :
-  assert property (@(posedge clk) !rst_n || (is_taken_q & u_trk.ready_m) == '0);
-  a_is_below :
-  assert property (@(posedge clk) !rst_n || is_below);
+  a_issue_env :
+  assert property (@(posedge clk) !rst_n || (is_ok && is_valid == u_trk.ent_v && is_below));
 `endif
 
 endmodule

@@ -48,67 +48,41 @@ module hk_tracker_issue_fv
       .next_m    (next_m)
   );
 
-  // ---- Tracker obligations ------------------------------------------------------
-  // A tracker is valid from the cycle after its allocation until its rel_m,
-  // is ready only while valid, is not released while ready, and stays ready
-  // until it is taken from the offer. Only free trackers are allocated.
+  // ---- Tracker obligations and ready wait ---------------------------------------
   tid_mask_t valid;
-  tid_mask_t alloc_m;
-  tid_mask_t taken_m;
-  tid_mask_t ready_q;
-  tid_mask_t taken_q;
+  logic      obl_ok;
+  logic      wait_late;
+  logic      pass_late;
 
-  assign alloc_m = (new_valid ? tid_mask_t'(1) << new_tid : '0)
-                 | (rec_valid ? tid_mask_t'(1) << rec_tid : '0);
-  assign taken_m = take ? tid_mask_t'(1) << cand_tid : '0;
+  hk_tracker_issue_env #(
+      .HEAD_WAIT_MAX(HEAD_WAIT_MAX)
+  ) u_env (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ready    (ready),
+      .rel_m    (rel_m),
+      .new_valid(new_valid),
+      .new_tid  (new_tid),
+      .rec_valid(rec_valid),
+      .rec_tid  (rec_tid),
+      .take     (take),
+      .cand_tid (cand_tid),
+      .cand_load(cand_load),
+      .valid    (valid),
+      .obl_ok   (obl_ok),
+      .wait_late(wait_late),
+      .pass_late(pass_late)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid   <= '0;
-      ready_q <= '0;
-      taken_q <= '0;
-    end else begin
-      valid   <= (valid & ~rel_m) | alloc_m;
-      ready_q <= ready;
-      taken_q <= taken_m;
-    end
-  end
+  m_obligations :
+  assume property (@(posedge clk) !rst_n || obl_ok);
 
-  m_ready :
-  assume property (@(posedge clk) !rst_n || (ready & ~valid) == '0);
-  m_release :
-  assume property (@(posedge clk) !rst_n || (rel_m & (ready | ~valid)) == '0);
-  m_alloc :
-  assume property (@(posedge clk)
-    !rst_n || ((alloc_m & (valid | rel_m)) == '0
-               && !(new_valid && rec_valid && new_tid == rec_tid)));
-  m_stay :
-  assume property (@(posedge clk) !rst_n || (ready_q & ~taken_q & ~ready) == '0);
-  m_leave :
-  assume property (@(posedge clk) !rst_n || (taken_q & ready) == '0);
-
-  // ---- Ready wait -------------------------------------------------------------------
-  // Counts the cycles in which a ready tracker waits and the offer moves, as the
-  // head count of the tracker reference does.
-  localparam int WAIT_W = $clog2(HEAD_WAIT_MAX + 2);
-
-  logic [WAIT_W-1:0] wait_cnt[NUM_TRK];
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (!rst_n || !ready[i] || taken_m[i]) wait_cnt[i] <= '0;
-      else if (cand_load && int'(wait_cnt[i]) <= HEAD_WAIT_MAX) wait_cnt[i] <= wait_cnt[i] + 1'b1;
-    end
-  end
-
-  logic late;
-
-  always_comb begin
-    late = 1'b0;
-    for (int i = 0; i < NUM_TRK; i++) if (int'(wait_cnt[i]) > HEAD_WAIT_MAX) late = 1'b1;
-  end
-
+`ifdef FV_ISSUE_PASS
+  p_issue_pass :
+  assert property (@(posedge clk) !rst_n || !pass_late);
+`else
   p_ready_wait :
-  assert property (@(posedge clk) !rst_n || !late);
+  assert property (@(posedge clk) !rst_n || !wait_late);
+`endif
 
 endmodule

@@ -31,8 +31,8 @@ head: depth 2
 
 [engines]
 alloc: abc pdr
-grant_wait: smtbmc yices
-grant_order: smtbmc yices
+grant_wait: smtbmc bitwuzla
+grant_order: smtbmc bitwuzla
 order: smtbmc yices
 head: smtbmc yices
 issue: abc pdr

@@ -32,19 +32,6 @@ module hk_dir_pipe
     $error("hk_dir_pipe: %0d ways do not fit in one RAM row", WAYS_PER_GROUP);
   end
 
-  function automatic way_mask_t lowest_way(way_mask_t mask);
-    return mask & (~mask + way_mask_t'(1));
-  endfunction
-
-  function automatic way_t encode_way(way_mask_t select);
-    way_t index;
-    index = '0;
-    for (int w = 0; w < WAYS; w++) begin
-      if (select[w]) index = index | way_t'(w);
-    end
-    return index;
-  endfunction
-
   function automatic dir_entry_t select_entry(entry_raw_t [WAYS-1:0] codes, way_mask_t select);
     dir_entry_t entry;
     entry = '0;

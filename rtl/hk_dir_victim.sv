@@ -27,23 +27,10 @@ module hk_dir_victim
     output logic        fenced
 );
 
-  function automatic way_mask_t lowest(way_mask_t mask);
-    return mask & (~mask + way_mask_t'(1));
-  endfunction
-
-  function automatic way_t encode(way_mask_t select);
-    way_t index;
-    index = '0;
-    for (int w = 0; w < WAYS; w++) begin
-      if (select[w]) index = index | way_t'(w);
-    end
-    return index;
-  endfunction
-
   // ---- Hit -----------------------------------------------------------------
   assign hit        = |match;
-  assign hit_select = lowest(match);
-  assign hit_way    = encode(hit_select);
+  assign hit_select = lowest_way(match);
+  assign hit_way    = encode_way(hit_select);
 
   // ---- Candidate classes ---------------------------------------------------
   way_mask_t   usable;
@@ -83,7 +70,7 @@ module hk_dir_victim
   // The first candidate at or above start wins, wrapping to the lowest.
   assign upper      = way_mask_t'('1) << start;
   assign upper_pool = pool & upper;
-  assign choice     = lowest((upper_pool != '0) ? upper_pool : pool);
+  assign choice     = lowest_way((upper_pool != '0) ? upper_pool : pool);
 
   // ---- Install pass and walk pass -------------------------------------------
   // A walk set pass takes the lowest way it must recall as its victim.
@@ -91,7 +78,7 @@ module hk_dir_victim
   way_mask_t walk_select;
 
   assign claim_select = way_mask_t'(1) << claim_way;
-  assign walk_select  = lowest(walk_candidates);
+  assign walk_select  = lowest_way(walk_candidates);
 
   always_comb begin
     if (kind == LK_INSTALL) begin
@@ -100,11 +87,11 @@ module hk_dir_victim
       alloc_kind   = ((victim_match & claim_select) != '0) ? ALLOC_VICTIM : ALLOC_EMPTY;
     end else if (walk) begin
       alloc_select = walk_select;
-      alloc_way    = encode(walk_select);
+      alloc_way    = encode_way(walk_select);
       alloc_kind   = (walk_candidates != '0) ? ALLOC_VICTIM : ALLOC_NONE;
     end else begin
       alloc_select = choice;
-      alloc_way    = encode(choice);
+      alloc_way    = encode_way(choice);
       alloc_kind   = choice_kind;
     end
   end

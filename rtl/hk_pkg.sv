@@ -368,6 +368,42 @@ package hk_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // ---- Tracker and way masks -------------------------------------------------------
+  localparam tid_mask_t GEN_TRK_MASK = {{NUM_RECALL_TRK{1'b0}}, {NUM_GEN_TRK{1'b1}}};
+
+  function automatic tid_mask_t tid_bit(logic valid, tid_t tid);
+    return valid ? tid_mask_t'(1) << tid : '0;
+  endfunction
+
+  // Log-depth prefix OR: every bit at or above the lowest set bit
+  function automatic tid_mask_t tid_spread_up(tid_mask_t x);
+    tid_mask_t r;
+    r = x;
+    for (int k = 1; k < NUM_TRK; k = k * 2) r = r | (r << k);
+    return r;
+  endfunction
+
+  // Every bit at or below the highest set bit
+  function automatic tid_mask_t tid_spread_down(tid_mask_t x);
+    tid_mask_t r;
+    r = x;
+    for (int k = 1; k < NUM_TRK; k = k * 2) r = r | (r >> k);
+    return r;
+  endfunction
+
+  function automatic way_mask_t lowest_way(way_mask_t mask);
+    return mask & (~mask + way_mask_t'(1));
+  endfunction
+
+  function automatic way_t encode_way(way_mask_t select);
+    way_t index;
+    index = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (select[w]) index = index | way_t'(w);
+    end
+    return index;
+  endfunction
+
   // ---- I/O burst helpers -------------------------------------------------------------
   // A burst is served when it stays in one line of this slice (see the I/O port
   // rules); anything else is answered with SLVERR alone.

@@ -70,18 +70,6 @@ module hk_race_effect
     output err_rec_t owner_err_rec
 );
 
-  function automatic tid_mask_t tid_bit(logic valid, tid_t tid);
-    return valid ? tid_mask_t'(1) << tid : '0;
-  endfunction
-
-  // Log-depth prefix OR: every bit at or above the lowest set bit
-  function automatic tid_mask_t tid_spread(tid_mask_t x);
-    tid_mask_t r;
-    r = x;
-    for (int k = 1; k < NUM_TRK; k = k * 2) r = r | (r << k);
-    return r;
-  endfunction
-
   // ---- Tracker operations --------------------------------------------------
   // Holds, replays, parks and install ends reach the tracker a cycle after
   // P5, which keeps the decision off the tracker's phase registers. Recalls
@@ -173,7 +161,7 @@ module hk_race_effect
   tid_mask_t drop_first;
 
   assign drop_any     = want_drop != '0;
-  assign drop_first   = want_drop & ~(tid_spread(want_drop) << 1);
+  assign drop_first   = want_drop & ~(tid_spread_up(want_drop) << 1);
   assign drop_grant   = drop_first;
   assign drop_load    = drop_any && !drop_pend;
   assign drop_waiting = tid_bit(drop_pend, drop_pend_tid);

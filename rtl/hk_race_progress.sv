@@ -116,10 +116,6 @@ module hk_race_progress
     output tid_t     rel_tid      [2]
 );
 
-  function automatic tid_mask_t tid_bit(logic valid, tid_t tid);
-    return valid ? tid_mask_t'(1) << tid : '0;
-  endfunction
-
   // ---- P5 set-up register --------------------------------------------------
   // Progress starts one cycle after P5 to keep the decision off the slot
   // inputs. Nothing but rd_done can reach the transaction that early, and

@@ -29,18 +29,6 @@ module hk_tracker
 
   typedef logic [TID_W:0] trk_cnt_t;
 
-  function automatic tid_mask_t tid_bit(tid_t t);
-    return tid_mask_t'(1) << t;
-  endfunction
-
-  // Log-depth prefix OR: every bit at or above the lowest set bit
-  function automatic tid_mask_t tid_spread_up(tid_mask_t x);
-    tid_mask_t r;
-    r = x;
-    for (int k = 1; k < NUM_TRK; k = k * 2) r = r | (r << k);
-    return r;
-  endfunction
-
   function automatic way_mask_t way_bit(way_t w);
     return way_mask_t'(1) << w;
   endfunction
@@ -116,7 +104,7 @@ module hk_tracker
   tid_mask_t gen_free_m;
   tid_mask_t gen_lo_m;
 
-  assign gen_free_m = free_m & {{NUM_RECALL_TRK{1'b0}}, {NUM_GEN_TRK{1'b1}}};
+  assign gen_free_m = free_m & GEN_TRK_MASK;
   assign gen_lo_m   = gen_free_m & ~(tid_spread_up(gen_free_m) << 1);
 
   // ---- Releases -------------------------------------------------------------
@@ -130,8 +118,8 @@ module hk_tracker
     rel_gen = trk_cnt_t'(io.free_valid);
     for (int k = 0; k < 2; k++) begin
       if (trk.rel_valid[k]) begin
-        rel_m = rel_m | tid_bit(trk.rel_tid[k]);
-        if (!tail_q[trk.rel_tid[k]]) succ_m = succ_m | tid_bit(next_q[trk.rel_tid[k]]);
+        rel_m = rel_m | tid_bit(1'b1, trk.rel_tid[k]);
+        if (!tail_q[trk.rel_tid[k]]) succ_m = succ_m | tid_bit(1'b1, next_q[trk.rel_tid[k]]);
         if (int'(trk.rel_tid[k]) < NUM_GEN_TRK && !io_keep[trk.rel_tid[k]])
           rel_gen = rel_gen + 1'b1;
       end
@@ -374,13 +362,13 @@ module hk_tracker
 
   assign new_m    = req_alloc ? gen_lo_m : '0;
   assign rec_m    = rec_alloc ? rec_cand : '0;
-  assign take_m   = q_fire ? tid_bit(cand_tid) : '0;
-  assign hold_m   = trk.hold_valid ? tid_bit(trk.hold_tid) : '0;
-  assign claim_m  = cl_ok ? tid_bit(trk.cl_tid) : '0;
-  assign replay_m = trk.replay_valid ? tid_bit(trk.replay_tid) : '0;
-  assign park_m   = trk.park_valid ? tid_bit(trk.park_tid) : '0;
-  assign inst_m   = trk.inst_valid ? tid_bit(trk.inst_tid) : '0;
-  assign aux_m    = trk.inst_valid ? tid_bit(trk.inst_aux) : '0;
+  assign take_m   = tid_bit(q_fire, cand_tid);
+  assign hold_m   = tid_bit(trk.hold_valid, trk.hold_tid);
+  assign claim_m  = tid_bit(cl_ok, trk.cl_tid);
+  assign replay_m = tid_bit(trk.replay_valid, trk.replay_tid);
+  assign park_m   = tid_bit(trk.park_valid, trk.park_tid);
+  assign inst_m   = tid_bit(trk.inst_valid, trk.inst_tid);
+  assign aux_m    = tid_bit(trk.inst_valid, trk.inst_aux);
 
   // ---- Parking --------------------------------------------------------------
   // A resolved claim wakes its set one cycle later. A miss parking in that

@@ -20,10 +20,6 @@ module hk_tracker_issue
     output tid_mask_t next_m
 );
 
-  function automatic tid_mask_t tid_bit(tid_t t);
-    return tid_mask_t'(1) << t;
-  endfunction
-
   // ---- Age matrix -----------------------------------------------------------
   // older[i][j] is set when tracker j was allocated before tracker i. Only rows
   // and columns of valid trackers are meaningful. A request and a recall
@@ -53,8 +49,8 @@ module hk_tracker_issue
     end
   end
 
-  assign new_m = new_valid_q ? tid_bit(new_tid_q) : '0;
-  assign rec_m = rec_valid_q ? tid_bit(rec_tid_q) : '0;
+  assign new_m = tid_bit(new_valid_q, new_tid_q);
+  assign rec_m = tid_bit(rec_valid_q, rec_tid_q);
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_TRK; r++) begin

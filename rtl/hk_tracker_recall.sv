@@ -33,22 +33,6 @@ module hk_tracker_recall
     output logic      walk_avail
 );
 
-  localparam tid_mask_t GEN_MASK = {{NUM_RECALL_TRK{1'b0}}, {NUM_GEN_TRK{1'b1}}};
-
-  function automatic tid_mask_t tid_spread_up(tid_mask_t x);
-    tid_mask_t r;
-    r = x;
-    for (int k = 1; k < NUM_TRK; k = k * 2) r = r | (r << k);
-    return r;
-  endfunction
-
-  function automatic tid_mask_t tid_spread_down(tid_mask_t x);
-    tid_mask_t r;
-    r = x;
-    for (int k = 1; k < NUM_TRK; k = k * 2) r = r | (r >> k);
-    return r;
-  endfunction
-
   // ---- Tracker choice -----------------------------------------------------------
   // A recall takes the lowest free reserved tracker, else the highest free
   // general one, which keeps it apart from the request's lowest.
@@ -67,8 +51,8 @@ module hk_tracker_recall
     for (int i = NUM_TRK - 1; i >= NUM_GEN_TRK; i--) if (free_m[i]) rsv_lo = tid_t'(i);
   end
 
-  assign gen_free_m = free_m & GEN_MASK;
-  assign rsv_free_m = free_m & ~GEN_MASK;
+  assign gen_free_m = free_m & GEN_TRK_MASK;
+  assign rsv_free_m = free_m & ~GEN_TRK_MASK;
   assign gen_hi_m   = gen_free_m & ~(tid_spread_down(gen_free_m) >> 1);
   assign rsv_lo_m   = rsv_free_m & ~(tid_spread_up(rsv_free_m) << 1);
   assign rsv_any    = |rsv_free_m;

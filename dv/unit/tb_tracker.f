@@ -11,7 +11,5 @@ rtl/hk_retry.sv
 rtl/hk_tracker_issue.sv
 rtl/hk_tracker_recall.sv
 rtl/hk_tracker.sv
-rtl/chk/hk_tracker_ref.sv
-rtl/chk/hk_tracker_chk.sv
-rtl/chk/hk_retry_chk.sv
+-f rtl/chk.f
 dv/unit/tb_tracker.sv

@@ -573,17 +573,8 @@ module tb_tracker;
     return !held[pipe_vway[4]];
   endfunction
 
-  // ---- One cycle: drives ----------------------------------------------------
-  function automatic void drive_cycle();
-    cyc++;
-    check_registered();
-
-    // ---- Agents and network
-    deliver_agent_msgs();
-    generate_requests();
-    deliver_home_msgs();
-
-    // ---- Defaults
+  // ---- Idle inputs ----------------------------------------------------------
+  function automatic void quiet_inputs();
     req_bus.valid            = 1'b0;
     req_bus.hdr              = '0;
     req_bus.bad              = 1'b0;
@@ -604,6 +595,20 @@ module tb_tracker;
     trk_bus.rel_valid[1]     = 1'b0;
     trk_bus.ack_dec_valid[0] = 1'b0;
     trk_bus.ack_dec_valid[1] = 1'b0;
+  endfunction
+
+  // ---- One cycle: drives ----------------------------------------------------
+  function automatic void drive_cycle();
+    cyc++;
+    check_registered();
+
+    // ---- Agents and network
+    deliver_agent_msgs();
+    generate_requests();
+    deliver_home_msgs();
+
+    // ---- Defaults
+    quiet_inputs();
     for (int t = 0; t < n_trk; t++) rel_mask[t] = 1'b0;
 
     // ---- Releases and acks
@@ -1305,29 +1310,10 @@ module tb_tracker;
 
     // Reset with the inputs quiet
     rst_n                    = 1'b0;
-    req_bus.valid            = 1'b0;
-    req_bus.hdr              = '0;
-    req_bus.bad              = 1'b0;
-    req_bus.opnd             = '0;
-    lookup_bus.q_take        = 1'b0;
-    lookup_bus.n_take        = 1'b0;
+    quiet_inputs();
     busy_bus.q_valid         = 1'b0;
     busy_bus.q_set           = '0;
     busy_bus.vic_line        = '0;
-    trk_bus.hold_valid       = 1'b0;
-    trk_bus.rc_valid         = 1'b0;
-    trk_bus.cl_valid         = 1'b0;
-    trk_bus.wk_pass          = 1'b0;
-    trk_bus.wk_valid         = 1'b0;
-    trk_bus.wk_line          = '0;
-    trk_bus.park_valid       = 1'b0;
-    trk_bus.replay_valid     = 1'b0;
-    trk_bus.inst_valid       = 1'b0;
-    trk_bus.ack_load_valid   = 1'b0;
-    trk_bus.rel_valid[0]     = 1'b0;
-    trk_bus.rel_valid[1]     = 1'b0;
-    trk_bus.ack_dec_valid[0] = 1'b0;
-    trk_bus.ack_dec_valid[1] = 1'b0;
     rsp_bus.ready            = 1'b0;
     rsp_bus.done             = 1'b0;
     rsp_bus.done_tid         = '0;
@@ -1393,57 +1379,3 @@ module tb_tracker;
   end
 
 endmodule
-
-// ---- Checkers ---------------------------------------------------------------
-bind hk_tracker hk_tracker_chk u_chk (
-    .*,
-    .req_valid    (req.valid),
-    .req_ready    (req.ready),
-    .req_hdr      (req.hdr),
-    .rel_valid    (trk.rel_valid),
-    .rel_tid      (trk.rel_tid),
-    .rc_valid     (trk.rc_valid),
-    .q_op_tid     (q_op_q.tid),
-    .wk_pass      (trk.wk_pass),
-    .claim_q      (u_recall.claim_q),
-    .keep         (u_recall.keep),
-    .vic_wait_q   (u_recall.vic_wait_q),
-    .two_free     (u_recall.two_free),
-    .req_bad      (req.bad),
-    .rsp_valid    (rsp_out.valid),
-    .rsp_ready    (rsp_out.ready),
-    .rsp_hdr      (rsp_out.hdr),
-    .n_valid      (lookup.n_valid),
-    .n_op         (lookup.n_op),
-    .n_take       (lookup.n_take),
-    .n_kill       (lookup.n_kill),
-    .rc_line      (trk.rc_line),
-    .rc_ok        (trk.rc_ok),
-    .rc_tid       (trk.rc_tid),
-    .cl_valid     (trk.cl_valid),
-    .cl_tid       (trk.cl_tid),
-    .cl_line      (trk.cl_line),
-    .cl_ok        (trk.cl_ok),
-    .wk_valid     (trk.wk_valid),
-    .wk_line      (trk.wk_line),
-    .wk_ok        (trk.wk_ok),
-    .wk_queued    (trk.wk_queued),
-    .io_free_valid(io.free_valid),
-    .io_free_tid  (io.free_tid),
-    .q_valid      (lookup.q_valid),
-    .q_op         (lookup.q_op),
-    .q_take       (lookup.q_take),
-    .hold_valid   (trk.hold_valid),
-    .hold_tid     (trk.hold_tid),
-    .replay_valid (trk.replay_valid),
-    .replay_tid   (trk.replay_tid),
-    .park_valid   (trk.park_valid),
-    .park_tid     (trk.park_tid),
-    .inst_valid   (trk.inst_valid),
-    .inst_tid     (trk.inst_tid),
-    .inst_aux     (trk.inst_aux),
-    .ent_valid    (trk.ent_valid),
-    .ent_line     (trk.ent_line)
-);
-
-bind hk_retry hk_retry_chk u_chk (.*);

@@ -176,7 +176,7 @@ $(BUILD)/gl/%/hk_gl_top.v: $(BUILD)/synth/%/hk_top.v
 	sed 's/^module hk_top(/module hk_gl_top(/' $< > $@
 
 gl-reset-%: $(BUILD)/gl/%/hk_gl_top.v
-	printf '%s\n' $(foreach d,$(DEFINES_$*),+define+$(d)) rtl/hk_pkg.sv $(RAM_MODELS) > $(BUILD)/gl/$*/reset.f
+	printf '%s\n' $(foreach d,$(DEFINES_$*),+define+$(d)) +incdir+dv/tb rtl/hk_pkg.sv $(RAM_MODELS) > $(BUILD)/gl/$*/reset.f
 	$(call GL_SIM,$(BUILD)/gl/$*/reset.f,$(BUILD)/synth/$*/hk_top.v dv/gl/tb_gl_reset.sv,tb_gl_reset,) > $(BUILD)/gl/$*/reset.log 2>&1 || \
 	  { tail -n 30 $(BUILD)/gl/$*/reset.log; exit 1; }
 	grep -E "^(ERROR|DATA_X|TEST)" $(BUILD)/gl/$*/reset.log

@@ -11,205 +11,21 @@ module tb_top;
   localparam int IO_ID_W = 8;
 
   // ---- Clock and reset ---------------------------------------------------------
-  logic   clk;
-  logic   rst_n;
-  slice_t slice_id;
+  logic clk;
+  logic rst_n;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  // ---- Design ports ----------------------------------------------------------------
-  logic                 lnk_in_valid;
-  chan_e                lnk_in_ch;
-  logic  [   HDR_W-1:0] lnk_in_hdr;
-  beat_t                lnk_in_data;
-  logic  [  NUM_CH-1:0] lnk_in_crd_rtn;
-  logic                 lnk_out_valid;
-  chan_e                lnk_out_ch;
-  logic  [   HDR_W-1:0] lnk_out_hdr;
-  beat_t                lnk_out_data;
-  logic  [  NUM_CH-1:0] lnk_out_crd_rtn;
+  // ---- Design ----------------------------------------------------------------------
+  typedef chan_e lnk_ch_t;
 
-  logic                 mem_awvalid;
-  logic                 mem_awready;
-  logic  [         3:0] mem_awid;
-  addr_t                mem_awaddr;
-  logic  [         7:0] mem_awlen;
-  logic  [         2:0] mem_awsize;
-  logic  [         1:0] mem_awburst;
-  logic                 mem_awlock;
-  logic  [         3:0] mem_awcache;
-  logic  [         2:0] mem_awprot;
-  logic                 mem_wvalid;
-  logic                 mem_wready;
-  beat_t                mem_wdata;
-  logic  [DATA_W/8-1:0] mem_wstrb;
-  logic                 mem_wlast;
-  logic                 mem_wuser;
-  logic                 mem_bvalid;
-  logic                 mem_bready;
-  logic  [         3:0] mem_bid;
-  logic  [         1:0] mem_bresp;
-  logic                 mem_arvalid;
-  logic                 mem_arready;
-  logic  [         4:0] mem_arid;
-  addr_t                mem_araddr;
-  logic  [         7:0] mem_arlen;
-  logic  [         2:0] mem_arsize;
-  logic  [         1:0] mem_arburst;
-  logic                 mem_arlock;
-  logic  [         3:0] mem_arcache;
-  logic  [         2:0] mem_arprot;
-  logic                 mem_rvalid;
-  logic                 mem_rready;
-  logic  [         4:0] mem_rid;
-  beat_t                mem_rdata;
-  logic  [         1:0] mem_rresp;
-  logic                 mem_rlast;
-  logic                 mem_ruser;
-
-  logic                 io_awvalid;
-  logic                 io_awready;
-  logic  [ IO_ID_W-1:0] io_awid;
-  addr_t                io_awaddr;
-  logic  [         7:0] io_awlen;
-  logic  [         2:0] io_awsize;
-  logic  [         1:0] io_awburst;
-  logic                 io_awlock;
-  logic  [         3:0] io_awcache;
-  logic  [         2:0] io_awprot;
-  logic                 io_wvalid;
-  logic                 io_wready;
-  beat_t                io_wdata;
-  logic  [DATA_W/8-1:0] io_wstrb;
-  logic                 io_wlast;
-  logic                 io_bvalid;
-  logic                 io_bready;
-  logic  [ IO_ID_W-1:0] io_bid;
-  logic  [         1:0] io_bresp;
-  logic                 io_arvalid;
-  logic                 io_arready;
-  logic  [ IO_ID_W-1:0] io_arid;
-  addr_t                io_araddr;
-  logic  [         7:0] io_arlen;
-  logic  [         2:0] io_arsize;
-  logic  [         1:0] io_arburst;
-  logic                 io_arlock;
-  logic  [         3:0] io_arcache;
-  logic  [         2:0] io_arprot;
-  logic                 io_rvalid;
-  logic                 io_rready;
-  logic  [ IO_ID_W-1:0] io_rid;
-  beat_t                io_rdata;
-  logic  [         1:0] io_rresp;
-  logic                 io_rlast;
-  logic                 apb_psel;
-  logic                 apb_penable;
-  logic                 apb_pwrite;
-  logic  [        11:0] apb_paddr;
-  logic  [        31:0] apb_pwdata;
-  logic  [        31:0] apb_prdata;
-  logic                 apb_pready;
-  logic                 apb_pslverr;
-  logic                 irq;
+  `include "hk_tb_top_ports.svh"
 
   hk_top #(
       .IO_ID_W(IO_ID_W)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .slice_id       (slice_id),
-      .lnk_in_valid   (lnk_in_valid),
-      .lnk_in_ch      (lnk_in_ch),
-      .lnk_in_hdr     (lnk_in_hdr),
-      .lnk_in_data    (lnk_in_data),
-      .lnk_in_crd_rtn (lnk_in_crd_rtn),
-      .lnk_out_valid  (lnk_out_valid),
-      .lnk_out_ch     (lnk_out_ch),
-      .lnk_out_hdr    (lnk_out_hdr),
-      .lnk_out_data   (lnk_out_data),
-      .lnk_out_crd_rtn(lnk_out_crd_rtn),
-      .mem_awvalid    (mem_awvalid),
-      .mem_awready    (mem_awready),
-      .mem_awid       (mem_awid),
-      .mem_awaddr     (mem_awaddr),
-      .mem_awlen      (mem_awlen),
-      .mem_awsize     (mem_awsize),
-      .mem_awburst    (mem_awburst),
-      .mem_awlock     (mem_awlock),
-      .mem_awcache    (mem_awcache),
-      .mem_awprot     (mem_awprot),
-      .mem_wvalid     (mem_wvalid),
-      .mem_wready     (mem_wready),
-      .mem_wdata      (mem_wdata),
-      .mem_wstrb      (mem_wstrb),
-      .mem_wlast      (mem_wlast),
-      .mem_wuser      (mem_wuser),
-      .mem_bvalid     (mem_bvalid),
-      .mem_bready     (mem_bready),
-      .mem_bid        (mem_bid),
-      .mem_bresp      (mem_bresp),
-      .mem_arvalid    (mem_arvalid),
-      .mem_arready    (mem_arready),
-      .mem_arid       (mem_arid),
-      .mem_araddr     (mem_araddr),
-      .mem_arlen      (mem_arlen),
-      .mem_arsize     (mem_arsize),
-      .mem_arburst    (mem_arburst),
-      .mem_arlock     (mem_arlock),
-      .mem_arcache    (mem_arcache),
-      .mem_arprot     (mem_arprot),
-      .mem_rvalid     (mem_rvalid),
-      .mem_rready     (mem_rready),
-      .mem_rid        (mem_rid),
-      .mem_rdata      (mem_rdata),
-      .mem_rresp      (mem_rresp),
-      .mem_rlast      (mem_rlast),
-      .mem_ruser      (mem_ruser),
-      .io_awvalid     (io_awvalid),
-      .io_awready     (io_awready),
-      .io_awid        (io_awid),
-      .io_awaddr      (io_awaddr),
-      .io_awlen       (io_awlen),
-      .io_awsize      (io_awsize),
-      .io_awburst     (io_awburst),
-      .io_awlock      (io_awlock),
-      .io_awcache     (io_awcache),
-      .io_awprot      (io_awprot),
-      .io_wvalid      (io_wvalid),
-      .io_wready      (io_wready),
-      .io_wdata       (io_wdata),
-      .io_wstrb       (io_wstrb),
-      .io_wlast       (io_wlast),
-      .io_bvalid      (io_bvalid),
-      .io_bready      (io_bready),
-      .io_bid         (io_bid),
-      .io_bresp       (io_bresp),
-      .io_arvalid     (io_arvalid),
-      .io_arready     (io_arready),
-      .io_arid        (io_arid),
-      .io_araddr      (io_araddr),
-      .io_arlen       (io_arlen),
-      .io_arsize      (io_arsize),
-      .io_arburst     (io_arburst),
-      .io_arlock      (io_arlock),
-      .io_arcache     (io_arcache),
-      .io_arprot      (io_arprot),
-      .io_rvalid      (io_rvalid),
-      .io_rready      (io_rready),
-      .io_rid         (io_rid),
-      .io_rdata       (io_rdata),
-      .io_rresp       (io_rresp),
-      .io_rlast       (io_rlast),
-      .apb_psel       (apb_psel),
-      .apb_penable    (apb_penable),
-      .apb_pwrite     (apb_pwrite),
-      .apb_paddr      (apb_paddr),
-      .apb_pwdata     (apb_pwdata),
-      .apb_prdata     (apb_prdata),
-      .apb_pready     (apb_pready),
-      .apb_pslverr    (apb_pslverr),
-      .irq            (irq)
+      .*
   );
 
   // ---- Memory --------------------------------------------------------------------
@@ -293,54 +109,7 @@ module tb_top;
   );
 
   // ---- Port assertions ---------------------------------------------------------------
-  hk_tb_port_chk u_port_chk (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .lnk_in_valid   (lnk_in_valid),
-      .lnk_in_ch      (lnk_in_ch),
-      .lnk_in_crd_rtn (lnk_in_crd_rtn),
-      .lnk_out_valid  (lnk_out_valid),
-      .lnk_out_ch     (lnk_out_ch),
-      .lnk_out_crd_rtn(lnk_out_crd_rtn),
-      .mem_awvalid    (mem_awvalid),
-      .mem_awready    (mem_awready),
-      .mem_awid       (mem_awid),
-      .mem_awaddr     (mem_awaddr),
-      .mem_awlen      (mem_awlen),
-      .mem_awsize     (mem_awsize),
-      .mem_awburst    (mem_awburst),
-      .mem_awlock     (mem_awlock),
-      .mem_awcache    (mem_awcache),
-      .mem_awprot     (mem_awprot),
-      .mem_wvalid     (mem_wvalid),
-      .mem_wready     (mem_wready),
-      .mem_wdata      (mem_wdata),
-      .mem_wstrb      (mem_wstrb),
-      .mem_wlast      (mem_wlast),
-      .mem_wuser      (mem_wuser),
-      .mem_bvalid     (mem_bvalid),
-      .mem_bready     (mem_bready),
-      .mem_bid        (mem_bid),
-      .mem_arvalid    (mem_arvalid),
-      .mem_arready    (mem_arready),
-      .mem_arid       (mem_arid),
-      .mem_araddr     (mem_araddr),
-      .mem_arlen      (mem_arlen),
-      .mem_arsize     (mem_arsize),
-      .mem_arburst    (mem_arburst),
-      .mem_arlock     (mem_arlock),
-      .mem_arcache    (mem_arcache),
-      .mem_arprot     (mem_arprot),
-      .mem_rvalid     (mem_rvalid),
-      .mem_rready     (mem_rready),
-      .mem_rid        (mem_rid),
-      .mem_rdata      (mem_rdata),
-      .mem_rlast      (mem_rlast),
-      .mem_ruser      (mem_ruser),
-      .io_awready     (io_awready),
-      .io_wready      (io_wready),
-      .io_arready     (io_arready)
-  );
+  hk_tb_port_chk u_port_chk (.*);
 
   // ---- Agents and network ----------------------------------------------------------
   hk_tb_net   net;

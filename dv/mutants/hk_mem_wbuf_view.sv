@@ -74,43 +74,5 @@ module hk_mem_wbuf_view
 
   assign posted_mask = wr_posted ? tid_mask_t'(1) << wr_posted_tid : '0;
 
-  hk_mem_wbuf u_wbuf (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .wr_valid     (wr_valid),
-      .wr_ready     (wr_ready),
-      .wr_tid       (wr_tid),
-      .wr_line      (wr_line),
-      .wr_posted    (wr_posted),
-      .wr_posted_tid(wr_posted_tid),
-      .wr_err_event (wr_err_event),
-      .wr_err_line  (wr_err_line),
-      .wb_pending   (wb_pending),
-      .wb_retire    (wb_retire),
-      .dbuf_rd      (dbuf_rd),
-      .probe_line   (probe_line),
-      .probe_hit    (probe_hit),
-      .head_line    (head_line),
-      .head_hit     (head_hit),
-      .head_filled  (head_filled),
-      .head_poison  (head_poison),
-      .bypass_start (bypass_start),
-      .bypass_ok    (bypass_ok),
-      .bypass_hold  (bypass_hold),
-      .bypass_rdata (bypass_rdata),
-      .awvalid      (awvalid),
-      .awready      (awready),
-      .awid         (awid),
-      .awaddr       (awaddr),
-      .wvalid       (wvalid),
-      .wready       (wready),
-      .wdata        (wdata),
-      .wlast        (wlast),
-      .wuser        (wuser),
-      .bvalid       (bvalid),
-      .b_allow      (b_allow),
-      .bready       (bready),
-      .bid          (bid),
-      .bresp        (bresp)
-  );
+  hk_mem_wbuf u_wbuf (.*);
 endmodule

@@ -22,11 +22,7 @@ module tb_top;
 
   `include "hk_tb_top_ports.svh"
 
-  hk_top #(
-      .IO_ID_W(IO_ID_W)
-  ) u_dut (
-      .*
-  );
+  hk_top #(.IO_ID_W(IO_ID_W)) u_dut (.*);
 
   // ---- Memory --------------------------------------------------------------------
   hk_tb_mem u_mem (

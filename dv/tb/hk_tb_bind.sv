@@ -59,6 +59,20 @@ bind hk_race hk_tb_cov_race u_tb_cov_race (
     .io_ev_fail    (io.ev_fail)
 );
 
+bind hk_tracker hk_tb_cov_trk u_tb_cov_trk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_valid(req.valid),
+    .req_hdr  (req.hdr),
+    .n_valid  (lookup.n_valid),
+    .n_op     (lookup.n_op),
+    .cl_valid (trk.cl_valid),
+    .cl_line  (trk.cl_line),
+    .rel_valid(trk.rel_valid),
+    .rel_tid  (trk.rel_tid),
+    .ent_line (trk.ent_line)
+);
+
 bind hk_maint hk_tb_cov_log u_tb_cov_log (
     .clk        (clk),
     .rst_n      (rst_n),

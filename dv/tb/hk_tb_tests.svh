@@ -1271,6 +1271,176 @@ task automatic t_victim_window();
   finish_test();
 endtask
 
+// ---- Parked flits -------------------------------------------------------------------
+// Flits taken out of the network so that the transaction waiting for them
+// keeps its line until the test lets them go
+tb_flit_t parked[$];
+
+function automatic int park_flits(opcode_e op, int src);
+  int found;
+  found = 0;
+  for (int slot = 0; slot < WHEEL; slot++) begin
+    for (int k = net.wheel[slot].size() - 1; k >= 0; k--) begin
+      if (net.wheel[slot][k].hdr.opcode == op && net.wheel[slot][k].src == src) begin
+        parked.push_back(net.wheel[slot][k]);
+        net.wheel[slot].delete(k);
+        net.in_flight--;
+        found++;
+      end
+    end
+  end
+  return found;
+endfunction
+
+// Called at the falling edge: the flits reach the home port at the next
+// rising edge, as a command issued now would
+function automatic void unpark_line(longint line);
+  for (int k = parked.size() - 1; k >= 0; k--) begin
+    if (longint'(addr_line(parked[k].hdr.addr)) == line) begin
+      net.wheel[cycle%WHEEL].push_back(parked[k]);
+      net.in_flight++;
+      parked.delete(k);
+    end
+  end
+endfunction
+
+function automatic void unpark_all();
+  foreach (parked[k]) begin
+    net.wheel[cycle%WHEEL].push_back(parked[k]);
+    net.in_flight++;
+  end
+  parked.delete();
+endfunction
+
+// Eleven ways of a set are held by ReadUniques whose CompAck is parked, and
+// the twelfth by a ReadShared of line Y, the only S entry, whose CompAck is
+// parked too. A miss in the set then claims Y's way. Y's CompAck and a
+// ReadShared of Y from another agent are sent at swept offsets from the
+// miss, so that in some round Y's head ends in the claim's P5 cycle while
+// the new request is allocated. The claim must then replay, else the request
+// and the claim's recall both become heads of Y.
+localparam int CLAIM_ACK_STEPS = 9;
+localparam int CLAIM_REQ_STEPS = 8;
+
+task automatic t_claim_release();
+  localparam int OWNER = WAYS;
+  localparam int HOLDER = WAYS + 1;
+  localparam int MISSER = WAYS + 2;
+  localparam int READER = WAYS + 3;
+  longint held       [WAYS-1];
+  int     set;
+  int     request_first;
+  int     recall_first;
+  int     pairs      [int];
+  set = 1500;
+  net_delay_min = 0;
+  net_delay_max = 0;
+  mem_lat       = 20;
+  need("victims");
+  need("readshared_forward");
+  start();
+  log_on = 1'b1;
+
+  // Held ways for the whole test
+  net_extra[OP_COMP_ACK] = MAX_DELAY;
+  foreach (held[i]) begin
+    held[i] = mk_line(40 + i, set);
+    send_cmd(1 + i, OP_READ_UNIQUE, held[i]);
+  end
+  foreach (held[i]) wait_agent(1 + i);
+  foreach (held[i])
+  if (park_flits(OP_COMP_ACK, 1 + i) != 1)
+    fail($sformatf("no CompAck of agent %0d to park", 1 + i));
+  net_extra[OP_COMP_ACK] = 0;
+
+  request_first = 0;
+  recall_first  = 0;
+  for (int round = 0; round < CLAIM_ACK_STEPS * CLAIM_REQ_STEPS; round++) begin
+    longint line_y;
+    longint miss;
+    int     ack_at;
+    int     request_at;
+    int     mark;
+    int     miss_seen;
+    int     ack_seen;
+    int     request_seen;
+    int     request_commit;
+    int     install;
+    string  order;
+    ack_at     = round % CLAIM_ACK_STEPS;
+    request_at = 1 + round / CLAIM_ACK_STEPS;
+    line_y     = mk_line(100 + round, set);
+    miss       = mk_line(400 + round, set);
+
+    // Y in S with its head waiting for the parked CompAck
+    run_cmd(OWNER, OP_READ_SHARED, line_y);
+    net_extra[OP_COMP_ACK] = MAX_DELAY;
+    run_cmd(HOLDER, OP_READ_SHARED, line_y);
+    if (park_flits(OP_COMP_ACK, HOLDER) != 1)
+      fail($sformatf("round %0d: no CompAck of line %0h to park", round, line_y));
+    net_extra[OP_COMP_ACK] = 0;
+    settle(4);
+
+    // The miss, the end of Y's head and the new request for Y
+    mark = cycle;
+    for (int step = 0; step <= CLAIM_REQ_STEPS; step++) begin
+      if (step == 0) send_cmd(MISSER, OP_READ_SHARED, miss);
+      if (step == ack_at) unpark_line(line_y);
+      if (step == request_at) send_cmd(READER, OP_READ_SHARED, line_y);
+      @(negedge clk);
+    end
+    wait_idle();
+
+    // Acceptance offsets at the port, and whether the request committed on Y
+    // before the miss installed over it
+    miss_seen    = accepted_at(MISSER, OP_READ_SHARED, miss, mark);
+    ack_seen     = accepted_at(HOLDER, OP_COMP_ACK, line_y, mark);
+    request_seen = accepted_at(READER, OP_READ_SHARED, line_y, mark);
+    if (miss_seen < 0 || ack_seen < 0 || request_seen < 0)
+      fail($sformatf(
+           "round %0d: miss accepted %0d, CompAck %0d, request %0d",
+           round,
+           miss_seen,
+           ack_seen,
+           request_seen
+           ));
+    request_commit = -1;
+    install        = -1;
+    foreach (commit_log[k]) begin
+      if (commit_log[k].cycle < mark) continue;
+      if (request_commit < 0 && commit_log[k].line == line_y) request_commit = commit_log[k].cycle;
+      if (install < 0 && commit_log[k].line == miss && commit_log[k].victim &&
+          commit_log[k].victim_line == line_y)
+        install = commit_log[k].cycle;
+    end
+    if (request_commit < 0 || install < 0)
+      fail($sformatf(
+           "round %0d: request commit %0d, install of the miss over Y %0d",
+           round,
+           request_commit,
+           install
+           ));
+    if (request_commit < install) begin
+      request_first++;
+      order = "request";
+    end else begin
+      recall_first++;
+      order = "recall";
+    end
+    pairs[(ack_seen-miss_seen)*100+request_seen-miss_seen] = 1;
+    $display("tb_top: claim_release round %0d: CompAck at %0d, request at %0d from the miss, %s%s",
+             round, ack_seen - miss_seen, request_seen - miss_seen, order, " first on Y");
+    settle(2);
+  end
+
+  $display("tb_top: claim_release: request first %0d, recall first %0d, %0d offset pairs",
+           request_first, recall_first, pairs.num());
+  if (request_first == 0 || recall_first == 0)
+    fail("the sweep did not span the claim's decision: one order never occurred");
+  unpark_all();
+  finish_test();
+endtask
+
 // WriteBack of a dirty line followed at once by ReadShared of the line from
 // another agent, over many lines and several passes, with memory slow to take
 // writes: the read must see the write still in the write buffer.
@@ -1656,6 +1826,7 @@ task automatic run_test(string name);
     "stray_live":         t_stray_live();
     "claim_two":          t_claim_two();
     "victim_window":      t_victim_window();
+    "claim_release":      t_claim_release();
     "wb_stream_bypass":   t_wb_stream_bypass();
     "atomics":            t_atomics();
     "latency":            t_latency();

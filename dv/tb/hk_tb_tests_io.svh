@@ -555,6 +555,119 @@ task automatic t_io_order_race();
   finish_test();
 endtask
 
+// The same race with agent requests waiting in the inbound request buffer.
+// Twenty-four agents overload the trackers, so requests are retried, and the
+// outbound response channel returns few credits, so the Retry messages drain
+// slowly and the requests behind them wait in the buffer. The I/O write is
+// issued a swept number of cycles after the ReadUnique is accepted, on even
+// rounds after its first acceptance and on odd rounds after its credited
+// resend, so that it can take the request port while the ReadUnique waits.
+localparam int BACKLOG_AGENTS = 24;
+localparam int BACKLOG_ROUNDS = 32;
+
+task automatic t_io_order_backlog();
+  int agent_first;
+  int io_first;
+  int overtaken;
+  int retried;
+  net_delay_min = 0;
+  net_delay_max = 4;
+  mem_lat       = 30;
+  active_agents = BACKLOG_AGENTS;
+  issue_pm      = 300;
+  pool_large(512);
+  agent_first = 0;
+  io_first    = 0;
+  overtaken   = 0;
+  retried     = 0;
+  need("retries");
+  need("io_write_invalidations");
+  need("io_full_writes");
+  start();
+  for (int round = 0; round < BACKLOG_ROUNDS; round++) begin
+    longint line;
+    int     requester;
+    int     delay;
+    int     wanted;
+    int     seen;
+    int     write_due;
+    int     mark;
+    int     s;
+    int     accepted;
+    int     retries_before;
+    int     first_commit;
+    string  order;
+    line      = mk_line(1700 + round, (round * 29 + 1003) % NUM_SETS);
+    requester = BACKLOG_AGENTS + round % 4;
+    delay     = (round / 2) % 8;
+    wanted    = 1 + round % 2;
+    run_cmd(NUM_AGENTS - 2, OP_READ_SHARED, line);
+    run_cmd(NUM_AGENTS - 1, OP_READ_SHARED, line);
+    settle(2);
+    accept_log.delete();
+    commit_log.delete();
+    log_on         = 1'b1;
+    mark           = cycle;
+    retries_before = agents[requester].retries;
+
+    // Overload with slow Retry drain, then the ReadUnique
+    out_rtn_pct[CH_RSP] = 25;
+    random_on           = 1'b1;
+    repeat (40) @(negedge clk);
+    send_cmd(requester, OP_READ_UNIQUE, line);
+    seen      = 0;
+    write_due = -1;
+    s         = -1;
+    for (int step = 0; step < 400 && s < 0; step++) begin
+      @(negedge clk);
+      foreach (accept_log[k])
+      if (accept_log[k].cycle == cycle - 1 && accept_log[k].src == requester &&
+            accept_log[k].op == OP_READ_UNIQUE && accept_log[k].line == line) begin
+        seen++;
+        if (seen == wanted) write_due = cycle + delay;
+      end
+      if (write_due < 0 && step == 399) write_due = cycle;
+      if (write_due >= 0 && cycle >= write_due) s = u_io.write_line(round % 4, line);
+    end
+    repeat (60) @(negedge clk);
+    random_on           = 1'b0;
+    out_rtn_pct[CH_RSP] = 100;
+    io_expect(s, IO_OKAY, "full-line write racing a ReadUnique behind waiting requests");
+    wait_idle();
+    log_on = 1'b0;
+
+    accepted     = accepted_last(requester, OP_READ_UNIQUE, line, mark);
+    first_commit = -1;
+    foreach (commit_log[k])
+    if (first_commit < 0 && commit_log[k].line == line) first_commit = k;
+    if (accepted < 0 || first_commit < 0)
+      fail($sformatf("round %0d: no acceptance or no commit seen for line %0h", round, line));
+    if (agents[requester].retries != retries_before) retried++;
+
+    if (commit_log[first_commit].state == int'(DIR_I)) begin
+      io_first++;
+      order = "the I/O write";
+      if (accepted < io_wlast_seen) overtaken++;
+      if (agents[requester].state_of(line) == ST_I)
+        fail($sformatf("round %0d: requester lost a line the write committed before", round));
+    end else begin
+      agent_first++;
+      order = "the ReadUnique";
+      if (agents[requester].state_of(line) != ST_I)
+        fail($sformatf("round %0d: requester kept a line the later write invalidated", round));
+    end
+    $display("tb_top: round %0d: ReadUnique accepted in cycle %0d, AW in %0d,%s%0d, %s%s",
+             round, accepted, io_aw_seen, " last W beat in ", io_wlast_seen, order,
+             " committed first");
+    read_back(NUM_AGENTS - 3, line);
+  end
+  $display("tb_top: io_order_backlog: ReadUnique first %0d, I/O write first %0d, %s%0d, %0d %s",
+           agent_first, io_first, "write first after the ReadUnique was accepted ", overtaken,
+           retried, "ReadUniques retried");
+  if (overtaken == 0) fail("no round had the write commit first after the ReadUnique was accepted");
+  finish_test();
+endtask
+
 // ---- Design review cases ---------------------------------------------------------------
 // The set's lines are held by I/O operations of one ID while a miss in the
 // set waits behind an older I/O read of another ID on its own line, and the
@@ -713,6 +826,7 @@ task automatic run_test_io(string name, output bit found);
     "io_full_shared":  t_io_full_shared();
     "io_same_id":      t_io_same_id();
     "io_order_race":   t_io_order_race();
+    "io_order_backlog": t_io_order_backlog();
     "io_snpcopy":      t_io_snpcopy();
     "io_mem_errors":   t_io_mem_errors();
     "io_cross":        t_io_cross();

@@ -1314,11 +1314,13 @@ endfunction
 
 // Eleven ways of a set are held by ReadUniques whose CompAck is parked, and
 // the twelfth by a ReadShared of line Y, the only S entry, whose CompAck is
-// parked too. A miss in the set then claims Y's way. Y's CompAck and a
-// ReadShared of Y from another agent are sent at swept offsets from the
-// miss, so that in some round Y's head ends in the claim's P5 cycle while
-// the new request is allocated. The claim must then replay, else the request
-// and the claim's recall both become heads of Y.
+// parked too. A miss in the set then claims Y's way. Y's CompAck and an
+// Evict of Y from its other sharer are sent at swept offsets from the miss,
+// so that in some round Y's head ends in the claim's P5 cycle while the Evict
+// is allocated. The claim must then replay, else the Evict and the claim's
+// recall both become heads of Y. The request is an Evict because it needs no
+// way: a read that missed after the recall would find every way of the set
+// in E and held, and could claim a way whose head never ends.
 localparam int CLAIM_ACK_STEPS = 9;
 localparam int CLAIM_REQ_STEPS = 8;
 
@@ -1326,7 +1328,6 @@ task automatic t_claim_release();
   localparam int OWNER = WAYS;
   localparam int HOLDER = WAYS + 1;
   localparam int MISSER = WAYS + 2;
-  localparam int READER = WAYS + 3;
   longint held       [WAYS-1];
   int     set;
   int     request_first;
@@ -1338,6 +1339,7 @@ task automatic t_claim_release();
   mem_lat       = 20;
   need("victims");
   need("readshared_forward");
+  need("evict");
   start();
   log_on = 1'b1;
 
@@ -1381,21 +1383,22 @@ task automatic t_claim_release();
     net_extra[OP_COMP_ACK] = 0;
     settle(4);
 
-    // The miss, the end of Y's head and the new request for Y
+    // The miss, the end of Y's head and the Evict of Y
     mark = cycle;
     for (int step = 0; step <= CLAIM_REQ_STEPS; step++) begin
       if (step == 0) send_cmd(MISSER, OP_READ_SHARED, miss);
       if (step == ack_at) unpark_line(line_y);
-      if (step == request_at) send_cmd(READER, OP_READ_SHARED, line_y);
+      if (step == request_at) send_cmd(OWNER, OP_EVICT, line_y);
       @(negedge clk);
     end
     wait_idle();
 
-    // Acceptance offsets at the port, and whether the request committed on Y
-    // before the miss installed over it
+    // Acceptance offsets at the port, and whether the Evict committed on Y
+    // before the miss installed over it. After the recall it finds Y gone and
+    // commits nothing.
     miss_seen    = accepted_at(MISSER, OP_READ_SHARED, miss, mark);
     ack_seen     = accepted_at(HOLDER, OP_COMP_ACK, line_y, mark);
-    request_seen = accepted_at(READER, OP_READ_SHARED, line_y, mark);
+    request_seen = accepted_at(OWNER, OP_EVICT, line_y, mark);
     if (miss_seen < 0 || ack_seen < 0 || request_seen < 0)
       fail($sformatf(
            "round %0d: miss accepted %0d, CompAck %0d, request %0d",
@@ -1413,27 +1416,21 @@ task automatic t_claim_release();
           commit_log[k].victim_line == line_y)
         install = commit_log[k].cycle;
     end
-    if (request_commit < 0 || install < 0)
-      fail($sformatf(
-           "round %0d: request commit %0d, install of the miss over Y %0d",
-           round,
-           request_commit,
-           install
-           ));
-    if (request_commit < install) begin
+    if (install < 0) fail($sformatf("round %0d: the miss did not install over Y", round));
+    if (request_commit >= 0 && request_commit < install) begin
       request_first++;
-      order = "request";
+      order = "the Evict";
     end else begin
       recall_first++;
-      order = "recall";
+      order = "the recall";
     end
     pairs[(ack_seen-miss_seen)*100+request_seen-miss_seen] = 1;
-    $display("tb_top: claim_release round %0d: CompAck at %0d, request at %0d from the miss, %s%s",
+    $display("tb_top: claim_release round %0d: CompAck at %0d, Evict at %0d from the miss, %s%s",
              round, ack_seen - miss_seen, request_seen - miss_seen, order, " first on Y");
     settle(2);
   end
 
-  $display("tb_top: claim_release: request first %0d, recall first %0d, %0d offset pairs",
+  $display("tb_top: claim_release: Evict first %0d, recall first %0d, %0d offset pairs",
            request_first, recall_first, pairs.num());
   if (request_first == 0 || recall_first == 0)
     fail("the sweep did not span the claim's decision: one order never occurred");

@@ -559,11 +559,11 @@ endtask
 // Twenty-four agents overload the trackers, so requests are retried, and the
 // outbound response channel returns few credits, so the Retry messages drain
 // slowly and the requests behind them wait in the buffer. The I/O write is
-// issued a swept number of cycles after the ReadUnique is accepted, on even
-// rounds after its first acceptance and on odd rounds after its credited
-// resend, so that it can take the request port while the ReadUnique waits.
+// issued a swept number of cycles after the ReadUnique is accepted, with
+// three rates of response credits, so that it can take the request port
+// while the ReadUnique waits.
 localparam int BACKLOG_AGENTS = 24;
-localparam int BACKLOG_ROUNDS = 32;
+localparam int BACKLOG_ROUNDS = 72;
 
 task automatic t_io_order_backlog();
   int agent_first;
@@ -588,8 +588,7 @@ task automatic t_io_order_backlog();
     longint line;
     int     requester;
     int     delay;
-    int     wanted;
-    int     seen;
+    int     credit_pct;
     int     write_due;
     int     mark;
     int     s;
@@ -597,10 +596,10 @@ task automatic t_io_order_backlog();
     int     retries_before;
     int     first_commit;
     string  order;
-    line      = mk_line(1700 + round, (round * 29 + 1003) % NUM_SETS);
-    requester = BACKLOG_AGENTS + round % 4;
-    delay     = (round / 2) % 8;
-    wanted    = 1 + round % 2;
+    line       = mk_line(1700 + round, (round * 29 + 1003) % NUM_SETS);
+    requester  = BACKLOG_AGENTS + round % 4;
+    credit_pct = 10 + 10 * (round % 3);
+    delay      = (round / 3) % 8;
     run_cmd(NUM_AGENTS - 2, OP_READ_SHARED, line);
     run_cmd(NUM_AGENTS - 1, OP_READ_SHARED, line);
     settle(2);
@@ -611,22 +610,19 @@ task automatic t_io_order_backlog();
     retries_before = agents[requester].retries;
 
     // Overload with slow Retry drain, then the ReadUnique
-    out_rtn_pct[CH_RSP] = 25;
+    out_rtn_pct[CH_RSP] = credit_pct;
     random_on           = 1'b1;
     repeat (40) @(negedge clk);
     send_cmd(requester, OP_READ_UNIQUE, line);
-    seen      = 0;
     write_due = -1;
     s         = -1;
-    for (int step = 0; step < 400 && s < 0; step++) begin
+    for (int step = 0; step < 1000 && s < 0; step++) begin
       @(negedge clk);
-      foreach (accept_log[k])
-      if (accept_log[k].cycle == cycle - 1 && accept_log[k].src == requester &&
-            accept_log[k].op == OP_READ_UNIQUE && accept_log[k].line == line) begin
-        seen++;
-        if (seen == wanted) write_due = cycle + delay;
-      end
-      if (write_due < 0 && step == 399) write_due = cycle;
+      for (int k = accept_log.size() - 1; k >= 0 && accept_log[k].cycle == cycle - 1; k--)
+      if (write_due < 0 && accept_log[k].src == requester && accept_log[k].op == OP_READ_UNIQUE &&
+            accept_log[k].line == line)
+        write_due = cycle + delay;
+      if (write_due < 0 && step == 999) write_due = cycle;
       if (write_due >= 0 && cycle >= write_due) s = u_io.write_line(round % 4, line);
     end
     repeat (60) @(negedge clk);
@@ -656,8 +652,8 @@ task automatic t_io_order_backlog();
       if (agents[requester].state_of(line) != ST_I)
         fail($sformatf("round %0d: requester kept a line the later write invalidated", round));
     end
-    $display("tb_top: round %0d: ReadUnique accepted in cycle %0d, AW in %0d,%s%0d, %s%s",
-             round, accepted, io_aw_seen, " last W beat in ", io_wlast_seen, order,
+    $display("tb_top: round %0d: %0d%% credits, ReadUnique accepted in cycle %0d, AW in %0d,%s%0d, %s%s",
+             round, credit_pct, accepted, io_aw_seen, " last W beat in ", io_wlast_seen, order,
              " committed first");
     read_back(NUM_AGENTS - 3, line);
   end

@@ -396,10 +396,12 @@ unreduced two-way pipeline was stopped after 38 minutes without a result.
 
 The protocol as decided passes both models. Each mechanism was then removed in
 turn, and every removal gave a counterexample. The table below gives each trace
-in short and the rule it confirms. Every rule is part of the protocol. Rows 1
-to 12 have a directed test in the top-level testbench, and row 13 has none
-yet. The pipeline rows 8 to 13 were produced again with the model as it stands
-now, each by removing its rule from a copy of the model.
+in short and the rule it confirms. Every rule is part of the protocol. Every
+row has a directed test in the top-level testbench. The cycle of row 13 is not
+seen at the ports, so its test sweeps the release of the head and the new
+request over a grid of cycles around the claim, and a cover point counts the
+rounds that meet it. The pipeline rows 8 to 13 were produced again with the
+model as it stands now, each by removing its rule from a copy of the model.
 
 .. list-table::
    :header-rows: 1

@@ -59,21 +59,14 @@ bind hk_race hk_tb_cov_race u_tb_cov_race (
     .io_ev_fail    (io.ev_fail)
 );
 
-bind hk_maint hk_tb_cov_log u_tb_cov_log (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .corr_valid (err_corr.valid),
-    .corr_rec   (err_corr.rec),
-    .fence_valid(err_fence.valid),
-    .fence_rec  (err_fence.rec),
-    .mem_valid  (err_mem.valid),
-    .mem_rec    (err_mem.rec),
-    .in_valid   (err_in.valid),
-    .in_rec     (err_in.rec),
-    .owner_valid(err_owner.valid),
-    .owner_rec  (err_owner.rec),
-    .stray_valid(err_stray.valid),
-    .stray_rec  (err_stray.rec)
+// The log's own inputs, so the walk's FENCE reports are counted as well
+bind hk_maint hk_tb_cov_log #(
+    .SOURCES(NUM_SRC)
+) u_tb_cov_log (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .rpt_valid(rpt_valid),
+    .rpt_rec  (rpt_rec)
 );
 
 bind hk_retry hk_tb_cov_retry u_tb_cov_retry (

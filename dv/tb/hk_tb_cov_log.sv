@@ -4,21 +4,13 @@
 
 module hk_tb_cov_log
   import hk_pkg::*;
-(
+#(
+    parameter int SOURCES = 7
+) (
     input logic     clk,
     input logic     rst_n,
-    input logic     corr_valid,
-    input err_rec_t corr_rec,
-    input logic     fence_valid,
-    input err_rec_t fence_rec,
-    input logic     mem_valid,
-    input err_rec_t mem_rec,
-    input logic     in_valid,
-    input err_rec_t in_rec,
-    input logic     owner_valid,
-    input err_rec_t owner_rec,
-    input logic     stray_valid,
-    input err_rec_t stray_rec
+    input logic     rpt_valid[SOURCES],
+    input err_rec_t rpt_rec  [SOURCES]
 );
 
   default clocking cb @(posedge clk);
@@ -27,24 +19,6 @@ module hk_tb_cov_log
   default disable iff (!rst_n);
 
   // ---- Reports of each class ------------------------------------------------------
-  localparam int SOURCES = 6;
-
-  logic     src_valid[SOURCES];
-  err_rec_t src_rec  [SOURCES];
-
-  assign src_valid[0] = corr_valid;
-  assign src_valid[1] = fence_valid;
-  assign src_valid[2] = mem_valid;
-  assign src_valid[3] = in_valid;
-  assign src_valid[4] = owner_valid;
-  assign src_valid[5] = stray_valid;
-  assign src_rec[0]   = corr_rec;
-  assign src_rec[1]   = fence_rec;
-  assign src_rec[2]   = mem_rec;
-  assign src_rec[3]   = in_rec;
-  assign src_rec[4]   = owner_rec;
-  assign src_rec[5]   = stray_rec;
-
   logic [NUM_ERR_CLASSES-1:0] cls_seen;
   logic [                4:0] proto_seen;
   logic [     WAY_GROUPS-1:0] corr_group;
@@ -56,13 +30,13 @@ module hk_tb_cov_log
     corr_group   = '0;
     uncorr_group = '0;
     for (int s = 0; s < SOURCES; s++) begin
-      if (src_valid[s]) begin
-        cls_seen[src_rec[s].cls] = 1'b1;
-        if (src_rec[s].cls == ERR_PROTO) proto_seen[src_rec[s].detail] = 1'b1;
-        if (src_rec[s].cls == ERR_CORR && src_rec[s].loc_valid)
-          corr_group[int'(src_rec[s].way)/WAYS_PER_GROUP] = 1'b1;
-        if (src_rec[s].cls == ERR_UNCORR && src_rec[s].loc_valid)
-          uncorr_group[int'(src_rec[s].way)/WAYS_PER_GROUP] = 1'b1;
+      if (rpt_valid[s]) begin
+        cls_seen[rpt_rec[s].cls] = 1'b1;
+        if (rpt_rec[s].cls == ERR_PROTO) proto_seen[rpt_rec[s].detail] = 1'b1;
+        if (rpt_rec[s].cls == ERR_CORR && rpt_rec[s].loc_valid)
+          corr_group[int'(rpt_rec[s].way)/WAYS_PER_GROUP] = 1'b1;
+        if (rpt_rec[s].cls == ERR_UNCORR && rpt_rec[s].loc_valid)
+          uncorr_group[int'(rpt_rec[s].way)/WAYS_PER_GROUP] = 1'b1;
       end
     end
   end

@@ -30,12 +30,17 @@ function automatic int dir_agent(int k);
 endfunction
 
 // ---- Port watches ----------------------------------------------------------------------
-// IDs of the latest memory error responses, and the tracker of the latest
-// SnpInv for one watched line
+// IDs of the latest memory error responses, the tracker of the latest SnpInv
+// for one watched line, and the CompData beats of one watched line to one agent
 int     mem_rd_err_id;
 int     mem_wr_err_id;
 longint snp_watch_line;
 int     snp_watch_htid;
+longint data_watch_line;
+int     data_watch_agent;
+int     data_watch_beats;
+int     data_watch_poisoned;
+int     data_watch_state_i;
 
 always @(posedge clk) begin
   if (rst_n) begin
@@ -47,8 +52,26 @@ always @(posedge clk) begin
       if (h.opcode == OP_SNP_INV && longint'(addr_line(h.addr)) == snp_watch_line)
         snp_watch_htid = int'(h.htid);
     end
+    if (lnk_out_valid && lnk_out_ch == CH_DAT) begin
+      flit_hdr_t h;
+      h = flit_hdr_t'(lnk_out_hdr);
+      if (h.opcode == OP_COMP_DATA && int'(h.dst) == data_watch_agent &&
+          longint'(addr_line(h.addr)) == data_watch_line) begin
+        data_watch_beats++;
+        if (h.poison) data_watch_poisoned++;
+        if (h.state == ST_I) data_watch_state_i++;
+      end
+    end
   end
 end
+
+task automatic data_watch(int agent, longint line);
+  data_watch_agent    = agent;
+  data_watch_line     = line;
+  data_watch_beats    = 0;
+  data_watch_poisoned = 0;
+  data_watch_state_i  = 0;
+endtask
 
 function automatic bit maint_test(string name);
   return name.len() > 6 && name.substr(0, 5) == "maint_";
@@ -636,6 +659,133 @@ task automatic t_maint_errors();
   random_on = 1'b0;
   for (int c = 0; c < ERR_CLASSES; c++)
     reg_expect(R_ERR_COUNT0 + 4 * c, 32'hFFFF, 0, "ERR_COUNT cleared");
+  log_faults_end();
+  finish_test();
+endtask
+
+// ---- SECDED errors in each way group -------------------------------------------------------------
+// Lines of a set are installed one by one until one lands in the way group
+// asked for. Every line stays held, so each later line takes another way.
+task automatic place_in_group(int set, int group, int tag, output longint line, output int way);
+  for (int k = 0; k < WAYS; k++) begin
+    line = mk_line(tag + k, set);
+    run_cmd(dir_agent(k), OP_READ_SHARED, line);
+    find_way(set, line, way);
+    if (way < 0) fail($sformatf("line %0h not found in set %0d after its install", line, set));
+    if (way / WAYS_PER_GROUP == group) return;
+  end
+  fail($sformatf("no line of set %0d landed in way group %0d", set, group));
+endtask
+
+function automatic logic [ENTRY_RAW_W-1:0] way_word(logic [RAM_W-1:0] rows[WAY_GROUPS], int way);
+  return rows[way/WAYS_PER_GROUP][(way%WAYS_PER_GROUP)*ENTRY_RAW_W+:ENTRY_RAW_W];
+endfunction
+
+// For each way group, a single-bit and then a double-bit error in one held way
+// of the group, with no error in a lower way of the set. The single-bit step
+// adds an error in the top way when it is in a higher group, which the pass
+// corrects without naming it.
+task automatic t_maint_ecc_groups();
+  bit                    have;
+  longint                line;
+  int                    set;
+  int                    way;
+  int                    top;
+  err_head_t             r;
+  logic      [RAM_W-1:0] clean          [WAY_GROUPS];
+  logic      [RAM_W-1:0] now_rows       [WAY_GROUPS];
+  bit        [     31:0] value;
+  longint                poisoned_before;
+  longint                fenced_before;
+  string                 step;
+  quiet_background(1500);
+  net_delay_max = 6;
+  need("fenced_miss");
+  need("poisoned_responses");
+  start();
+  apb_write(R_ERR_ENABLE, 32'h7F);
+  random_on = 1'b1;
+  top       = WAYS - 1;
+
+  for (int group = 0; group < WAY_GROUPS; group++) begin
+    set = 420 + 16 * group;
+    place_in_group(set, group, 20, line, way);
+    $display("tb_top: way group %0d: line %0h in set %0d way %0d", group, line, set, way);
+
+    // Single-bit error, read by another agent
+    step = $sformatf("group %0d CORR", group);
+    settle(5);
+    read_set(set, clean);
+    inject(set, way, 1);
+    if (top / WAYS_PER_GROUP > group) inject(set, top, 1);
+    run_cmd(dir_agent(12), OP_READ_SHARED, line);
+    log_take(EC_CORR, '0, 2000, r, have);
+    expect_field({step, " set"}, r.set, set);
+    expect_field({step, " way"}, r.way, way);
+    expect_field({step, " line"}, r.line, line);
+    expect_field({step, " location valid"}, r.loc_valid, 1);
+    if (r.syndrome == 0) log_fault({step, " record with syndrome 0"});
+    if (agents[dir_agent(12)].state_of(line) == ST_I)
+      fail($sformatf("%s: the read of the corrected line was not installed", step));
+    read_set(set, now_rows);
+    if (top / WAYS_PER_GROUP > group && way_word(now_rows, top) !== way_word(clean, top))
+      fail($sformatf("%s: way %0d not corrected by the pass", step, top));
+    irq_check(EC_CORR, step);
+
+    // Double-bit error in the same way, now dirty
+    step = $sformatf("group %0d UNCORR", group);
+    run_cmd(dir_agent(13), OP_READ_UNIQUE, line);
+    run_store(dir_agent(13), line);
+    find_way(set, line, way);
+    if (way / WAYS_PER_GROUP != group)
+      fail($sformatf("%s: line moved to way %0d on a hit", step, way));
+    poisoned_before = model_stat("poisoned_responses");
+    fenced_before   = model_stat("fenced_miss");
+    inject(set, way, 2);
+    model_add(hkm_fence(cycle - 1, line));
+    data_watch(dir_agent(14), line);
+    run_cmd(dir_agent(14), OP_READ_SHARED, line);
+    log_take(EC_UNCORR, '0, 2000, r, have);
+    expect_field({step, " set"}, r.set, set);
+    expect_field({step, " way"}, r.way, way);
+    expect_field({step, " line"}, r.line, set_line(set));
+    expect_field({step, " location valid"}, r.loc_valid, 1);
+    if (r.syndrome == 0) log_fault({step, " record with syndrome 0"});
+    irq_check(EC_UNCORR, step);
+
+    // The answer to the read and to a new line of the set is poisoned with
+    // state I, and neither is installed
+    expect_field({step, " CompData beats"}, data_watch_beats, 2);
+    expect_field({step, " poisoned beats"}, data_watch_poisoned, 2);
+    expect_field({step, " beats with state I"}, data_watch_state_i, 2);
+    if (agents[dir_agent(14)].state_of(line) != ST_I)
+      fail($sformatf("%s: the read of the fenced line was installed", step));
+    data_watch(dir_agent(15), mk_line(90, set));
+    run_cmd(dir_agent(15), OP_READ_SHARED, mk_line(90, set));
+    expect_field({step, " new line poisoned beats"}, data_watch_poisoned, 2);
+    expect_field({step, " new line beats with state I"}, data_watch_state_i, 2);
+    if (agents[dir_agent(15)].state_of(mk_line(90, set)) != ST_I)
+      fail($sformatf("%s: a miss in the fenced set was installed", step));
+    settle(5);
+    if (model_stat("fenced_miss") != fenced_before + 2)
+      log_fault($sformatf(
+                "%s: %0d fenced misses in the model, expected 2",
+                step,
+                model_stat("fenced_miss") - fenced_before
+                ));
+    if (model_stat("poisoned_responses") <= poisoned_before)
+      log_fault({step, ": no poisoned response in the model"});
+    run_cmd(dir_agent(13), OP_WRITE_BACK, line);
+  end
+
+  // One report of each kind per group, none of the other classes
+  for (int c = 0; c < ERR_CLASSES; c++) begin
+    apb_read(R_ERR_COUNT0 + 4 * c, value);
+    expect_field($sformatf("ERR_COUNT%0d", c), value[15:0],
+                 c == EC_CORR || c == EC_UNCORR ? WAY_GROUPS : 0);
+  end
+  reg_expect(R_ERR_QUEUE, 32'hFFFF_000F, 32'h0, "ERR_QUEUE at the end");
+  random_on = 1'b0;
   log_faults_end();
   finish_test();
 endtask
@@ -1310,6 +1460,7 @@ task automatic run_maint_test(string name);
   case (name)
     "maint_regs":         t_maint_regs();
     "maint_errors":       t_maint_errors();
+    "maint_ecc_groups":   t_maint_ecc_groups();
     "maint_range":        t_maint_range();
     "maint_sweep":        t_maint_sweep();
     "maint_sweep_full":   t_maint_sweep_full();

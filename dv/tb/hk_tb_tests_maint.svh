@@ -712,9 +712,10 @@ task automatic t_maint_ecc_groups();
     place_in_group(set, group, 20, line, way);
     $display("tb_top: way group %0d: line %0h in set %0d way %0d", group, line, set, way);
 
-    // Single-bit error, read by another agent
+    // Single-bit error, read by another agent. The background traffic keeps
+    // the testbench busy, so the steps wait fixed cycles instead of settling.
     step = $sformatf("group %0d CORR", group);
-    settle(5);
+    repeat (5) @(negedge clk);
     read_set(set, clean);
     inject(set, way, 1);
     if (top / WAYS_PER_GROUP > group) inject(set, top, 1);
@@ -766,7 +767,7 @@ task automatic t_maint_ecc_groups();
     expect_field({step, " new line beats with state I"}, data_watch_state_i, 2);
     if (agents[dir_agent(15)].state_of(mk_line(90, set)) != ST_I)
       fail($sformatf("%s: a miss in the fenced set was installed", step));
-    settle(5);
+    repeat (20) @(negedge clk);
     if (model_stat("fenced_miss") != fenced_before + 2)
       log_fault($sformatf(
                 "%s: %0d fenced misses in the model, expected 2",

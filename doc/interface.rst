@@ -390,8 +390,10 @@ ReadShared, ReadUnique and CleanUnique from the recorded E owner are protocol
 errors (section 13). WriteBack and Evict from the owner are normal.
 
 A miss that installs its line takes an empty way of the set if there is one.
-Otherwise it takes a victim, preferring S entries to E entries and choosing at
-random among equals. The victim's entry leaves the filter in the same write
+Otherwise it takes a victim, preferring S entries to E entries. Among equal
+ways, empty ways included, the choice is pseudo-random, so which way a line
+lands in is free and seen only through the maintenance and error-log
+registers. The victim's entry leaves the filter in the same write
 that installs the new line, and a recall tracker sends SnpInv to every holder
 of the victim, writes any dirty data it receives to memory, and keeps the
 victim line busy until every ack is in. Section 9.5 gives the case in which

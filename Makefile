@@ -23,7 +23,7 @@ PHONY_VARIANTS = $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS)) \
 
 SBY ?= sby
 
-.PHONY: all lint test model-test coverage elab synth pnr equiv gl model mutants mutant-equiv io_throughput formal clean $(PHONY_VARIANTS)
+.PHONY: all lint test model-test coverage elab synth pnr equiv gl model mutants mutant-equiv mutant-prove io_throughput formal clean $(PHONY_VARIANTS)
 
 all: lint test elab
 
@@ -92,10 +92,17 @@ MUTANT_EQUIV_SRC = $(shell cat rtl/hk.f) dv/mutants/hk_mem_wbuf_view.sv
 mutant-equiv:
 	$(MUTANT_EQUIV) $(EQUIV_OUT) $(EQUIV_TOP) $(CURDIR) $(EQUIV_CANDIDATE) $(MUTANT_EQUIV_SRC)
 
+# The same proof with the open tools, for a unit on which the check above
+# gave no answer. PROVE_HINTS holds REG=COND pairs that the proof also checks.
+mutant-prove:
+	python3 dv/mutants/prove_equal.py --top $(PROVE_TOP) --gold $(CURDIR) \
+	  --gate $(PROVE_CANDIDATE) --out $(PROVE_OUT) $(addprefix --hint ,$(PROVE_HINTS)) \
+	  $(MUTANT_EQUIV_SRC)
+
 # ---- Formal proofs ------------------------------------------------------------------
 # One SymbiYosys task per property group. A failed, undecided or timed-out task
 # exits nonzero and fails the target. abc needs a short TMPDIR.
-FORMAL_TRACKER = alloc grant_wait grant_order order head
+FORMAL_TRACKER = alloc grant_wait grant_order order head issue issue_pass
 FORMAL_ENTRY   = fm32 lp64
 FORMAL_RACE    = drop
 FORMAL_RUNS    = $(addprefix formal-tracker-,$(FORMAL_TRACKER)) \
@@ -184,7 +191,7 @@ $(BUILD)/gl/%/hk_gl_top.v: $(BUILD)/synth/%/hk_top.v
 	sed 's/^module hk_top(/module hk_gl_top(/' $< > $@
 
 gl-reset-%: $(BUILD)/gl/%/hk_gl_top.v
-	printf '%s\n' $(foreach d,$(DEFINES_$*),+define+$(d)) rtl/hk_pkg.sv $(RAM_MODELS) > $(BUILD)/gl/$*/reset.f
+	printf '%s\n' $(foreach d,$(DEFINES_$*),+define+$(d)) +incdir+dv/tb rtl/hk_pkg.sv $(RAM_MODELS) > $(BUILD)/gl/$*/reset.f
 	$(call GL_SIM,$(BUILD)/gl/$*/reset.f,$(BUILD)/synth/$*/hk_top.v dv/gl/tb_gl_reset.sv,tb_gl_reset,) > $(BUILD)/gl/$*/reset.log 2>&1 || \
 	  { tail -n 30 $(BUILD)/gl/$*/reset.log; exit 1; }
 	grep -E "^(ERROR|DATA_X|TEST)" $(BUILD)/gl/$*/reset.log

@@ -7,9 +7,8 @@ catching test fails (an assertion, a model error or the cycle watchdog). A
 row whose test is 'equiv TOP' or 'prove TOP' is instead proved equal to the
 original unit TOP from reset, and a row whose test is 'formal TASK' is killed
 when a property of that proof fails on the copy. A mutant that does not
-build, whose old text is
-no longer on its line, or whose proof gives no answer, is reported as such and
-fails the run."""
+build, whose old text is no longer on its line, or whose proof gives no
+answer, is reported as such and fails the run."""
 import argparse
 import concurrent.futures
 import os

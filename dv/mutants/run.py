@@ -5,9 +5,10 @@
 """Every row of the table is a deliberate test bug. A mutant is killed when its
 catching test fails (an assertion, a model error or the cycle watchdog). A
 row whose test is 'equiv TOP' or 'prove TOP' is instead proved equal to the
-original unit TOP from reset. A mutant that does not build, whose old text is
-no longer on its line, or whose proof gives no answer, is reported as such and
-fails the run."""
+original unit TOP from reset, and a row whose test is 'formal TASK' is killed
+when a property of that proof fails on the copy. A mutant that does not
+build, whose old text is no longer on its line, or whose proof gives no
+answer, is reported as such and fails the run."""
 import argparse
 import concurrent.futures
 import os
@@ -68,6 +69,29 @@ def prove_open(top, hints, work, repo):
     return "survived" if verdict[2:3] == ["different,"] else "no-answer"
 
 
+def prove_formal(task, work):
+    """A row whose test is 'formal TASK' runs make formal-TASK in the mutated
+    copy. A failed assertion is a kill, a proof that passes is a survivor, and
+    anything else (a build error, an undecided proof or a time-out) gives no
+    answer."""
+    result = subprocess.run(["make", "-s", f"formal-{task}", "BUILD=build"], cwd=work,
+                            capture_output=True, text=True)
+    with open(os.path.join(work, "formal.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    folder = os.path.join(work, "build", "formal")
+    logs = [name for name in os.listdir(folder) if name.endswith(".log")] \
+        if os.path.isdir(folder) else []
+    if len(logs) != 1:
+        return "no-answer"
+    with open(os.path.join(folder, logs[0])) as handle:
+        text = handle.read()
+    if result.returncode == 0 and "DONE (PASS" in text:
+        return "survived"
+    if result.returncode != 0 and "DONE (FAIL" in text and "failed assertion" in text:
+        return "killed"
+    return "no-answer"
+
+
 def run_one(row, out, repo):
     ident, path, line, _kind, old, new, test = row[:7]
     work = os.path.join(out, f"m{ident}")
@@ -93,6 +117,8 @@ def run_one(row, out, repo):
         return ident, prove_equal(test.split()[1], work, repo)
     if test.startswith("prove "):
         return ident, prove_open(test.split()[1], test.split()[2:], work, repo)
+    if test.startswith("formal "):
+        return ident, prove_formal(test.split()[1], work)
     tb, name, seed = test.split()
     with open(os.path.join(work, "one.list"), "w") as handle:
         handle.write(f"{tb} {name} {seed}\n")

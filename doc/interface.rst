@@ -44,8 +44,8 @@ synchronously. There is no other clock or reset domain.
 
 Reset clears every control state. After reset the block writes every row of the
 filter as empty, eight banks in parallel, which takes 256 cycles. The table
-below gives what each port does from the first cycle of reset until the filter
-initialization ends.
+below gives what each port does from the first clock edge at which ``rst_n`` is
+sampled low until the filter initialization ends.
 
 .. table:: Port behaviour in reset and initialization
 
@@ -944,10 +944,15 @@ Flow control and limits
 
 The I/O unit holds 16 operation slots. An operation takes a slot when AR or AW
 accepts it and frees it with its last R beat or its B handshake. AWREADY and
-ARREADY are low while every slot is in use, and both are low during reset and
-filter initialization. WREADY can be high only while a write accepted on AW
-still expects W beats, so W beats never arrive ahead of their AW, and W beats follow
-AW order as AXI4 requires. An operation holds at most one general tracker, so
+ARREADY are driven from registers and never depend on a valid in the same
+cycle. Both are high while two or more slots are free and low while every slot
+is in use. With one slot free, one of them is high at a time. The offer passes
+to the other channel in the cycle after that channel waited (valid high, ready
+low) while the offered one did not, and stays put otherwise, so a channel that
+finds the last slot offered elsewhere waits at least one cycle. Both readies
+are low during reset and filter initialization. WREADY can be high only while
+a write accepted on AW still expects W beats, so W beats never arrive ahead of
+their AW, and W beats follow AW order as AXI4 requires. An operation holds at most one general tracker, so
 I/O operations hold at most 16 of the 56 general trackers (``IO_TRK_MAX``)
 and a master that stalls R or B cannot take the trackers agents need. I/O
 operations are never retried. Because a slot is freed only by its response,
@@ -968,11 +973,14 @@ its own.
 Reset
 -----
 
-During reset and filter initialization every I/O ready output, BVALID and
-RVALID are low. An operation in flight when reset is asserted is lost
-without a response, so the I/O master must be reset with the block, like the
-agents and the memory. The first AR or AW can be accepted in the first cycle
-after initialization ends.
+Every I/O ready output, BVALID and RVALID are low from the first clock edge at
+which ``rst_n`` is sampled low until initialization ends, and RLAST is low from
+that edge until the first R beat is presented. These outputs are registers, so
+in the cycle before that edge they still show the state from before reset. An
+operation in flight when reset is asserted, including one whose handshake
+completes at that edge, is lost without a response, so the I/O master must be
+reset with the block, like the agents and the memory. The first AR or AW can be
+accepted in the first cycle after initialization ends.
 
 Maintenance port
 ================

@@ -188,12 +188,20 @@ module hk_io_rd
       out_data[out_wr] <= p2_read ? rd_data : '0;
       out_err[out_wr]  <= !p2_read || rd_poison;
       out_id[out_wr]   <= p2_id;
-      out_last[out_wr] <= p2_last;
       out_slot[out_wr] <= p2_slot;
     end
   end
 
-  assign rvalid     = rst_n && out_count != '0;
+  // RLAST is cleared in reset, so it is known before the first beat is queued
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < OUT_DEPTH; i++) out_last[i] <= 1'b0;
+    end else if (p2_valid) begin
+      out_last[out_wr] <= p2_last;
+    end
+  end
+
+  assign rvalid     = out_count != '0;
   assign rid        = out_id[out_rd];
   assign rdata      = out_data[out_rd];
   assign rresp      = out_err[out_rd] ? AXI_SLVERR : AXI_OKAY;

@@ -231,10 +231,11 @@ module hk_maint_apb
 
   // ---- Response ---------------------------------------------------------------------------
   // PREADY is held low in reset, so no transfer completes while the unit is
-  // reset. Writes complete in their first access cycle.
+  // reset. Writes complete in their first access cycle. PRDATA comes from
+  // registers alone, which keeps rst_n and the bus inputs off its path.
   assign pready  = rst_n && access_phase && (pwrite || read_done_q);
   assign pslverr = pready && (pwrite ? write_error : read_error_q);
-  assign prdata  = (pready && !pwrite) ? read_data_q : '0;
+  assign prdata  = read_done_q ? read_data_q : '0;
 
   logic unused_addr;
   assign unused_addr = ^{walk_start[LINE_OFS_W-1:0], walk_end[LINE_OFS_W-1:0]};

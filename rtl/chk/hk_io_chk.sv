@@ -105,9 +105,12 @@ module hk_io_chk
   else $error("hk_io: response code other than OKAY or SLVERR");
 
   // ---- Reset and initialization ---------------------------------------------------
+  // The outputs are registers cleared by reset, so they are checked from the
+  // cycle after the first reset edge. RLAST must be known there as well.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid)
-  else $error("hk_io: ready or valid output high in reset");
+  assert property (@(posedge clk) !rst_n |=> !awready && !wready && !arready && !bvalid && !rvalid
+      && !rlast)
+  else $error("hk_io: ready, valid or RLAST output high after a reset edge");
 
   a_init_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !awready && !arready && !wready)
@@ -205,6 +208,14 @@ module hk_io_chk
   a_trk_limit :
   assert property (@(posedge clk) disable iff (!rst_n) held <= (IO_SLOT_W + 1)'(IO_TRK_MAX))
   else $error("hk_io: %0d trackers held by I/O", held);
+
+  logic one_left;
+
+  assign one_left = $countones(~slot_v) < 2;
+
+  a_last_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) one_left |-> !(arready && awready))
+  else $error("hk_io: both address channels ready with one slot left");
 
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)

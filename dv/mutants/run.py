@@ -15,7 +15,7 @@ import shutil
 import subprocess
 import sys
 
-COPY = ["rtl", "dv", "Makefile", "tools", "model"]
+COPY = ["rtl", "dv", "Makefile", "tools", "model", "sw"]
 
 
 def squeeze(text):

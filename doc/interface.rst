@@ -944,15 +944,10 @@ Flow control and limits
 
 The I/O unit holds 16 operation slots. An operation takes a slot when AR or AW
 accepts it and frees it with its last R beat or its B handshake. AWREADY and
-ARREADY are driven from registers and never depend on a valid in the same
-cycle. Both are high while two or more slots are free and low while every slot
-is in use. With one slot free, one of them is high at a time. The offer passes
-to the other channel in the cycle after that channel waited (valid high, ready
-low) while the offered one did not, and stays put otherwise, so a channel that
-finds the last slot offered elsewhere waits at least one cycle. Both readies
-are low during reset and filter initialization. WREADY can be high only while
-a write accepted on AW still expects W beats, so W beats never arrive ahead of
-their AW, and W beats follow AW order as AXI4 requires. An operation holds at most one general tracker, so
+ARREADY are low while every slot is in use, and both are low during reset and
+filter initialization. WREADY can be high only while a write accepted on AW
+still expects W beats, so W beats never arrive ahead of their AW, and W beats follow
+AW order as AXI4 requires. An operation holds at most one general tracker, so
 I/O operations hold at most 16 of the 56 general trackers (``IO_TRK_MAX``)
 and a master that stalls R or B cannot take the trackers agents need. I/O
 operations are never retried. Because a slot is freed only by its response,

@@ -96,18 +96,14 @@ module hk_io
   end
 
   // ---- Address acceptance ---------------------------------------------------------
-  // AR takes the lowest free slot and AW the highest. The readies come from
-  // registers alone, so with one slot left it is offered to the channel that
-  // holds the turn. The turn passes to a channel left waiting while the other
-  // was not, and stays put while both or neither wait.
+  // AR takes the lowest free slot and AW the highest. With one slot left and
+  // both channels asking, they take turns.
   io_mask_t  free_m;
   io_mask_t  ar_m;
   io_mask_t  aw_m;
   logic      any_free;
   logic      two_free;
   logic      turn_ar;
-  logic      ar_wait;
-  logic      aw_wait;
   logic      ar_fire;
   logic      aw_fire;
   io_slot_t  ar_slot;
@@ -129,16 +125,14 @@ module hk_io
 
   assign ar_slot = slot_index(ar_m);
   assign aw_slot = slot_index(aw_m);
-  assign arready = init_done && any_free && (two_free || turn_ar);
-  assign awready = init_done && any_free && (two_free || !turn_ar);
+  assign arready = init_done && any_free && (two_free || turn_ar || !awvalid);
+  assign awready = init_done && any_free && (two_free || !turn_ar || !arvalid);
   assign ar_fire = arvalid && arready;
   assign aw_fire = awvalid && awready;
-  assign ar_wait = arvalid && !arready;
-  assign aw_wait = awvalid && !awready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) turn_ar <= 1'b1;
-    else if (ar_wait != aw_wait) turn_ar <= ar_wait;
+    else if (!two_free && arvalid && awvalid && (ar_fire || aw_fire)) turn_ar <= !turn_ar;
   end
 
   always_comb begin

@@ -209,14 +209,6 @@ module hk_io_chk
   assert property (@(posedge clk) disable iff (!rst_n) held <= (IO_SLOT_W + 1)'(IO_TRK_MAX))
   else $error("hk_io: %0d trackers held by I/O", held);
 
-  logic one_left;
-
-  assign one_left = $countones(~slot_v) < 2;
-
-  a_last_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) one_left |-> !(arready && awready))
-  else $error("hk_io: both address channels ready with one slot left");
-
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((arvalid && arready) |-> (ar_m & ~slot_v) != '0)

@@ -105,9 +105,12 @@ module hk_io_chk
   else $error("hk_io: response code other than OKAY or SLVERR");
 
   // ---- Reset and initialization ---------------------------------------------------
+  // The outputs are registers cleared by reset, so they are checked from the
+  // cycle after the first reset edge. RLAST must be known there as well.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid)
-  else $error("hk_io: ready or valid output high in reset");
+  assert property (@(posedge clk) !rst_n |=> !awready && !wready && !arready && !bvalid && !rvalid
+      && !rlast)
+  else $error("hk_io: ready, valid or RLAST output high after a reset edge");
 
   a_init_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !awready && !arready && !wready)

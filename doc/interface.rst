@@ -44,8 +44,8 @@ synchronously. There is no other clock or reset domain.
 
 Reset clears every control state. After reset the block writes every row of the
 filter as empty, eight banks in parallel, which takes 256 cycles. The table
-below gives what each port does from the first clock edge at which ``rst_n`` is
-sampled low until the filter initialization ends.
+below gives what each port does from the first cycle of reset until the filter
+initialization ends.
 
 .. table:: Port behaviour in reset and initialization
 
@@ -970,14 +970,13 @@ its own.
 Reset
 -----
 
-Every I/O ready output, BVALID and RVALID are low from the first clock edge at
-which ``rst_n`` is sampled low until initialization ends, and RLAST is low from
-that edge until the first R beat is presented. These outputs are registers, so
-in the cycle before that edge they still show the state from before reset. An
-operation in flight when reset is asserted, including one whose handshake
-completes at that edge, is lost without a response, so the I/O master must be
-reset with the block, like the agents and the memory. The first AR or AW can be
-accepted in the first cycle after initialization ends.
+During reset and filter initialization every I/O ready output, BVALID and
+RVALID are low. They are gated by ``rst_n`` in the same cycle, so no transfer
+completes at a clock edge at which reset is asserted. RLAST is low from the
+first clock edge of reset until the first R beat is presented. An operation in
+flight when reset is asserted is lost without a response, so the I/O master
+must be reset with the block, like the agents and the memory. The first AR or
+AW can be accepted in the first cycle after initialization ends.
 
 Maintenance port
 ================

@@ -79,9 +79,7 @@ module tb_gl_reset;
   end
 
   // ---- Output groups -------------------------------------------------------------
-  // Control outputs must be known. Data outputs are only reported. io_rlast is
-  // taken as data: it is stored with its beat in the R queue, like RID and
-  // RRESP, and stays unknown until the first beat is written.
+  // Control outputs must be known. Data outputs are only reported.
   logic [63:0] control;
   assign control = {
     lnk_in_crd_rtn,
@@ -97,17 +95,18 @@ module tb_gl_reset;
     io_bvalid,
     io_arready,
     io_rvalid,
+    io_rlast,
     apb_pready,
     apb_pslverr,
     irq,
-    45'd0
+    44'd0
   };
 
   string control_names[] = '{
     "lnk_in_crd_rtn[3]", "lnk_in_crd_rtn[2]", "lnk_in_crd_rtn[1]", "lnk_in_crd_rtn[0]",
     "lnk_out_valid", "mem_awvalid", "mem_wvalid", "mem_wlast", "mem_bready", "mem_arvalid",
     "mem_rready", "io_awready", "io_wready", "io_bvalid", "io_arready", "io_rvalid",
-    "apb_pready", "apb_pslverr", "irq"
+    "io_rlast", "apb_pready", "apb_pslverr", "irq"
   };
 
   function automatic void report_data(input string name, input logic [1023:0] value, input int width);
@@ -161,7 +160,6 @@ module tb_gl_reset;
     report_data("io_rid", 1024'(io_rid), IO_ID_W);
     report_data("io_rdata", 1024'(io_rdata), DATA_W);
     report_data("io_rresp", 1024'(io_rresp), 2);
-    report_data("io_rlast", 1024'(io_rlast), 1);
     report_data("apb_prdata", 1024'(apb_prdata), 32);
 
     if (errors == 0) $display("TEST PASSED");

@@ -105,12 +105,14 @@ module hk_io_chk
   else $error("hk_io: response code other than OKAY or SLVERR");
 
   // ---- Reset and initialization ---------------------------------------------------
-  // The outputs are registers cleared by reset, so they are checked from the
-  // cycle after the first reset edge. RLAST must be known there as well.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !awready && !wready && !arready && !bvalid && !rvalid
-      && !rlast)
-  else $error("hk_io: ready, valid or RLAST output high after a reset edge");
+  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid)
+  else $error("hk_io: ready or valid output high in reset");
+
+  // RLAST is a register cleared by reset, so it is low from the first reset edge
+  a_reset_rlast :
+  assert property (@(posedge clk) !rst_n |=> !rlast)
+  else $error("hk_io: RLAST high after a reset edge");
 
   a_init_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !awready && !arready && !wready)

@@ -220,17 +220,18 @@ gives what each one covers and its result on this release.
                       the Verilator runs of ``make test`` on both builds (section 4.1). FM32 reaches
                       99.7% of lines and 98.7% of branches, LP64 99.2% and 97.4%. Every cover point
                       is hit except the three waived ones of section 4.1 on each build
-   ``make formal``    SymbiYosys proofs of tracker allocation, credit grants, wait-list order and
-                      the committed directory entry (section 5). All seven tasks passed
+   ``make formal``    SymbiYosys proofs of tracker allocation, credit grants, wait-list order, the
+                      issue and head bounds, the committed directory entry and the read drop port
+                      (section 5), each for every depth. All ten tasks passed
    ``make mutants``   63 one-line deliberate faults applied to copies of the RTL
                       (``dv/mutants/mutants.tsv``), drawn so that each unit's share of the rows is
-                      within one row of its share of the logic lines. 56 are killed by their tests,
-                      3 are proved equal to their unit from reset by the equivalence check (rows
-                      28, 31 and 44), 2 are waived (rows 2 and 3) and 2 survive as open rows
-                      listed in section 6 (rows 46 and 52). The clean-clone run used the table
-                      as drawn, in which rows 41, 45, 48, 58 and 66 named tests that do not reach
-                      their lines and row 44 had no proof. Those six rows were then run alone
-                      with the tests and proof that the table now names
+                      within one row of its share of the logic lines. 57 are killed, 56 by their
+                      tests and row 46 by the drop proof (``make formal-race-drop``), 4 are proved
+                      equal to their unit from reset (rows 28, 31 and 44 by the equivalence check,
+                      row 52 by the open-tool proof of ``make mutant-prove``), 2 are waived (rows 2
+                      and 3), and none is open. Each mutant copy now holds the register header of
+                      ``sw/``, without which ``maint_regs`` failed in every copy, so row 57 names
+                      ``maint_errors``, the test that kills it
    =================  ==================================================================================
 
 One run of ``.ci/run`` in a clean clone on eight cores took 62 minutes, above
@@ -267,8 +268,8 @@ integration), in the second simulator with the kit's cell models and no timing.
 ``make gl-reset-fm32`` and ``make gl-reset-lp64`` start the netlist from
 unknown values with every input known and idle, hold reset for 8 cycles and
 check that each control output is known in every one of the 600 cycles after
-it: the link credits and valid, every AXI valid and ready, ``mem_wlast``, APB
-PREADY and PSLVERR, and ``irq``. The outputs in the table below may stay
+it: the link credits and valid, every AXI valid and ready, ``mem_wlast``,
+``io_rlast``, APB PREADY and PSLVERR, and ``irq``. The outputs in the table below may stay
 unknown after reset, and are reported without being checked.
 
 .. table:: Outputs that may stay unknown after reset
@@ -280,9 +281,7 @@ unknown after reset, and are reported without being checked.
                                               six offset bits are constant and known
    ``mem_wdata``                              Write buffer data, written with each line
    ``io_bid``, ``io_bresp``                   B queue payload, written with each response
-   ``io_rid``, ``io_rdata``, ``io_rresp``,    R queue payload, written with each beat. RLAST is
-   ``io_rlast``                               stored with its beat, so it is known only once the
-                                              first beat has been queued
+   ``io_rid``, ``io_rdata``, ``io_rresp``     R queue payload, written with each beat
    =========================================  ===================================================
 
 ``make gl-smoke-fm32`` and ``make gl-smoke-lp64`` run ``smoke`` seed 1 against
@@ -407,8 +406,9 @@ modules bound into the design (``dv/tb/hk_tb_cov_*.sv``) and in the bound
 checkers, counted by Verilator with ``--coverage-user``. A count is the number
 of cycles in which the point held, summed over the runs of the build. The
 points of ``hk_tb_cov_race`` read the P5 decision of the filter pipeline and
-the tracker operations, those of ``hk_tb_cov_log`` the error reports that reach
-the maintenance unit, and those of ``hk_tb_cov_retry`` the Retry and grant
+the tracker operations, those of ``hk_tb_cov_log`` the reports at the inputs of
+the error log inside the maintenance unit, the walk's FENCE reports among them,
+those of ``hk_tb_cov_trk`` the claims, releases and requests of the trackers, and those of ``hk_tb_cov_retry`` the Retry and grant
 logic. The ``c_model_*`` points of ``hk_tb_cov_top`` are hit in each cycle in
 which the reference model counts one more case of a statistic, so they
 classify traffic from the ports alone. The ``_i``, ``_s``, ``_e`` and
@@ -554,15 +554,11 @@ a waiver that matches nothing fails the check. The table below lists them.
    both   line    rtl/hk_secded_dec.sv:21-29          data_position is a constant function that
                                                       builds the code table at elaboration, so no
                                                       run executes it
-   both   cover   hk_tb_cov_log.c_single_bit_group2   No test leaves a single-bit error as the
-                                                      lowest error of its set in ways 6 to 8, so way
-                                                      group 2 reports none
-   both   cover   hk_tb_cov_log.c_double_bit_group2   No test leaves a double-bit error as the
-                                                      lowest error of its set in ways 6 to 8, so way
-                                                      group 2 reports none
-   both   cover   hk_tb_cov_log.c_log_fence           FENCE records are made by the walk inside the
-                                                      maintenance unit, which this module does not
-                                                      see at the unit's report inputs
+   LP64   cover   hk_tb_cov_trk.c_io_write_ahead_     The point sees only the head of the inbound
+                  same_line                           request buffer. In the LP64 runs the I/O write
+                                                      passes a waiting ReadUnique at the ports, but
+                                                      the ReadUnique was never at the head when the
+                                                      write took the port
    =====  ======  ==================================  ==============================================
 
 Formal proofs
@@ -576,57 +572,99 @@ build selected by ``HK_FORMAL_SMALL`` (4 agents, 4 trackers of which 1 is a
 recall tracker, at most 2 retried requests per agent, so a grant FIFO of 8).
 The harness ``dv/formal/hk_tracker_fv.sv`` drives the tracker ports on two
 lines and compares them with ``rtl/chk/hk_tracker_ref.sv``, a reference of the
-trackers, wait lists and grant queue built from port events only. The entry
-proofs take hk_race_decide at full size in both builds.
+trackers, wait lists and grant queue built from port events only. The two
+issue tasks take hk_tracker_issue alone in ``dv/formal/hk_tracker_issue_fv.sv``.
+The entry proofs take hk_race_decide at full size in both builds. The drop
+proof takes the shipped hk_race_effect in the reduced build, with the P5 drop,
+the drop requests and the read progress free, and checks the assertions of
+its bound checker (``rtl/chk/hk_race_effect_chk.sv``).
 
+Every task proves its property for every depth from reset. The alloc, issue
+and drop tasks use the property-directed reachability engine of abc. The other
+tracker tasks use k-induction at depth 2, with strengthening invariants
+written as assertions in the harness and proved together with the property.
 The table below gives each property, its method and its result. The times are
-the wall-clock times of one ``make -j 2 formal`` run, which took 221 seconds in
-all.
+the wall-clock times of one ``make -j 4 formal`` run, which took 120 seconds
+in all.
 
 .. table:: Formal properties
 
-   ===============  ==========================================================  ===============  ======  ========
-   Task             Property                                                    Method           Result  Time
-   ===============  ==========================================================  ===============  ======  ========
-   tracker alloc    Every allocation takes a free tracker of its class, the     abc pdr,         Proved  147 s
-                    two allocations of a cycle differ, and each is announced    unbounded
-                    once. The valid trackers and their lines equal the
-                    reference's, so no tracker is lost or held twice. The free
-                    general count equals the free general trackers, and the
-                    reservations never exceed it
-   tracker          The head of the grant FIFO receives its CreditGrant within  BMC (abc bmc3),  Passed  46 s
-   grant_wait       20 cycles in which a general tracker is free beyond the     depth 30
-                    reservations and the response channel is ready
-   tracker          Every CreditGrant goes to the requester of the oldest       BMC (abc bmc3),  Passed  54 s
-   grant_order      Retry not yet answered, and no grant is sent without a      depth 12
-                    Retry
-   tracker order    Only a tracker with nothing ahead of it on its line looks   BMC (abc bmc3),  Passed  83 s
-                    up. Requests are queued in arrival order and a queued       depth 10
-                    recall directly behind the line's active transaction. An
-                    early lookup is killed exactly when its request is not the
-                    head, and every lookup carries its tracker's line and kind
-   tracker head     A head that waits for its lookup is taken within            BMC (abc bmc3),  Passed  69 s
-                    2 x NUM_TRK + 4 cycles (12 here) in which the pipeline      depth 20
-                    takes the offered lookup
-   entry fm32,      An entry written in E has the requester as its only owner   k-induction,     Proved  7 s, 8 s
-   entry lp64       and an empty sharer field, an S entry has sharers and no    depth 1
-                    owner, an I entry is empty, and the LP64 field stays well   (no state)
-                    formed, given a well-formed hit entry
-   ===============  ==========================================================  ===============  ======  ========
+   ================  ==========================================================  ==================  ======  ========
+   Task              Property                                                    Method              Result  Time
+   ================  ==========================================================  ==================  ======  ========
+   tracker alloc     Every allocation takes a free tracker of its class, the     abc pdr             Proved  32 s
+                     two allocations of a cycle differ, and each is announced
+                     once. The valid trackers and their lines equal the
+                     reference's, so no tracker is lost or held twice. The free
+                     general count equals the free general trackers, and the
+                     reservations never exceed it
+   tracker           The head of the grant FIFO receives its CreditGrant within  k-induction         Proved  55 s
+   grant_wait        20 cycles in which a general tracker is free beyond the     (bitwuzla)
+                     reservations and the response channel is ready
+   tracker           Every CreditGrant goes to the requester of the oldest       k-induction         Proved  30 s
+   grant_order       Retry not yet answered, and no grant is sent without a      (bitwuzla)
+                     Retry
+   tracker order     Only a tracker with nothing ahead of it on its line looks   k-induction         Proved  79 s
+                     up. Requests are queued in arrival order and a queued       (yices)
+                     recall directly behind the line's active transaction. An
+                     early lookup is killed exactly when its request is not the
+                     head, and every lookup carries its tracker's line and kind
+   tracker head      A head that waits for its lookup is taken within            k-induction         Proved  87 s
+                     2 x NUM_TRK + 4 cycles (12 here) in which the pipeline      (yices)
+                     takes the offered lookup
+   tracker issue     A ready tracker is taken within 12 cycles in which the      abc pdr             Proved  86 s
+                     offer moves
+   tracker           At most 2 x NUM_TRK lookups (8 here) are issued past a      abc pdr             Proved  54 s
+   issue_pass        ready tracker
+   entry fm32,       An entry written in E has the requester as its only owner   k-induction,        Proved  1 s, 3 s
+   entry lp64        and an empty sharer field, an S entry has sharers and no    depth 1
+                     owner, an I entry is empty, and the LP64 field stays well   (no state)
+                     formed, given a well-formed hit entry
+   race drop         A P5 drop is sent in the next cycle. A waiting drop whose   abc pdr             Proved  1 s
+                     read is still live leaves only by being sent, and a drop
+                     is sent from the wait register only for a read that is
+                     live and not finishing in that cycle
+   ================  ==========================================================  ==================  ======  ========
+
+The invariants state the design in the specification's terms. For the grant
+tasks, the reference queue of unanswered Retries equals the grants waiting in
+the response queue followed by the grant FIFO, entry by entry, and the
+retried requests of each agent equal its queued Retries plus its unspent
+grants. For the order and head tasks, the trackers of a line form one chain
+in the reference's order. Each next link names the tracker directly behind,
+only the tail has none behind it, and a tracker waits exactly when another is
+ahead of it. Every phase matches the reference's state, the age matrix is a
+strict order of the trackers allocated two or more cycles earlier, and the
+offered and next trackers are ready and carry their own line and kind. For
+grant_wait, a full response queue has just taken a grant. During the turn of
+a waiting I/O operation, the grant wait plus the reservations and a pending
+request pulse never exceed the I/O wait plus 3. This bounds every grant wait
+by 19 cycles, one below the stated bound.
 
 The bounds combine: a request with *k* Retries queued ahead of it receives its
 CreditGrant after at most (k + 1) x 21 cycles in which a general tracker is
 free beyond the reservations and the response channel is ready. The grant
 bound does not depend on the sizes. It is set by one turn of a waiting I/O
 operation, which takes the request port after 15 cycles, and by the response
-queue of 4. A bound of 16 fails within depth 30, so 20 is close to tight. The head
-bound grows with the number of trackers, because the issue logic serves ready
-trackers in batches, oldest first, and a head can wait for two batches.
+queue of 4. The head bound grows with the number of trackers, because the
+issue logic serves ready trackers in batches, oldest first, and a head can
+wait for two batches.
 
-Each bounded property was also checked to fail when its bound is lowered to 3
-(the head bound at depth 8, the grant bound at depth 11), and the entry proof
-fails when the owner comparison is inverted, so none of them holds vacuously.
-These checks were run by hand and are not part of ``make formal``.
+The proofs are composed. The grant_wait, order and head tasks take the
+properties of the alloc task as given, which is sound because the alloc task
+proves them for every depth under the same assumptions. The head task takes
+the bound of the issue task as given and proves the assumptions of that task
+of the trackers: a tracker is ready only while valid, is not released while
+ready, stays ready until it is taken, and only free trackers are allocated. A
+waiting head is a ready tracker, so its count never exceeds the issue count.
+
+Each bound was also checked to fail when lowered to 3: the grant bound at
+step 11, the head bound at step 8 with the issue bound kept at 12, the issue
+bound at step 7 and the pass bound at step 12. The entry proof fails when the
+owner comparison is inverted, and the drop proof fails on mutant rows 43 and
+46 and on a planted fault for each of its three properties. None of them holds
+vacuously. These checks were run by hand and are not part of ``make formal``,
+except the drop proof's run on row 46, which ``make mutants`` repeats.
 
 The harness assumes what the specification and the interfaces require of the
 other units. The table below lists the assumptions.
@@ -650,22 +688,28 @@ other units. The table below lists the assumptions.
                                 same cycle. A refused claim may be replayed in the cycle of the
                                 claim. A release names a head that is active or decided, and two
                                 releases differ
+   Trackers (issue tasks only)  A tracker is ready only while valid, is not released while ready,
+                                stays ready until taken and is not ready after, and only free
+                                trackers are allocated. The head task proves these of hk_tracker
    ===========================  ====================================================================
 
 The same properties and the assumptions on the other units are concurrent
-assertions in ``rtl/chk/hk_tracker_chk.sv`` (through the same reference module),
-``rtl/chk/hk_retry_chk.sv`` and ``rtl/chk/hk_dir_pipe_chk.sv``, at full size,
-where the head bound is 2 x 64 + 4 = 132 cycles and the grant bound stays 20.
-The committed-entry check there leaves out the owner of an install pass, whose
-requester the pipeline does not carry. They run in every
-top-level and tracker unit test, in both simulators where the test list asks
-for both, and the assumption checks there show that the real units keep them
-in those tests.
+assertions in ``rtl/chk/hk_tracker_chk.sv`` (through the same reference module,
+and the issue bound of 2 x NUM_TRK lookups), ``rtl/chk/hk_retry_chk.sv``,
+``rtl/chk/hk_dir_pipe_chk.sv`` and ``rtl/chk/hk_race_effect_chk.sv``, at full
+size, where the head bound is 2 x 64 + 4 = 132 cycles, the issue bound 128
+lookups and the grant bound stays 20. The ready-wait bound of the issue task is
+a step of the head proof and has no assertion of its own. The committed-entry
+check leaves out the owner of an install pass, whose requester the pipeline
+does not carry. They run in every top-level and tracker unit test, in both
+simulators where the test list asks for both, and the assumption checks there
+show that the real units keep them in those tests.
 
-The proofs leave out the ack counters, the busy-way query, the way and set
-fields and the transaction identifier, which are tied to zero, and they start
-from one reset. The ordering, grant and head properties are bounded, so a
-fault that needs more cycles than their depth to appear is not found by them.
+The tracker proofs leave out the ack counters, the busy-way query, the way and
+set fields and the transaction identifier, which are tied to zero, and they
+start from one reset. The drop proof covers hk_race_effect alone: it proves the
+rules of the drop port, not that the memory unit never needs a drop that was
+discarded.
 
 Known issues
 ============
@@ -679,110 +723,120 @@ a weakness found by review, with its reason.
    No.  Issue and reason
    ===  ====================================================================================
    1    Warm streaming reaches 66% AXI read data busy (``top/stream``, ``top64/stream``).
-        Once agents evict, every miss needs three or four flits on each one-flit link,
-        which caps read data at 67% or 50%. One header per cycle is required, so the
-        design is not changed.
-   2    Overload past 56 outstanding misses reaches 50% (``top/stream``,
-        ``top64/stream``). Each retried request costs a Retry and a CreditGrant on the
-        outbound link.
-   3    LP64 misses the fairness target: ``top64/fairness``, with all 64 agents, measures
-        62 against the required 32. With one request per agent on the line and grants in
-        age order, the specification's bound for 64 agents is 63, so the design is not
+        Once agents evict, every miss needs three or four flits on each one-flit link, which
+        caps read data at 67% or 50%. One header per cycle is required, so the design is not
         changed.
+   2    Overload past 56 outstanding misses reaches 50% (``top/stream``, ``top64/stream``).
+        Each retried request costs a Retry and a CreditGrant on the outbound link.
+   3    LP64 misses the fairness target: ``top64/fairness``, with all 64 agents, measures 62
+        against the required 32. With one request per agent on the line and grants in age
+        order, the specification's bound for 64 agents is 63, so the design is not changed.
    4    Two changes were made for the worst paths of the previous release: the hk_race send
         picks now choose a registered winner per group of eight trackers, and the victim
         line is searched in P4 with the P5 decisions formed from registers (the response
         sender check is registered as well). Those paths left the worst ten, and both
-        variants meet the clock at the layout estimate, but the worst endpoint before
-        repair is -599 ps in FM32 and -631 ps in LP64 (``make synth``, section 2), on
-        other paths. No layout has reached routing, so no path is shown to close.
-   5    A queued walk recall holds its recall tracker from the moment it is queued, not
-        only from when it reaches the head of its line. The walk's claim bounds the wait
-        of a walk pass (specification, section 16.7), but victim recalls and claims of
-        agent misses are given recall trackers in the order their passes reach the
-        decision stage, so one among many has a bound only against the walk, not against
-        the others. A walk pass refused because its line's head is released, or a request
-        for its line allocated, in its decision cycle adds 24 cycles, and nothing limits
-        how often that coincidence repeats.
+        variants meet the clock at the layout estimate, but the worst endpoint before repair
+        is -599 ps in FM32 and -631 ps in LP64 (``make synth``, section 2), on other paths.
+        No layout has reached routing, so no path is shown to close.
+   5    A queued walk recall holds its recall tracker from the moment it is queued, not only
+        from when it reaches the head of its line. The walk's claim bounds the wait of a
+        walk pass (specification, section 16.7), but victim recalls and claims of agent
+        misses are given recall trackers in the order their passes reach the decision stage,
+        so one among many has a bound only against the walk, not against the others. A walk
+        pass refused because its line's head is released, or a request for its line
+        allocated, in its decision cycle adds 24 cycles, and nothing limits how often that
+        coincidence repeats.
    6    The sender checks on responses and data keep, for an invalidation of several
         sharers, the groups of agents it went to, not each agent. A stray answer from an
         agent in a snooped group, or a second answer from a snooped agent, is taken and can
         end the wait early. Only an agent that breaks the protocol sends one.
    7    The layout (``make pnr``) was run four times on FM32 at full size and did not reach
-        routing (section 3), LP64 was not laid out, and ``make equiv`` has not run on
-        a routed netlist. The best figures after the clock tree are setup -5.7 ps (run 2,
-        on a netlist with one I/O change not in this release) and hold -221 ps (run 4).
+        routing (section 3), LP64 was not laid out, and ``make equiv`` has not run on a
+        routed netlist. The best figures after the clock tree are setup -5.7 ps (run 2, on a
+        netlist with one I/O change not in this release) and hold -221 ps (run 4).
    8    With the ports timed against the ideal clock, hold fails by up to 674 ps on about
         65,000 endpoints behind the input ports after the clock tree (``make pnr``, runs 1
         and 2), and repair cannot pad them. The tree reaches the registers 490 to 750 ps
         after the port edge. With the ports timed against ``clk_port``, aligned with the
-        tree (run 4), hold still fails by 221 ps after 24 repair passes and setup by
-        257.7 ps at the ports, because one latency pair serves both corners (section 3).
-   9    Two input-to-output paths are combinational: ARVALID to AWREADY and AWVALID to
-        ARREADY of the I/O port when one slot is left, and rst_n to AWREADY, ARREADY,
-        RVALID and, at placement, APB PRDATA. A change that made the readies alternate
-        without looking at the valids failed ``top/io_random`` seed 2 in the second simulator and is not in this release.
-   10   ``io_rlast`` is unknown after reset until the first R beat is queued, because it is
-        stored with its beat (``make gl-reset``). It is taken as R payload, qualified by
-        RVALID.
-   11   Two mutants survive and are open (rows 46 and 52 of ``dv/mutants/mutants.tsv``).
-        Each is equivalent at the block's ports by reasoning, as its row says, but no test
-        sees it and no proof covers it. Row 46 changes when a waiting read drop is sent,
-        which only the read path through hk_race and hk_mem together shows, and the
-        equivalence check of row 52 on hk_mem_rd ended four times without an answer.
-        Rows 2 and 3 are waived.
-   12   Only tracker allocation and the committed entry are proved for every depth. Wait-list
-        order, grant order and the grant and head bounds are bounded proofs (depths 10, 12,
-        30 and 20 from reset) at 4 trackers, and the full-size head bound of 132 cycles is
-        checked only by the assertions in simulation. The proofs also leave the ack
-        counters out (section 5).
-   13   No test leaves a single-bit or a double-bit filter error as the lowest error of its
-        set in way group 2 (ways 6 to 8), so those two cover points are waived.
-   14   The FENCE error class has no cover point that can be hit. ``hk_tb_cov_log`` watches
-        the report inputs of the maintenance unit, and FENCE records are made by the walk
-        inside it. The maintenance tests check the FENCE record through the registers, but
-        coverage does not count it.
-   15   The cycle in which the trackers take an operation is not seen at the ports, so the
+        tree (run 4), hold still fails by 221 ps after 24 repair passes and setup by 257.7
+        ps at the ports, because one latency pair serves both corners (section 3).
+   9    Two input-to-output paths remain at the I/O port: ARVALID to AWREADY and AWVALID to
+        ARREADY when one slot is left. Readies that ignore the valids (the last slot offered
+        to one channel, the offer passing to a channel left waiting) pass every FM32 I/O and
+        maintenance test, but with them ``top64/io_reset`` seed 1 returns an R beat with
+        data the model does not expect, in both simulators, and ``top64/io_random`` seed 1
+        no longer reaches a dirty merge, so that change is not in this release. rst_n gates
+        AWREADY, ARREADY, WREADY, BVALID and RVALID in the same cycle on purpose, so no
+        transfer completes at a reset edge, and at the APB port PREADY and PSLVERR are
+        combinational from PSEL, PENABLE, PWRITE and rst_n, because writes complete in their
+        first access cycle.
+   10   The tracker proofs hold for every depth, but only at the reduced sizes (4 agents, 4
+        trackers, two lines), so the full-size head bound of 132 cycles and the issue bound
+        of 128 lookups are checked only by the assertions in simulation. The proofs leave
+        the ack counters out (section 5).
+   11   The cycle in which the trackers take an operation is not seen at the ports, so the
         reference model keeps an agent request and an I/O operation on one line unordered
         until a commit shows their order. A fault that lets an I/O operation pass an agent
         request that the trackers had already taken, with entries and data that fit the
         other order, would not be caught.
-   16   ``top/io_order_race`` shows both orders in each listed seed (ReadUnique first in
-        19 to 21 of 24 rounds, the I/O write first in the rest), but in none of them does
-        the write commit first after the ReadUnique was accepted, the case that needs
-        agent requests waiting in the inbound request buffer. Only
-        ``top/io_backpressure`` seed 1 is known to reach that case.
-   17   ``top/maint_walk_bound`` takes A and L of the walk pass bound from above out of the
+   12   ``top/io_order_race`` never has the I/O write commit first after the ReadUnique was
+        accepted. ``top/io_order_backlog``, which keeps agent requests waiting in the
+        inbound request buffer, reaches that case in 6 and 9 of 72 rounds (seeds 1 and 2)
+        and ``top64/io_order_backlog`` in 9 of 72. The cover point
+        ``hk_tb_cov_trk.c_io_write_ahead_same_line`` sees only the head of the buffer and is
+        waived on LP64, where it was never hit.
+   13   ``top/maint_walk_bound`` takes A and L of the walk pass bound from above out of the
         port traffic and the commits: a transaction from its acceptance, a recall from its
         commit, each to its last message or the memory write of its dirty data, plus 4
         cycles to the release and one pass for a queued walk recall. A then includes the
-        time requests wait in their line's wait list and for a claim in the full set, so
-        the bound is loose: seeds 1 and 2 give bounds of 1,872 and 1,504 cycles against
-        worst waits of at most 168 and 224 (measured on the walk before its claim). The registers are sampled about every six
-        cycles and the verdict takes the lower end of each wait. The 24 cycles that the
-        specification adds for a pass refused because its line's head was released, or a
-        request for its line allocated, in the cycle of its decision cannot be seen at the
-        ports and are not allowed for. The test checks that victim recalls go on during the
-        sweep and that every request completes, but not the share of released recall
-        trackers that the specification gives victims.
-   18   Counterexample 13 of the pipeline model (``doc/models.rst``, section 6), a claim
-        whose line's head is released in the claim's P5 cycle while P1 allocates a request
-        for that line, has no directed test yet.
-   19   The pipeline model checks only that the pipeline can drain. A copy without the
-        busy-way mask fails only on the claim covers it no longer reaches, so the model
-        does not show that a miss in a full set stops replaying. Review row 6 rests on
+        time requests wait in their line's wait list and for a claim in the full set, so the
+        bound is loose: seeds 1 and 2 give bounds of 1,872 and 1,504 cycles against worst
+        waits of at most 168 and 224 (measured on the walk before its claim). The registers
+        are sampled about every six cycles and the verdict takes the lower end of each wait.
+        The 24 cycles that the specification adds for a pass refused because its line's head
+        was released, or a request for its line allocated, in the cycle of its decision
+        cannot be seen at the ports and are not allowed for. The test checks that victim
+        recalls go on during the sweep and that every request completes, but not the share
+        of released recall trackers that the specification gives victims.
+   14   The pipeline model checks only that the pipeline can drain. A copy without the busy-
+        way mask fails only on the claim covers it no longer reaches, so the model does not
+        show that a miss in a full set stops replaying. Review row 6 rests on
         ``top/set_full`` alone.
-   20   The random I/O master never has two writes with different IDs outstanding to one
-        line. Their order is free, and when neither snoops, nothing at the ports shows
-        which went first, so the reference model could not check the final value.
-   21   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
+   15   The random I/O master never has two writes with different IDs outstanding to one
+        line. Their order is free, and when neither snoops, nothing at the ports shows which
+        went first, so the reference model could not check the final value.
+   16   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
         that has not shown a lookup, in AR order. A read that looked up without a snoop
         shows it only by its data, so until then it is checked against any value the line
         held unowned while it was outstanding.
-   22   During a walk, the reference model cannot tell a walk recall from an Atomic that hits
-        the same line, because both commit state I and snoop every holder. It takes the
+   17   During a walk, the reference model cannot tell a walk recall from an Atomic that
+        hits the same line, because both commit state I and snoop every holder. It takes the
         walk's recall, and leaves such recalls out of the ``WALK_RECALLS`` bound and out of
         the check that every walk recall has ended at DONE. It also stamps a fence when the
         test injects the upset, where the design stamps it when a pass finds it, so the
         fence tests let a pass find each upset before the next FLUSH_DONE write.
+   18   ``top/claim_release`` reaches counterexample 13 of the pipeline model (a claim whose
+        line's head is released in the claim's P5 cycle while P1 allocates a request for
+        that line) in one of its 72 rounds on each seed. A change of a few cycles in the
+        pipeline would move the case off the test's grid of offsets, which
+        ``hk_tb_cov_trk.c_claim_head_released_request`` would then show as a cover point
+        never hit. No test makes the same coincidence with a walk pass.
+   19   The equivalence check from reset (``make mutant-equiv``) gives no proof on
+        hk_tracker, even against an unchanged copy: it reports a difference at
+        ``ent_atom_op``, which comes straight from a data register without reset. The
+        changes of this release to hk_tracker were shown by an identical synthesized
+        netlist, and its mutant rows are killed by tests.
+   20   Mutant row 52 is proved equal by an open-tool flow (``make mutant-prove``) because
+        the equivalence check gave no answer on hk_mem_rd. That flow reads the FM32 build
+        only, sets undefined constants to zero in both copies, and needs a hint naming the
+        register that differs and the condition under which it must agree (bypass_beat while
+        bypass_valid is set). The hint is checked, not assumed, and without it the flow
+        gives no answer.
+   21   The walk-claim assertions of ``rtl/chk/hk_tracker_chk.sv`` count the victims' turn
+        the same way hk_tracker_recall does, so they check the implementation against its
+        own shape rather than against the victim bound of the specification.
+   22   Two helper pairs are still written twice: the group-first and index functions of
+        hk_race_pick and hk_race_queue (the copy in hk_race_pick carries mutant row 44, so
+        it stays in its file), and ``sharers_ok`` in ``dv/formal/hk_dir_entry_fv.sv`` and
+        ``rtl/chk/hk_dir_pipe_chk.sv``.
    ===  ====================================================================================

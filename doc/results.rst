@@ -64,12 +64,12 @@ constraints of ``syn/hk_top.sdc``. The table below gives the figures of both.
    ==================================================  ======================  ======================
    Figure                                              FM32                    LP64
    ==================================================  ======================  ======================
-   Cells                                               285,787                 295,231
+   Cells                                               282,723                 291,970
    Registers                                           71,466                  73,246
-   Area (square micrometres)                           134,461                 135,547
+   Area (square micrometres)                           134,320                 135,344
    Area of the macros (square micrometres)             95,647                  95,647
-   Clock at the layout estimate                        Met, 76 ps to spare     Met, 73 ps to spare
-   Worst endpoint before repair (ideal clock,          -599 ps                 -631 ps
+   Clock at the layout estimate                        Met, 10 ps to spare     Met, 8 ps to spare
+   Worst endpoint before repair (ideal clock,          -676 ps                 -919 ps
    wires by fan-out)
    ==================================================  ======================  ======================
 
@@ -81,11 +81,11 @@ the clock is met.
 
 The worst endpoints before repair are timed with ideal clocks, wires by
 fan-out and high fan-out nets not yet buffered, so they measure how much repair
-has to do rather than a path that the layout estimate misses. Earlier runs, before
-the port clock of section 3, measured -534 ps in FM32 (hk_retry's grant
-reservation count to the tracker wait-list links) and -564 ps in LP64 (the I/O
-AWLEN input through the burst check). The table below gives the worst path of
-each variant in this release. None has been through
+has to do rather than a path that the layout estimate misses. The previous
+release measured -599 ps in FM32 (the walk's line register to its next-line
+register) and -631 ps in LP64 (the I/O read slot done flags to the R queue ID
+register). The table below gives the worst path of each variant in this
+release. None has been through
 placement, so the layout (section 3) decides whether they close.
 
 .. table:: Worst paths before repair
@@ -93,10 +93,11 @@ placement, so the layout (section 3) decides whether they close.
    =======  ==============================================================  ==========
    Variant  Path                                                            Slack (ps)
    =======  ==============================================================  ==========
-   FM32     Walk line register (hk_maint_walk, cur_line) to the next-line   -599
-            register (next_line)
-   LP64     I/O read slot done flags (hk_io, r_done) to the R queue ID      -631
-            register (hk_io_rd, act_id)
+   FM32     Scrub interval register (hk_maint_apb, scrub_interval) to the   -676
+            scrub timer (hk_maint_scrub, timer)
+   LP64     P4 operation register of the filter pipeline (hk_dir_pipe,      -919
+            p4_op) to the victim match register of the trackers
+            (hk_tracker, vic_match_q)
    =======  ==============================================================  ==========
 
 Layout
@@ -736,7 +737,7 @@ a weakness found by review, with its reason.
         line is searched in P4 with the P5 decisions formed from registers (the response
         sender check is registered as well). Those paths left the worst ten, and both
         variants meet the clock at the layout estimate, but the worst endpoint before repair
-        is -599 ps in FM32 and -631 ps in LP64 (``make synth``, section 2), on other paths.
+        is -676 ps in FM32 and -919 ps in LP64 (``make synth``, section 2), on other paths.
         No layout has reached routing, so no path is shown to close.
    5    A queued walk recall holds its recall tracker from the moment it is queued, not only
         from when it reaches the head of its line. The walk's claim bounds the wait of a

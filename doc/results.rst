@@ -190,12 +190,12 @@ kept by ``make synth`` guide the search. Because the reference holds x
 constants, which synthesis may give any value, an x of the reference matches
 any value of the netlist. No routed netlist exists yet, so the target has not
 run on one. It was run by hand, through the equivalence script in ``tools/``, on the synthesized
-netlists of this release. The FM32 netlist was proved equivalent in about 8
+netlists of this release. The FM32 netlist was proved equivalent in about 3
 minutes on four threads, with registers matched freely rather than one to one
 and the 37 macros compared at their pins. The checker's guard against pulses
 on clocks and resets is best effort only, which matters little in a design
 with one clock and a synchronous reset. The LP64 netlist was proved equivalent
-in the same way, in about 11 minutes on two threads.
+in the same way, also in about 3 minutes on four threads.
 
 Verification
 ============

@@ -61,6 +61,8 @@ typedef struct {
   io_cand   cand[MAX_CAND];
   int       ncand;
   int       err_taken;
+  int       has_spare;
+  io_cand   spare;
 } io_op;
 
 enum {
@@ -919,6 +921,27 @@ static int pass_copy_on(int i) {
   return 0;
 }
 
+// Moves the candidates that fit this beat to the front and counts them
+static int fitting(io_op *o, int lo, int hi, int offset, const uint64_t *data, int resp) {
+  int n = 0;
+  for (int k = 0; k < o->ncand; k++) {
+    if (cand_fits(o, &o->cand[k], lo, hi, offset, data, resp)) o->cand[n++] = o->cand[k];
+  }
+  return n;
+}
+
+// A read bound to a SnpCopy whose beats all fit a value it sampled may have
+// looked up without a snoop. The copy then belongs to the next read of the
+// line in AR order, which may take it if nothing else explains its data.
+static void offer_copy(const io_op *o) {
+  int j;
+  if (!o->exact || o->write || o->cross || o->ncand == 0) return;
+  j = next_unlooked(o);
+  if (j < 0) return;
+  ops[j].has_spare = 1;
+  ops[j].spare = o->ex;
+}
+
 static int read_beat(hkm_event *e) {
   int i = oldest(0, (unsigned)e->tid, 0);
   io_op *o;
@@ -954,6 +977,15 @@ static int read_beat(hkm_event *e) {
       if (o->rbeats == 0) sample(o);
       for (int k = 0; k < o->ncand && !fits; k++) fits = cand_fits(o, &o->cand[k], lo, hi, offset, e->data, resp);
       if (!fits && o->rbeats == 0 && take_exact(i, lo, hi, offset, e->data, resp)) fits = 1;
+      if (!fits && o->rbeats == 0 && o->has_spare && cand_fits(o, &o->spare, lo, hi, offset, e->data, resp)) {
+        o->exact = 1;
+        o->ex = o->spare;
+        o->state = IOS_APPLIED;
+        o->looked = 1;
+        fits = 1;
+        io_stat[IO_STAT_MOVED_LOOKUPS]++;
+        hkm_trace("I/O %s takes the SnpCopy an older read of the line returned", io_name(o));
+      }
       if (!fits && !o->exact && o->rbeats == 0 && resp == RESP_OKAY &&
           hkm_io_explain(o->line, offset / BUS_BYTES, e->data)) {
         sample(o);
@@ -961,25 +993,21 @@ static int read_beat(hkm_event *e) {
       }
       // Keep only the candidates that fit every beat so far
       if (fits) {
-        int n = 0;
-        for (int k = 0; k < o->ncand; k++) {
-          if (cand_fits(o, &o->cand[k], lo, hi, offset, e->data, resp)) o->cand[n++] = o->cand[k];
-        }
+        int n = fitting(o, lo, hi, offset, e->data, resp);
         if (n > 0) o->ncand = n;
       }
     } else {
       fits = cand_fits(o, &o->ex, lo, hi, offset, e->data, resp);
+      // Keep the candidates that also fit, in case the read had looked up
+      // without its SnpCopy before the copy was taken
+      if (fits) o->ncand = fitting(o, lo, hi, offset, e->data, resp);
       // The copy may have served another read of the line, this one reading
       // the line at a moment it was not owned
       if (!fits && o->rbeats == 0) {
         for (int k = 0; k < o->ncand && !fits; k++) fits = cand_fits(o, &o->cand[k], lo, hi, offset, e->data, resp);
         if (fits && !pass_copy_on(i)) fits = 0;
         if (fits) {
-          int n = 0;
-          for (int k = 0; k < o->ncand; k++) {
-            if (cand_fits(o, &o->cand[k], lo, hi, offset, e->data, resp)) o->cand[n++] = o->cand[k];
-          }
-          o->ncand = n;
+          o->ncand = fitting(o, lo, hi, offset, e->data, resp);
           o->exact = 0;
           o->looked = 1;
           io_stat[IO_STAT_MOVED_LOOKUPS]++;
@@ -1014,6 +1042,7 @@ static int read_beat(hkm_event *e) {
   o->rbeats++;
   io_stat[IO_STAT_R_BEATS]++;
   if (o->rbeats > o->len) hkm_trace("I/O last R beat resp=%d for %s", resp, io_name(o));
+  if (o->rbeats > o->len) offer_copy(o);
   if (o->rbeats > o->len) o->used = 0;
   return 1;
 }

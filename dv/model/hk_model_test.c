@@ -2510,6 +2510,45 @@ static void sc_io_reads_in_ar_order(void) {
   tick();
 }
 
+// The older of two reads of one line reads memory without a snoop. An agent
+// then takes the line E, and the younger read copies it from the owner, which
+// stores afterwards. Both reads return the copy. Without an earlier store
+// the older read returns the value it read from memory.
+static void io_quiet_then_copy(unsigned long long l, const line_t *v_before, const line_t *v_copy,
+                               const line_t *v_store) {
+  io_ar(1, l << 6, 1, 5, 1);
+  tick();
+  read_miss(0, RU, 1, 5, l);
+  if (v_before) store(0, l, v_before);
+  tick();
+  io_ar(2, l << 6, 1, 5, 1);
+  tick();
+  msg(HOME, 0, mk(SNP_COPY, 0, 0, 0, 20, l), NULL);
+  {
+    hdr_t h = mk(SNP_RESP_DATA, 0, 0, 0, 20, l);
+    h.state = v_before ? M : E;
+    msg(0, HOME, h, v_copy->w);
+  }
+  tick();
+  io_r(1, &v_copy->w[0], 0, 0);
+  tick();
+  io_r(1, &v_copy->w[4], 0, 1);
+  tick();
+  store(0, l, v_store);
+  tick();
+  io_r(2, &v_copy->w[0], 0, 0);
+  tick();
+  io_r(2, &v_copy->w[4], 0, 1);
+  tick();
+}
+
+static void sc_io_quiet_read_before_copy(void) {
+  unsigned long long l = lineaddr(42, 26);
+  line_t v0 = initial(l);
+  line_t v1 = pattern(42);
+  io_quiet_then_copy(l, NULL, &v0, &v1);
+}
+
 static void sc_io_full_write_shared(void) {
   unsigned long long l = lineaddr(33, 21);
   line_t v0 = initial(l);
@@ -2740,6 +2779,15 @@ static void bad_io_read_order(void) {
   tick();
 }
 
+// The owner stored before the copy, so the older read took the copy and the
+// younger one has no data of its own to return it again
+static void bad_io_copy_twice(void) {
+  unsigned long long l = lineaddr(43, 26);
+  line_t v1 = pattern(44);
+  line_t v2 = pattern(45);
+  io_quiet_then_copy(l, &v1, &v1, &v2);
+}
+
 static void bad_io_b_before_acks(void) {
   unsigned long long l = lineaddr(39, 24);
   line_t vw = pattern(39);
@@ -2862,6 +2910,7 @@ static const scenario_t scenarios[] = {
   {"io_read_memory",                sc_io_read_memory,                1, 32},
   {"io_read_copy",                  sc_io_read_copy,                  1, 32},
   {"io_reads_in_ar_order",          sc_io_reads_in_ar_order,          1, 32},
+  {"io_quiet_read_before_copy",     sc_io_quiet_read_before_copy,     1, 32},
   {"io_full_write_shared",          sc_io_full_write_shared,          1, 32},
   {"io_partial_dirty",              sc_io_partial_dirty,              1, 32},
   {"io_quiet_write",                sc_io_quiet_write,                1, 32},
@@ -2870,6 +2919,7 @@ static const scenario_t scenarios[] = {
   {"io_write_overtakes_request",    sc_io_write_overtakes_request,    1, 32},
   {"bad_io_stale_read",             bad_io_stale_read,                0, 32},
   {"bad_io_read_order",             bad_io_read_order,                0, 32},
+  {"bad_io_copy_twice",             bad_io_copy_twice,                0, 32},
   {"bad_io_b_before_acks",          bad_io_b_before_acks,             0, 32},
   {"bad_io_same_id_order",          bad_io_same_id_order,             0, 32},
   {"bad_io_overtaken_stale",        bad_io_overtaken_stale,           0, 32}

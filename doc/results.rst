@@ -763,14 +763,14 @@ a weakness found by review, with its reason.
         ps at the ports, because one latency pair serves both corners (section 3).
    9    Two input-to-output paths remain at the I/O port: ARVALID to AWREADY and AWVALID to
         ARREADY when one slot is left. Readies that ignore the valids (the last slot offered
-        to one channel, the offer passing to a channel left waiting) pass every FM32 I/O and
-        maintenance test, but with them ``top64/io_reset`` seed 1 returns an R beat with
-        data the model does not expect, in both simulators, and ``top64/io_random`` seed 1
-        no longer reaches a dirty merge, so that change is not in this release. rst_n gates
-        AWREADY, ARREADY, WREADY, BVALID and RVALID in the same cycle on purpose, so no
-        transfer completes at a reset edge, and at the APB port PREADY and PSLVERR are
-        combinational from PSEL, PENABLE, PWRITE and rst_n, because writes complete in their
-        first access cycle.
+        to one channel, the offer passing to a channel left waiting) were tried again. They
+        pass every FM32 I/O and maintenance test and ``top64/io_reset``, whose model error
+        with them was traced to the reference model's SnpCopy binding and mended there, but
+        with them ``top64/io_random`` seed 1 no longer reaches its dirty-merge goal, so that
+        change is not in this release. rst_n gates AWREADY, ARREADY, WREADY, BVALID and
+        RVALID in the same cycle on purpose, so no transfer completes at a reset edge, and
+        at the APB port PREADY and PSLVERR are combinational from PSEL, PENABLE, PWRITE and
+        rst_n, because writes complete in their first access cycle.
    10   The tracker proofs hold for every depth, but only at the reduced sizes (4 agents, 4
         trackers, two lines), so the full-size head bound of 132 cycles and the issue bound
         of 128 lookups are checked only by the assertions in simulation. The proofs leave
@@ -809,7 +809,11 @@ a weakness found by review, with its reason.
    16   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
         that has not shown a lookup, in AR order. A read that looked up without a snoop
         shows it only by its data, so until then it is checked against any value the line
-        held unowned while it was outstanding.
+        held unowned while it was outstanding. When the read bound to a copy returns data
+        that also fits such a value, the copy may pass to the next read of the line in AR
+        order, which takes it only if nothing else explains its data. The model took this
+        rule after a change of I/O arbitration timing, not in this release, raised a false
+        error in ``top64/io_reset``.
    17   During a walk, the reference model cannot tell a walk recall from an Atomic that
         hits the same line, because both commit state I and snoop every holder. It takes the
         walk's recall, and leaves such recalls out of the ``WALK_RECALLS`` bound and out of

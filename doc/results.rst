@@ -215,12 +215,12 @@ gives what each one covers and its result on this release.
    ``make test``      The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
                       and of hk_dir_pipe, and the top-level testbench against the C reference model on
                       both builds, on fixed seeds under Verilator, with a subset also under the second
-                      simulator. In a clean clone, all 209 runs passed, and no test is listed as a
+                      simulator. In a clean clone, all 218 runs passed, and no test is listed as a
                       known failure
    ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
                       the Verilator runs of ``make test`` on both builds (section 4.1). FM32 reaches
-                      99.7% of lines and 98.7% of branches, LP64 99.2% and 97.4%. Every cover point
-                      is hit except the three waived ones of section 4.1 on each build
+                      99.7% of lines and 98.7% of branches, LP64 99.2% and 97.5%. Every cover point
+                      is hit on both builds except one LP64 point, waived in section 4.1
    ``make formal``    SymbiYosys proofs of tracker allocation, credit grants, wait-list order, the
                       issue and head bounds, the committed directory entry and the read drop port
                       (section 5), each for every depth. All ten tasks passed
@@ -235,11 +235,11 @@ gives what each one covers and its result on this release.
                       ``maint_errors``, the test that kills it
    =================  ==================================================================================
 
-One run of ``.ci/run`` in a clean clone on eight cores took 62 minutes, above
-the half-hour aim: ``make lint`` and ``make elab`` about 2, ``make test`` 33
+One run of ``.ci/run`` in a clean clone on eight cores took 63 minutes, above
+the half-hour aim: ``make lint`` and ``make elab`` about 2, ``make test`` 31
 (most of it the build of the two top-level testbenches, whose largest
-generated file compiles alone), ``make coverage`` and ``make formal`` under 1
-each with the four proof jobs in parallel, and ``make mutants`` 26.
+generated file compiles alone), ``make coverage`` and ``make formal`` about 1
+each with four proof jobs in parallel, and ``make mutants`` 30.
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64
 on the LP64 build), a network model that delays and reorders every message,
@@ -351,8 +351,8 @@ in a clean clone after ``make test``.
    =====  ====  ========================  ========================  ======
    Build  Runs  Lines                     Branches                  Target
    =====  ====  ========================  ========================  ======
-   FM32   103   2,666 of 2,675 (99.7%)    1,180 of 1,195 (98.7%)    90%
-   LP64   81    2,805 of 2,828 (99.2%)    1,206 of 1,238 (97.4%)    90%
+   FM32   108   2,617 of 2,626 (99.7%)    1,156 of 1,171 (98.7%)    90%
+   LP64   84    2,776 of 2,799 (99.2%)    1,186 of 1,216 (97.5%)    90%
    =====  ====  ========================  ========================  ======
 
 The table below gives the figures of each design file, measured by ``make
@@ -396,10 +396,10 @@ coverage``. Files that hold only continuous assignments and instances (such as
    hk_secded_dec.sv              100.0%      100.0%      100.0%      100.0%
    hk_snoop.sv                    95.2%       84.6%       95.2%       84.6%
    hk_sram.sv                    100.0%      100.0%      100.0%      100.0%
-   hk_tracker.sv                 100.0%       99.2%       98.8%       95.1%
+   hk_tracker.sv                 100.0%       99.1%       98.8%       96.3%
    hk_tracker_issue.sv           100.0%      100.0%      100.0%      100.0%
    hk_tracker_recall.sv          100.0%      100.0%      100.0%      100.0%
-   hk_pkg.sv                          -           -       91.5%       72.1%
+   hk_pkg.sv                          -           -       92.5%       73.3%
    ========================  ==========  ==========  ==========  ==========
 
 The cover points are concurrent ``cover property`` statements in testbench
@@ -425,120 +425,126 @@ point that the build does not have.
    Cover point                                                   FM32        LP64
    ============================================================  ==========  ==========
    hk_io_chk.c_all_slots                                         125,333     124,783
-   hk_race_chk.c_forward                                         53,933      48,893
-   hk_race_chk.c_install                                         826         834
-   hk_race_chk.c_replay                                          3,698       4,014
-   hk_race_chk.c_two_releases                                    3,899       3,140
-   hk_tb_cov_log.c_double_bit_group0                             5           5
-   hk_tb_cov_log.c_double_bit_group1                             1           1
-   hk_tb_cov_log.c_double_bit_group2                             0, waived   0, waived
-   hk_tb_cov_log.c_double_bit_group3                             1           1
-   hk_tb_cov_log.c_log_corr                                      6           6
-   hk_tb_cov_log.c_log_fence                                     0, waived   0, waived
+   hk_race_chk.c_forward                                         73,295      59,564
+   hk_race_chk.c_install                                         943         893
+   hk_race_chk.c_replay                                          3,754       4,041
+   hk_race_chk.c_two_releases                                    5,020       3,591
+   hk_tb_cov_log.c_double_bit_group0                             6           6
+   hk_tb_cov_log.c_double_bit_group1                             2           2
+   hk_tb_cov_log.c_double_bit_group2                             1           1
+   hk_tb_cov_log.c_double_bit_group3                             2           2
+   hk_tb_cov_log.c_log_corr                                      10          10
+   hk_tb_cov_log.c_log_fence                                     2           2
    hk_tb_cov_log.c_log_mem_rd                                    1,713       879
    hk_tb_cov_log.c_log_mem_wr                                    337         154
    hk_tb_cov_log.c_log_poison                                    298         143
    hk_tb_cov_log.c_log_proto                                     230         230
-   hk_tb_cov_log.c_log_uncorr                                    7           7
+   hk_tb_cov_log.c_log_uncorr                                    11          11
    hk_tb_cov_log.c_proto_opcode                                  2           2
    hk_tb_cov_log.c_proto_owner                                   11          11
    hk_tb_cov_log.c_proto_sender                                  7           7
    hk_tb_cov_log.c_proto_slice                                   2           2
    hk_tb_cov_log.c_proto_stray                                   208         208
-   hk_tb_cov_log.c_single_bit_group0                             3           3
-   hk_tb_cov_log.c_single_bit_group1                             2           2
-   hk_tb_cov_log.c_single_bit_group2                             0, waived   0, waived
-   hk_tb_cov_log.c_single_bit_group3                             1           1
-   hk_tb_cov_race.c_atomic_add                                   2,323       1,705
-   hk_tb_cov_race.c_atomic_cas                                   2,399       1,734
-   hk_tb_cov_race.c_atomic_coarse                                -           329
-   hk_tb_cov_race.c_atomic_e                                     7,005       5,125
+   hk_tb_cov_log.c_single_bit_group0                             4           4
+   hk_tb_cov_log.c_single_bit_group1                             3           3
+   hk_tb_cov_log.c_single_bit_group2                             1           1
+   hk_tb_cov_log.c_single_bit_group3                             2           2
+   hk_tb_cov_race.c_atomic_add                                   2,928       1,961
+   hk_tb_cov_race.c_atomic_cas                                   3,009       2,018
+   hk_tb_cov_race.c_atomic_coarse                                -           408
+   hk_tb_cov_race.c_atomic_e                                     8,872       5,983
    hk_tb_cov_race.c_atomic_fenced                                2           3
-   hk_tb_cov_race.c_atomic_i                                     4,642       3,346
-   hk_tb_cov_race.c_atomic_s                                     4,864       3,461
-   hk_tb_cov_race.c_atomic_smax                                  2,357       1,786
-   hk_tb_cov_race.c_atomic_smin                                  2,359       1,756
-   hk_tb_cov_race.c_atomic_swap                                  2,420       1,707
-   hk_tb_cov_race.c_atomic_umax                                  2,421       1,891
-   hk_tb_cov_race.c_atomic_umin                                  2,223       1,670
-   hk_tb_cov_race.c_claim_install                                826         834
-   hk_tb_cov_race.c_claim_queued                                 826         834
-   hk_tb_cov_race.c_clean_unique_coarse                          -           82
-   hk_tb_cov_race.c_clean_unique_e                               919         730
-   hk_tb_cov_race.c_clean_unique_i                               236         136
-   hk_tb_cov_race.c_clean_unique_s                               977         459
-   hk_tb_cov_race.c_coarse_to_pointer                            -           1,838
-   hk_tb_cov_race.c_evict_coarse                                 -           114
-   hk_tb_cov_race.c_evict_e                                      3,791       3,330
-   hk_tb_cov_race.c_evict_i                                      256         285
-   hk_tb_cov_race.c_evict_s                                      1,051       646
-   hk_tb_cov_race.c_fenced_miss                                  24          25
+   hk_tb_cov_race.c_atomic_i                                     5,141       3,568
+   hk_tb_cov_race.c_atomic_s                                     6,738       4,242
+   hk_tb_cov_race.c_atomic_smax                                  2,961       2,066
+   hk_tb_cov_race.c_atomic_smin                                  2,965       2,024
+   hk_tb_cov_race.c_atomic_swap                                  3,056       2,001
+   hk_tb_cov_race.c_atomic_umax                                  3,015       2,172
+   hk_tb_cov_race.c_atomic_umin                                  2,808       1,947
+   hk_tb_cov_race.c_claim_install                                943         893
+   hk_tb_cov_race.c_claim_queued                                 943         893
+   hk_tb_cov_race.c_clean_unique_coarse                          -           175
+   hk_tb_cov_race.c_clean_unique_e                               1,008       791
+   hk_tb_cov_race.c_clean_unique_i                               249         137
+   hk_tb_cov_race.c_clean_unique_s                               1,665       761
+   hk_tb_cov_race.c_coarse_to_pointer                            -           2,631
+   hk_tb_cov_race.c_drop_wait_other_done                         126         102
+   hk_tb_cov_race.c_drop_wait_own_done                           27          14
+   hk_tb_cov_race.c_evict_coarse                                 -           169
+   hk_tb_cov_race.c_evict_e                                      4,007       3,487
+   hk_tb_cov_race.c_evict_i                                      382         344
+   hk_tb_cov_race.c_evict_s                                      1,628       904
+   hk_tb_cov_race.c_fenced_miss                                  36          37
    hk_tb_cov_race.c_io_fenced_miss                               6           6
-   hk_tb_cov_race.c_pointer_to_coarse                            -           2,149
-   hk_tb_cov_race.c_read_shared_coarse                           -           1,932
-   hk_tb_cov_race.c_read_shared_e                                29,990      27,400
-   hk_tb_cov_race.c_read_shared_i                                32,796      29,205
-   hk_tb_cov_race.c_read_shared_s                                20,186      18,147
-   hk_tb_cov_race.c_read_unique_coarse                           -           1,315
-   hk_tb_cov_race.c_read_unique_e                                22,141      19,957
-   hk_tb_cov_race.c_read_unique_i                                16,071      14,024
-   hk_tb_cov_race.c_read_unique_s                                14,863      12,997
+   hk_tb_cov_race.c_pointer_to_coarse                            -           2,978
+   hk_tb_cov_race.c_read_shared_coarse                           -           2,707
+   hk_tb_cov_race.c_read_shared_e                                41,714      33,881
+   hk_tb_cov_race.c_read_shared_i                                36,228      30,923
+   hk_tb_cov_race.c_read_shared_s                                31,007      24,048
+   hk_tb_cov_race.c_read_unique_coarse                           -           1,936
+   hk_tb_cov_race.c_read_unique_e                                29,690      24,086
+   hk_tb_cov_race.c_read_unique_i                                18,264      15,022
+   hk_tb_cov_race.c_read_unique_s                                23,183      17,191
    hk_tb_cov_race.c_recall_trackers_busy                         164         617
-   hk_tb_cov_race.c_set_full_claim                               826         834
-   hk_tb_cov_race.c_victim                                       1,769       1,892
+   hk_tb_cov_race.c_set_full_claim                               1,056       950
+   hk_tb_cov_race.c_victim                                       1,938       1,976
    hk_tb_cov_race.c_victim_with_waiting_request                  64          67
    hk_tb_cov_race.c_walk_recall_queued                           218         188
    hk_tb_cov_race.c_write_back_coarse                            -           35
-   hk_tb_cov_race.c_write_back_e                                 2,251       1,875
-   hk_tb_cov_race.c_write_back_i                                 156         89
-   hk_tb_cov_race.c_write_back_s                                 459         304
-   hk_tb_cov_retry.c_credited_admit                              125,310     129,858
-   hk_tb_cov_retry.c_grant_sent                                  125,350     129,897
-   hk_tb_cov_retry.c_retry_sent                                  126,743     133,095
-   hk_tb_cov_retry.c_trackers_full                               8,196       18,831
+   hk_tb_cov_race.c_write_back_e                                 2,451       1,980
+   hk_tb_cov_race.c_write_back_i                                 162         93
+   hk_tb_cov_race.c_write_back_s                                 492         316
+   hk_tb_cov_retry.c_credited_admit                              156,537     149,381
+   hk_tb_cov_retry.c_grant_sent                                  156,577     149,420
+   hk_tb_cov_retry.c_retry_sent                                  157,970     152,618
+   hk_tb_cov_retry.c_trackers_full                               10,193      20,725
    hk_tb_cov_top.c_err_queue_overflow                            1           1
    hk_tb_cov_top.c_io_read_bad_burst                             17          23
    hk_tb_cov_top.c_io_read_slverr                                114         235
    hk_tb_cov_top.c_io_write_bad_burst                            12          6
    hk_tb_cov_top.c_io_write_slverr                               19          13
-   hk_tb_cov_top.c_irq                                           6           6
+   hk_tb_cov_top.c_irq                                           14          14
    hk_tb_cov_top.c_mem_read_error                                2,286       1,169
    hk_tb_cov_top.c_mem_write_error                               337         154
-   hk_tb_cov_top.c_model_acks_before_data                        22,829      19,739
+   hk_tb_cov_top.c_model_acks_before_data                        23,658      20,463
    hk_tb_cov_top.c_model_bad_request                             4           4
-   hk_tb_cov_top.c_model_clean_unique_after_invalidation         1,700       1,304
-   hk_tb_cov_top.c_model_clean_unique_coarse                     -           82
-   hk_tb_cov_top.c_model_coarse_acks_before_data                 -           108
-   hk_tb_cov_top.c_model_coarse_atomic                           -           303
-   hk_tb_cov_top.c_model_coarse_conversion                       -           2,149
-   hk_tb_cov_top.c_model_coarse_invalidation                     -           1,816
+   hk_tb_cov_top.c_model_clean_unique_after_invalidation         1,820       1,515
+   hk_tb_cov_top.c_model_clean_unique_coarse                     -           175
+   hk_tb_cov_top.c_model_coarse_acks_before_data                 -           187
+   hk_tb_cov_top.c_model_coarse_atomic                           -           382
+   hk_tb_cov_top.c_model_coarse_conversion                       -           2,978
+   hk_tb_cov_top.c_model_coarse_invalidation                     -           2,609
    hk_tb_cov_top.c_model_coarse_recall                           -           116
-   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack                 7,660       7,257
-   hk_tb_cov_top.c_model_credited_request                        113,249     117,119
-   hk_tb_cov_top.c_model_dirty_snoop_data                        1,314       1,113
+   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack                 16,107      11,565
+   hk_tb_cov_top.c_model_credited_request                        141,131     134,596
+   hk_tb_cov_top.c_model_dirty_snoop_data                        1,369       1,135
    hk_tb_cov_top.c_model_dropped_stray                           215         215
-   hk_tb_cov_top.c_model_evict_coarse                            -           86
-   hk_tb_cov_top.c_model_evict_stale                             1,774       1,413
-   hk_tb_cov_top.c_model_fenced_miss                             18          20
-   hk_tb_cov_top.c_model_forward_to_pending_write_back           1,464       1,108
-   hk_tb_cov_top.c_model_grant                                   125,346     129,894
-   hk_tb_cov_top.c_model_grant_before_retry                      489         485
-   hk_tb_cov_top.c_model_invalidation_to_pending_drop            2,079       1,707
+   hk_tb_cov_top.c_model_evict_coarse                            -           140
+   hk_tb_cov_top.c_model_evict_stale                             2,017       1,625
+   hk_tb_cov_top.c_model_fenced_miss                             26          28
+   hk_tb_cov_top.c_model_forward_to_pending_write_back           1,608       1,238
+   hk_tb_cov_top.c_model_grant                                   156,573     149,417
+   hk_tb_cov_top.c_model_grant_before_retry                      499         491
+   hk_tb_cov_top.c_model_invalidation_to_pending_drop            2,290       1,879
    hk_tb_cov_top.c_model_io_dirty_merge                          55          51
    hk_tb_cov_top.c_model_io_fenced_miss                          4           4
    hk_tb_cov_top.c_model_io_poison_error                         2           2
    hk_tb_cov_top.c_model_io_read_error                           2           2
    hk_tb_cov_top.c_model_io_refused_burst                        29          29
    hk_tb_cov_top.c_model_io_snoop_copy                           894         817
-   hk_tb_cov_top.c_model_io_write_invalidation                   1,621       1,468
+   hk_tb_cov_top.c_model_io_write_invalidation                   1,765       1,540
    hk_tb_cov_top.c_model_memory_read_error                       465         248
-   hk_tb_cov_top.c_model_pointer_return                          -           1,816
-   hk_tb_cov_top.c_model_poisoned_response                       9,900       4,507
+   hk_tb_cov_top.c_model_pointer_return                          -           2,609
+   hk_tb_cov_top.c_model_poisoned_response                       9,908       4,515
    hk_tb_cov_top.c_model_read_from_owner                         11          11
-   hk_tb_cov_top.c_model_retry                                   126,738     133,090
+   hk_tb_cov_top.c_model_retry                                   157,965     152,613
    hk_tb_cov_top.c_model_write_back_coarse                       -           23
-   hk_tb_cov_top.c_model_write_back_from_sharer                  55          49
-   hk_tb_cov_top.c_model_write_back_stale                        1,017       735
+   hk_tb_cov_top.c_model_write_back_from_sharer                  86          61
+   hk_tb_cov_top.c_model_write_back_stale                        1,047       752
+   hk_tb_cov_trk.c_claim_head_released                           57          33
+   hk_tb_cov_trk.c_claim_head_released_request                   2           1
+   hk_tb_cov_trk.c_io_ahead_of_request                           231         234
+   hk_tb_cov_trk.c_io_write_ahead_same_line                      3           4
    ============================================================  ==========  ==========
 
 Every exclusion is one line of ``dv/coverage_waivers.txt`` with its reason, and

@@ -91,7 +91,7 @@ known-issues list and what was not run are in
 | Header accepted to first snoop at the port | 7 cycles | 7 | 7 | `make test` (latency) |
 | Completions waited behind after the first Retry | 32 | 30 | 62 (missed) | `make test` (fairness) |
 | AXI read data busy, streaming cold misses | 90% | 100% | 100% | `make test` (stream) |
-| Line and branch coverage of the design | 90% | 99.7%, 98.7% | 99.2%, 97.4% | `make coverage` |
+| Line and branch coverage of the design | 90% | 99.7%, 98.7% | 99.2%, 97.5% | `make coverage` |
 | Clock at the slow corner, layout estimate | 425 MHz | met, 10 ps to spare | met, 8 ps to spare | `make synth` |
 
 The layout (`make pnr`) takes each build whole, not unit by unit. Four runs

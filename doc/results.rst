@@ -220,7 +220,7 @@ gives what each one covers and its result on this release.
    ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
                       the Verilator runs of ``make test`` on both builds (section 4.1). FM32 reaches
                       99.7% of lines and 98.7% of branches, LP64 99.2% and 97.5%. Every cover point
-                      is hit on both builds except one LP64 point, waived in section 4.1
+                      is hit on both builds
    ``make formal``    SymbiYosys proofs of tracker allocation, credit grants, wait-list order, the
                       issue and head bounds, the committed directory entry and the read drop port
                       (section 5), each for every depth. All ten tasks passed
@@ -409,15 +409,15 @@ of cycles in which the point held, summed over the runs of the build. The
 points of ``hk_tb_cov_race`` read the P5 decision of the filter pipeline and
 the tracker operations, those of ``hk_tb_cov_log`` the reports at the inputs of
 the error log inside the maintenance unit, the walk's FENCE reports among them,
-those of ``hk_tb_cov_trk`` the claims, releases and requests of the trackers, and those of ``hk_tb_cov_retry`` the Retry and grant
-logic. The ``c_model_*`` points of ``hk_tb_cov_top`` are hit in each cycle in
-which the reference model counts one more case of a statistic, so they
-classify traffic from the ports alone. The ``_i``, ``_s``, ``_e`` and
-``_coarse`` points are the request types against the entry state found, where
-``_i`` is a miss, ``_s`` an S entry in full-map or pointer mode and
-``_coarse`` an LP64 S entry in coarse mode. The table below gives every point
-with its count on each build, measured by ``make coverage``. A dash marks a
-point that the build does not have.
+those of ``hk_tb_cov_trk`` the claims, releases and requests of the trackers,
+and those of ``hk_tb_cov_retry`` the Retry and grant logic. The ``c_model_*``
+points of ``hk_tb_cov_top`` are hit in each cycle in which the reference model
+counts one more case of a statistic, so they classify traffic from the ports
+alone. The ``_i``, ``_s``, ``_e`` and ``_coarse`` points are the request types
+against the entry state found, where ``_i`` is a miss, ``_s`` an S entry in
+full-map or pointer mode and ``_coarse`` an LP64 S entry in coarse mode. The
+table below gives every point with its count on each build, measured by ``make
+coverage``. A dash marks a point that the build does not have.
 
 .. table:: Cover points
 
@@ -561,11 +561,6 @@ a waiver that matches nothing fails the check. The table below lists them.
    both   line    rtl/hk_secded_dec.sv:21-29          data_position is a constant function that
                                                       builds the code table at elaboration, so no
                                                       run executes it
-   LP64   cover   hk_tb_cov_trk.c_io_write_ahead_     The point sees only the head of the inbound
-                  same_line                           request buffer. In the LP64 runs the I/O write
-                                                      passes a waiting ReadUnique at the ports, but
-                                                      the ReadUnique was never at the head when the
-                                                      write took the port
    =====  ======  ==================================  ==============================================
 
 Formal proofs
@@ -790,8 +785,9 @@ a weakness found by review, with its reason.
         accepted. ``top/io_order_backlog``, which keeps agent requests waiting in the
         inbound request buffer, reaches that case in 6 and 9 of 72 rounds (seeds 1 and 2)
         and ``top64/io_order_backlog`` in 9 of 72. The cover point
-        ``hk_tb_cov_trk.c_io_write_ahead_same_line`` sees only the head of the buffer and is
-        waived on LP64, where it was never hit.
+        ``hk_tb_cov_trk.c_io_write_ahead_same_line`` sees only the head of the buffer. Its
+        LP64 count (section 4.1) comes from other tests, because the LP64 backlog runs never
+        had the ReadUnique at the head when the write took the port.
    13   ``top/maint_walk_bound`` takes A and L of the walk pass bound from above out of the
         port traffic and the commits: a transaction from its acceptance, a recall from its
         commit, each to its last message or the memory write of its dirty data, plus 4

@@ -467,11 +467,9 @@ module hk_tracker_fv
     // hold them
     if ((u_trk.new_late_m & u_trk.rec_late_m) != '0) inv_late = 1'b0;
     if (((u_trk.new_late_m | u_trk.rec_late_m) & ~u_trk.ent_v) != '0) inv_late = 1'b0;
-    if (u_trk.new_late_m != (u_trk.u_issue.new_valid_q
-                             ? tid_mask_t'(1) << u_trk.u_issue.new_tid_q : '0))
+    if (u_trk.new_late_m != tid_bit(u_trk.u_issue.new_valid_q, u_trk.u_issue.new_tid_q))
       inv_late = 1'b0;
-    if (u_trk.rec_late_m != (u_trk.u_issue.rec_valid_q
-                             ? tid_mask_t'(1) << u_trk.u_issue.rec_tid_q : '0))
+    if (u_trk.rec_late_m != tid_bit(u_trk.u_issue.rec_valid_q, u_trk.u_issue.rec_tid_q))
       inv_late = 1'b0;
   end
 
@@ -482,10 +480,8 @@ module hk_tracker_fv
 
     c = u_trk.u_issue.cand_tid;
     inv_issue = 1'b1;
-    if (u_trk.u_issue.cand_m != (u_trk.u_issue.cand_valid ? tid_mask_t'(1) << c : '0))
-      inv_issue = 1'b0;
-    if (u_trk.u_issue.next_m != (u_trk.u_issue.next_valid
-                                 ? tid_mask_t'(1) << u_trk.u_issue.next_tid : '0))
+    if (u_trk.u_issue.cand_m != tid_bit(u_trk.u_issue.cand_valid, c)) inv_issue = 1'b0;
+    if (u_trk.u_issue.next_m != tid_bit(u_trk.u_issue.next_valid, u_trk.u_issue.next_tid))
       inv_issue = 1'b0;
     if ((u_trk.u_issue.cand_m & u_trk.u_issue.next_m) != '0) inv_issue = 1'b0;
     if (((u_trk.u_issue.cand_m | u_trk.u_issue.next_m | u_trk.u_issue.pool_q)

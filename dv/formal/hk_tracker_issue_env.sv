@@ -38,9 +38,8 @@ module hk_tracker_issue_env
   tid_mask_t ready_q;
   tid_mask_t taken_q;
 
-  assign alloc_m = (new_valid ? tid_mask_t'(1) << new_tid : '0)
-                 | (rec_valid ? tid_mask_t'(1) << rec_tid : '0);
-  assign taken_m = take ? tid_mask_t'(1) << cand_tid : '0;
+  assign alloc_m = tid_bit(new_valid, new_tid) | tid_bit(rec_valid, rec_tid);
+  assign taken_m = tid_bit(take, cand_tid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

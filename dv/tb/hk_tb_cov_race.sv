@@ -238,7 +238,7 @@ module hk_tb_cov_race
   tid_mask_t done_bit;
 
   assign wait_live = drop_waiting & rd_live;
-  assign done_bit  = rd_done ? tid_mask_t'(1) << rd_done_tid : '0;
+  assign done_bit  = tid_bit(rd_done, rd_done_tid);
 
   c_drop_wait_own_done :
   cover property ((wait_live & done_bit) != '0);

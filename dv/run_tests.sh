@@ -10,12 +10,16 @@
 # define, and the top module and C sources are those of the base testbench.
 # A test marked known is a listed known issue: its failure is reported but
 # does not fail the run. A test passes when its simulator exits with 0 and it
-# printed TEST PASSED.
+# printed TEST PASSED. A run stopped by its wall-clock limit fails, and its log
+# ends with TIMED OUT.
 #
 # Up to JOBS tests run at once, and each testbench is built once, before its
 # first test. Results are printed in list order. With COVERAGE=1 the Verilator
 # builds count line, branch and cover-point coverage, and every Verilator run
-# writes its data to cov/<tb>_<test>_<seed>.dat.
+# writes its data to cov/<tb>_<test>_<seed>.dat. VERILATOR_OPT and CXX_OPT
+# set the optimization of Verilator and of the C++ compiler. With CCACHE_DIR
+# set, the builds compile through ccache with that cache. With BUILD_ONLY=1
+# the testbenches of the list are built and no test runs.
 set -u
 list=$1
 out=$2
@@ -32,6 +36,17 @@ if [ "$coverage" = 1 ]; then
   cov_opt="--coverage-line --coverage-user dv/coverage.vlt"
   rm -rf "$out/cov"
   mkdir -p "$out/cov"
+fi
+vl_opt=${VERILATOR_OPT:--O2}
+cxx_opt=${CXX_OPT:--O1}
+build_only=${BUILD_ONLY:-0}
+
+if [ -n "${CCACHE_DIR:-}" ]; then
+  if ! command -v ccache >/dev/null 2>&1; then
+    echo "CCACHE_DIR is set, but ccache is not installed"
+    exit 1
+  fi
+  export OBJCACHE=ccache
 fi
 
 # ---- Testbenches ---------------------------------------------------------------
@@ -56,16 +71,30 @@ c_sources() {
   return 0
 }
 
+# Large functions are split, and each generated file is compiled on its own,
+# so that the files compile in parallel and a build whose Verilator output
+# differs in a few files recompiles only those under ccache. A coroutine of an
+# initial block cannot be split, and the files that hold one of over 20,000
+# lines are compiled without optimization (dv/tb_build.mk).
 build_verilator() {
-  local tb=$1 dir extra
+  local tb=$1 dir extra base model plain
   dir=$(tb_dir "$tb") || return 1
   [ -n "$dir" ] || return 1
   extra=$(c_sources "$tb")
+  base=$(tb_base "$tb")
+  model="$out/v_$tb"
   # shellcheck disable=SC2086
-  "$verilator" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
-    --x-assign unique --x-initial unique \
-    ${VERILATOR_OPT:--O2 -CFLAGS -O1} $cov_opt -f "$dir/tb_$tb.f" $extra --top-module "tb_$(tb_base "$tb")" \
-    -Mdir "$out/v_$tb" -o "tb_$tb" >"$out/v_$tb.build.log" 2>&1
+  "$verilator" --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
+    --x-assign unique --x-initial unique --output-split 5000 --output-split-cfuncs 5000 --output-groups 0 \
+    $vl_opt -CFLAGS "$cxx_opt" $cov_opt -f "$dir/tb_$tb.f" $extra --top-module "tb_$base" \
+    -Mdir "$model" -o "tb_$tb" >"$out/v_$tb.build.log" 2>&1 || return 1
+  plain=$(awk 'FNR == 1 { start = 0 }
+    /^VlCoroutine / { start = FNR }
+    /^}/ && start { if (FNR - start > 20000) print FILENAME; start = 0 }' "$model"/*.cpp |
+    sed 's|.*/||; s|\.cpp$||' | sort -u)
+  # shellcheck disable=SC2086
+  make -C "$model" -f "Vtb_$base.mk" -f "$PWD/dv/tb_build.mk" -j "$jobs" PLAIN="$(echo $plain)" \
+    >>"$out/v_$tb.build.log" 2>&1
 }
 
 # The build leaves v_<tb>.ok or v_<tb>.bad, which the tests of that tb wait for
@@ -92,6 +121,7 @@ run_one() {
     # shellcheck disable=SC2086
     timeout 600 "$out/v_$tb/tb_$tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" $init $cov >"$log" 2>&1
     status=$?
+    [ $status = 124 ] && echo "TIMED OUT after 600 s of wall-clock time" >>"$log"
   else
     if [ -z "${ALT_SIM:-}" ]; then
       echo "ALT_SIM is not set, so the second simulator cannot run" >"$log"
@@ -105,6 +135,7 @@ run_one() {
     timeout 900 $ALT_SIM -f "$dir/tb_$tb.f" $extra --top "tb_$(tb_base "$tb")" --seed "$seed" $init \
       +test="$test" +seed="$seed" >"$log" 2>&1
     status=$?
+    [ $status = 124 ] && echo "TIMED OUT after 900 s of wall-clock time" >>"$log"
   fi
   [ $status = 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -q "^TEST FAILED" "$log"
 }
@@ -134,7 +165,7 @@ job() {
       echo "KNOWN $name ($reason)"
     else
       echo "FAIL  $name, log $log"
-      grep -m 5 -E "Error|ERROR|FAILED|error" "$log" | sed 's/^/      /'
+      grep -m 5 -E "Error|ERROR|FAILED|TIMED OUT|error" "$log" | sed 's/^/      /'
     fi
     grep -h "^TARGET" "$log" | sed 's/^/      /'
   } >"$res.tmp"
@@ -173,6 +204,21 @@ while read -r tb test seed rest; do
     tests+=("$sim|$tb|$test|$seed|$rand|$reason")
   done
 done <"$list"
+
+# ---- Builds alone -------------------------------------------------------------------
+if [ "$build_only" = 1 ]; then
+  for tb in "${!built[@]}"; do
+    if wait_build "$tb"; then
+      echo "built $tb"
+    else
+      echo "FAIL  build of $tb, log $out/v_$tb.build.log"
+      fail=$((fail + 1))
+    fi
+  done
+  wait
+  [ $fail = 0 ] && [ ${#built[@]} -gt 0 ] && exit 0
+  exit 1
+fi
 
 # With the argument final, a test that left no result (its job died) fails.
 print_ready() {

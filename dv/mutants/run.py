@@ -7,8 +7,9 @@ catching test fails (an assertion, a model error or the cycle watchdog). A
 row whose test is 'equiv TOP' or 'prove TOP' is instead proved equal to the
 original unit TOP from reset, and a row whose test is 'formal TASK' is killed
 when a property of that proof fails on the copy. A mutant that does not
-build, whose old text is no longer on its line, or whose proof gives no
-answer, is reported as such and fails the run."""
+build, whose old text is no longer on its line, whose test runs out of
+wall-clock time, or whose proof gives no answer, is reported as such and
+fails the run."""
 import argparse
 import concurrent.futures
 import os
@@ -17,6 +18,30 @@ import subprocess
 import sys
 
 COPY = ["rtl", "dv", "Makefile", "tools", "model", "sw"]
+PROOFS = ("equiv", "prove", "formal")
+
+# A mutant build is run once, so it is compiled for speed of building. Every
+# build compiles through one compiler cache, which the unmutated testbenches
+# fill first, so a mutant recompiles only the generated files that its line
+# changes. Verilator's gate optimization took over half of the time of
+# converting tb_top, and the runs measured without it were as fast.
+BUILD_ENV = {"VERILATOR_OPT": "-O1 -fno-gate", "CXX_OPT": "-O0"}
+
+
+def build_env(out, jobs):
+    return dict(os.environ, JOBS=str(jobs), CCACHE_DIR=os.path.abspath(os.path.join(out, "ccache")),
+                **BUILD_ENV)
+
+
+def make_copy(work, repo):
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in COPY:
+        src = os.path.join(repo, item)
+        if os.path.isdir(src):
+            shutil.copytree(src, os.path.join(work, item))
+        elif os.path.exists(src):
+            shutil.copy(src, work)
 
 
 def squeeze(text):
@@ -92,17 +117,29 @@ def prove_formal(task, work):
     return "no-answer"
 
 
+def build_base(rows, out, repo, jobs):
+    """Builds the unmutated testbench of every simulated row once, in a copy
+    laid out like the mutants' own so that their compile commands match."""
+    benches = sorted({row[6].split()[0] for row in rows if row[6].split()[0] not in PROOFS})
+    if not benches:
+        return True
+    work = os.path.join(out, "base")
+    make_copy(work, repo)
+    with open(os.path.join(work, "base.list"), "w") as handle:
+        handle.writelines(f"{tb} base 1\n" for tb in benches)
+    result = subprocess.run(["bash", "dv/run_tests.sh", "base.list", "build"], cwd=work,
+                            env=dict(build_env(out, jobs), BUILD_ONLY="1"),
+                            capture_output=True, text=True)
+    with open(os.path.join(work, "base.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    print(result.stdout, end="", flush=True)
+    return result.returncode == 0
+
+
 def run_one(row, out, repo):
     ident, path, line, _kind, old, new, test = row[:7]
     work = os.path.join(out, f"m{ident}")
-    shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    for item in COPY:
-        src = os.path.join(repo, item)
-        if os.path.isdir(src):
-            shutil.copytree(src, os.path.join(work, item))
-        elif os.path.exists(src):
-            shutil.copy(src, work)
+    make_copy(work, repo)
     target = os.path.join(work, path)
     with open(target) as handle:
         lines = handle.read().split("\n")
@@ -122,12 +159,14 @@ def run_one(row, out, repo):
     tb, name, seed = test.split()
     with open(os.path.join(work, "one.list"), "w") as handle:
         handle.write(f"{tb} {name} {seed}\n")
-    # A mutant build is run once, so it is compiled for speed of building.
-    env = dict(os.environ, JOBS="2", VERILATOR_OPT="-O1 -CFLAGS -O0")
     result = subprocess.run(["bash", "dv/run_tests.sh", "one.list", "build"], cwd=work,
-                            env=env, capture_output=True, text=True)
-    if "build failed" in open(os.path.join(work, "build", f"v_{tb}_{name}_{seed}.log")).read():
+                            env=build_env(out, 2), capture_output=True, text=True)
+    with open(os.path.join(work, "build", f"v_{tb}_{name}_{seed}.log")) as handle:
+        log = handle.read()
+    if "build failed" in log:
         return ident, "no-build"
+    if "TIMED OUT" in log:
+        return ident, "time-out"
     verdict = "survived" if result.returncode == 0 else "killed"
     shutil.rmtree(os.path.join(work, "build", f"v_{tb}"), ignore_errors=True)
     return ident, verdict
@@ -146,6 +185,9 @@ def main():
     known = {r[0] for r in rows if len(r) > 7 and r[7].startswith("known:")}
     if len(waived) > 2:
         sys.exit("more than two mutants are waived")
+    if not build_base(rows, args.out, repo, args.parallel):
+        sys.exit("the unmutated testbenches do not build, see "
+                 + os.path.join(args.out, "base", "base.log"))
     results = {}
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
         for ident, verdict in pool.map(lambda r: run_one(r, args.out, repo), rows):
@@ -156,10 +198,11 @@ def main():
     equivalent = sum(v == "equivalent" for v in results.values())
     survived = [i for i, v in results.items() if v == "survived"]
     open_survivors = [i for i in survived if i not in waived and i not in known]
-    broken = [i for i, v in results.items() if v in ("no-build", "line-gone", "no-answer")]
+    broken = [i for i, v in results.items()
+              if v in ("no-build", "line-gone", "time-out", "no-answer")]
     print(f"mutants: {killed} killed, {equivalent} proved equivalent, {len(survived)} survived "
           f"({len(waived & set(survived))} waived, {len(known & set(survived))} listed as known), "
-          f"{len(broken)} not run (no build, line gone or no answer)")
+          f"{len(broken)} not run (no build, line gone, time-out or no answer)")
     sys.exit(1 if open_survivors or broken else 0)
 
 if __name__ == "__main__":

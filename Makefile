@@ -138,14 +138,15 @@ $(addprefix elab-,$(VARIANTS)): elab-%:
 	$(call ELAB_CMD,$(DEFINES_$*))
 
 # ---- Synthesis of the full design --------------------------------------------------
-# One run per variant, each in its own folder with its log and reports.
+# One run per variant, each in its own folder with its log and reports. A run
+# fails when any timed path joins an input port to an output port.
 synth: $(addprefix synth-,$(VARIANTS))
 
 $(addprefix synth-,$(VARIANTS)): synth-%:
 	mkdir -p $(BUILD)/synth/$*
 	$(call SYNTH_RUN,$(BUILD)/synth/$*,$(DEFINES_$*)) > $(BUILD)/synth/$*/synth.log 2>&1 || \
 	  { tail -n 20 $(BUILD)/synth/$*/synth.log; exit 1; }
-	grep -E "FLOW-04[0-2]" $(BUILD)/synth/$*/synth.log
+	grep -E "FLOW-04[0-2]|^PORT_PATHS" $(BUILD)/synth/$*/synth.log
 
 # ---- Layout ------------------------------------------------------------------------
 # Outside continuous integration. Each build is placed and routed whole from

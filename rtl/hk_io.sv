@@ -51,6 +51,12 @@ module hk_io
 
   typedef logic [IO_ID_W-1:0] io_id_t;
 
+  // Free slots are counted up to four, which tells two or more free after two
+  // acceptances in one cycle
+  localparam int FREE_CAP = 4;
+
+  typedef logic [2:0] free_cnt_t;
+
   // The beat count ends a burst; WLAST is only checked against it.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_wlast;
@@ -96,25 +102,39 @@ module hk_io
   end
 
   // ---- Address acceptance ---------------------------------------------------------
-  // AR takes the lowest free slot and AW the highest. With one slot left and
-  // both channels asking, they take turns.
-  io_mask_t  free_m;
-  io_mask_t  ar_m;
-  io_mask_t  aw_m;
-  logic      any_free;
-  logic      two_free;
-  logic      turn_ar;
-  logic      ar_fire;
-  logic      aw_fire;
-  io_slot_t  ar_slot;
-  io_slot_t  aw_slot;
-  io_burst_t ar_burst;
-  io_burst_t aw_burst;
-  io_mask_t  free_now;
+  // AR takes the lowest free slot and AW the highest. The readies are loaded
+  // at each edge from the slots free in the next cycle, so neither looks at a
+  // valid of its own cycle. A single free slot goes to the channel left
+  // waiting, or to the turn when both or neither wait, and the turn passes
+  // only with a handshake on one channel alone.
+  io_mask_t                free_m;
+  io_mask_t                ar_m;
+  io_mask_t                aw_m;
+  io_mask_t                kept_m;
+  logic      [IO_SLOT_W:0] kept_count;
+  free_cnt_t               kept_free;
+  free_cnt_t               free_next;
+  logic                    any_free_next;
+  logic                    two_free_next;
+  logic                    ar_wait_next;
+  logic                    aw_wait_next;
+  logic                    turn_ar;
+  logic                    turn_ar_next;
+  logic                    ar_offer;
+  logic                    aw_offer;
+  logic                    ar_offer_next;
+  logic                    aw_offer_next;
+  logic                    ar_fire;
+  logic                    aw_fire;
+  io_slot_t                ar_slot;
+  io_slot_t                aw_slot;
+  io_burst_t               ar_burst;
+  io_burst_t               aw_burst;
+  io_mask_t                free_now;
+  io_mask_t                r_free_m;
+  logic                    b_fire;
 
-  assign free_m   = ~slot_v;
-  assign any_free = free_m != '0;
-  assign two_free = (free_m & (free_m - 1'b1)) != '0;
+  assign free_m = ~slot_v;
 
   always_comb begin
     ar_m = '0;
@@ -125,14 +145,54 @@ module hk_io
 
   assign ar_slot = slot_index(ar_m);
   assign aw_slot = slot_index(aw_m);
-  assign arready = rst_n && init_done && any_free && (two_free || turn_ar || !awvalid);
-  assign awready = rst_n && init_done && any_free && (two_free || !turn_ar || !arvalid);
+  assign arready = rst_n && init_done && ar_offer;
+  assign awready = rst_n && init_done && aw_offer;
   assign ar_fire = arvalid && arready;
   assign aw_fire = awvalid && awready;
 
+  // Offer for the next cycle. The free slots left by the registered state are
+  // counted up to FREE_CAP first, so the port handshakes only add and subtract
+  // one each at the end of the path.
+  assign kept_m = slot_v & ~r_free_m;
+
+  assign kept_count = (IO_SLOT_W + 1)'($countones(~kept_m));
+  assign kept_free = (kept_count > (IO_SLOT_W + 1)'(FREE_CAP)) ? free_cnt_t'(FREE_CAP)
+      : free_cnt_t'(kept_count);
+
+  assign free_next = kept_free + free_cnt_t'(b_fire) - free_cnt_t'(ar_fire) - free_cnt_t'(aw_fire);
+  assign any_free_next = free_next != '0;
+  assign two_free_next = free_next >= free_cnt_t'(2);
+  assign ar_wait_next = arvalid && !arready;
+  assign aw_wait_next = awvalid && !awready;
+  assign turn_ar_next = (ar_fire != aw_fire) ? aw_fire : turn_ar;
+
+  always_comb begin
+    ar_offer_next = 1'b0;
+    aw_offer_next = 1'b0;
+    if (two_free_next) begin
+      ar_offer_next = 1'b1;
+      aw_offer_next = 1'b1;
+    end else if (any_free_next) begin
+      if (ar_wait_next != aw_wait_next) begin
+        ar_offer_next = ar_wait_next;
+        aw_offer_next = aw_wait_next;
+      end else begin
+        ar_offer_next = turn_ar_next;
+        aw_offer_next = !turn_ar_next;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n) turn_ar <= 1'b1;
-    else if (!two_free && arvalid && awvalid && (ar_fire || aw_fire)) turn_ar <= !turn_ar;
+    if (!rst_n) begin
+      turn_ar  <= 1'b1;
+      ar_offer <= 1'b0;
+      aw_offer <= 1'b0;
+    end else begin
+      turn_ar  <= turn_ar_next;
+      ar_offer <= ar_offer_next;
+      aw_offer <= aw_offer_next;
+    end
   end
 
   always_comb begin
@@ -388,7 +448,6 @@ module hk_io
   logic     b_load;
   logic     b_valid;
   io_slot_t b_slot;
-  logic     b_fire;
 
   /* verilator lint_off UNUSEDSIGNAL */
   io_mask_t b_grant_unused;
@@ -438,7 +497,6 @@ module hk_io
   // A read frees its slot, and its tracker, once its last beat has left and its
   // line is released; one such read per cycle.
   io_mask_t r_free_cand;
-  io_mask_t r_free_m;
   logic     trk_free;
   io_slot_t trk_free_slot;
 

@@ -118,6 +118,107 @@ module hk_io_chk
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !awready && !arready && !wready)
   else $error("hk_io: ready output high before initialization ends");
 
+  // ---- Address readies -----------------------------------------------------------
+  // The readies follow the specification's table from the slots free in the
+  // cycle and the address channels of the cycle before, with the turn kept
+  // here from the port handshakes alone.
+  logic               ar_wait;
+  logic               aw_wait;
+  logic               turn_ar;
+  logic [IO_SLOT_W:0] free_count;
+  logic               ar_expect;
+  logic               aw_expect;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_wait <= 1'b0;
+      aw_wait <= 1'b0;
+      turn_ar <= 1'b1;
+    end else begin
+      ar_wait <= arvalid && !arready;
+      aw_wait <= awvalid && !awready;
+      if ((arvalid && arready) != (awvalid && awready)) turn_ar <= awvalid && awready;
+    end
+  end
+
+  always_comb begin
+    free_count = '0;
+    for (int i = 0; i < IO_SLOTS; i++) free_count = free_count + (IO_SLOT_W + 1)'(!slot_v[i]);
+    ar_expect = 1'b0;
+    aw_expect = 1'b0;
+    if (free_count >= (IO_SLOT_W + 1)'(2)) begin
+      ar_expect = 1'b1;
+      aw_expect = 1'b1;
+    end else if (free_count == (IO_SLOT_W + 1)'(1)) begin
+      ar_expect = (ar_wait && !aw_wait) || (ar_wait == aw_wait && turn_ar);
+      aw_expect = (aw_wait && !ar_wait) || (ar_wait == aw_wait && !turn_ar);
+    end
+  end
+
+  a_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done |-> arready == ar_expect && awready == aw_expect)
+  else
+    $error(
+        "hk_io: ARREADY %0d AWREADY %0d with %0d slots free, waits %0d %0d, turn AR %0d",
+        arready,
+        awready,
+        free_count,
+        ar_wait,
+        aw_wait,
+        turn_ar
+    );
+
+  a_one_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_count == (IO_SLOT_W + 1)'(1) |-> !(arready && awready))
+  else $error("hk_io: both address channels offered the last free slot");
+
+  // A waiting channel is accepted in its first or second cycle with a free slot
+  logic [1:0] ar_missed;
+  logic [1:0] aw_missed;
+  logic       slot_offered;
+
+  assign slot_offered = init_done && free_count != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_missed <= '0;
+      aw_missed <= '0;
+    end else begin
+      if (!(arvalid && !arready)) ar_missed <= '0;
+      else if (ar_wait && slot_offered && ar_missed != 2'd3) ar_missed <= ar_missed + 1'b1;
+      if (!(awvalid && !awready)) aw_missed <= '0;
+      else if (aw_wait && slot_offered && aw_missed != 2'd3) aw_missed <= aw_missed + 1'b1;
+    end
+  end
+
+  a_ar_not_starved :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_missed < 2'd2)
+  else $error("hk_io: AR passed over in two cycles with a free slot");
+
+  a_aw_not_starved :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_missed < 2'd2)
+  else $error("hk_io: AW passed over in two cycles with a free slot");
+
+  // WREADY needs a write accepted on AW before its cycle
+  logic [IO_SLOT_W:0] w_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) w_owed <= '0;
+    else
+      w_owed <= w_owed + (IO_SLOT_W + 1)'(awvalid && awready)
+          - (IO_SLOT_W + 1)'(wvalid && wready && w_last_exp);
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) wready |-> w_owed != '0)
+  else $error("hk_io: WREADY with no write accepted on AW before its cycle");
+
+  c_last_slot_both_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      init_done && free_count == (IO_SLOT_W + 1)'(1) && ar_wait && aw_wait);
+
   // ---- Burst length ----------------------------------------------------------------
   logic [7:0] r_beats;
 

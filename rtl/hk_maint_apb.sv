@@ -129,22 +129,29 @@ module hk_maint_apb
     end
   end
 
-  // A walk command is refused while a walk runs or when it names both walks.
-  // PADDR and PWDATA hold from the setup phase on, so their decode is taken
-  // from a register loaded every cycle, which keeps the ports off the path to
-  // PSLVERR. It holds no state of its own and needs no reset.
-  logic decode_error_q;
-  logic cmd_word_q;
+  // A walk command is refused while a walk runs or when it names both walks
+  assign write_error = (access == ACC_NONE) || (access == ACC_RO)
+      || ((word == A_WALK_CMD) && ((pwdata[0] && pwdata[1]) || walk_status[0]));
+  assign read_error = access == ACC_NONE;
+
+  // ---- Response -------------------------------------------------------------------------
+  // Every access takes one wait state. The response is decided in the first
+  // access cycle and registered, so PREADY and PSLVERR depend on no bus input
+  // of their own cycle, and a write takes effect as it completes.
+  logic response_q;
+  logic error_q;
 
   always_ff @(posedge clk) begin
-    decode_error_q <= (access == ACC_NONE) || (access == ACC_RO)
-        || ((word == A_WALK_CMD) && pwdata[0] && pwdata[1]);
-    cmd_word_q <= word == A_WALK_CMD;
+    if (!rst_n) begin
+      response_q <= 1'b0;
+      error_q    <= 1'b0;
+    end else begin
+      response_q <= access_phase && !response_q;
+      error_q    <= access_phase && !response_q && (pwrite ? write_error : read_error);
+    end
   end
 
-  assign write_error      = decode_error_q || (cmd_word_q && walk_status[0]);
-  assign read_error       = access == ACC_NONE;
-  assign write_now        = rst_n && access_phase && pwrite && !write_error;
+  assign write_now        = rst_n && access_phase && pwrite && response_q && !error_q;
 
   // ---- Strobes ------------------------------------------------------------------------
   assign walk_cmd         = write_now && word == A_WALK_CMD && (pwdata[0] || pwdata[1]);
@@ -179,12 +186,9 @@ module hk_maint_apb
   end
 
   // ---- Read data --------------------------------------------------------------------------
-  // Every read takes one wait state: the data is registered in the first access
-  // cycle and returned in the second.
+  // The value is taken in the first access cycle and returned in the second
   logic [31:0] read_value;
   logic [31:0] read_data_q;
-  logic        read_error_q;
-  logic        read_done_q;
 
   always_comb begin
     read_value = '0;
@@ -218,24 +222,15 @@ module hk_maint_apb
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_done_q  <= 1'b0;
-      read_data_q  <= '0;
-      read_error_q <= 1'b0;
-    end else begin
-      read_done_q  <= access_phase && !pwrite && !read_done_q;
-      read_data_q  <= read_error ? '0 : read_value;
-      read_error_q <= read_error;
-    end
+    if (!rst_n) read_data_q <= '0;
+    else if (access_phase && !response_q && !pwrite && !read_error) read_data_q <= read_value;
+    else read_data_q <= '0;
   end
 
-  // ---- Response ---------------------------------------------------------------------------
-  // PREADY is held low in reset, so no transfer completes while the unit is
-  // reset. Writes complete in their first access cycle. PRDATA comes from
-  // registers alone, which keeps rst_n and the bus inputs off its path.
-  assign pready  = rst_n && access_phase && (pwrite || read_done_q);
-  assign pslverr = pready && (pwrite ? write_error : read_error_q);
-  assign prdata  = read_done_q ? read_data_q : '0;
+  // PREADY is held low in reset, so no transfer completes while the unit is reset
+  assign pready  = rst_n && response_q;
+  assign pslverr = pready && error_q;
+  assign prdata  = read_data_q;
 
   logic unused_addr;
   assign unused_addr = ^{walk_start[LINE_OFS_W-1:0], walk_end[LINE_OFS_W-1:0]};

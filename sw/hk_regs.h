@@ -7,6 +7,12 @@
 
 #include <stdint.h>
 
+/* ---- Bus timing --------------------------------------------------------- */
+/* Every APB access takes exactly one wait state, reads and writes alike. A
+ * write takes effect as its access completes, so the next access sees it, and
+ * a write answered with PSLVERR changes nothing. */
+#define HK_APB_WAIT_STATES       1u
+
 /* ---- Register offsets --------------------------------------------------- */
 #define HK_ID                    0x000u
 #define HK_CONFIG                0x004u

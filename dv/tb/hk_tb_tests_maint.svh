@@ -336,7 +336,7 @@ task automatic reset_with_access(bit write, int addr, bit [31:0] data, output bi
   apb_transfer(write, addr, data, 1'b1, rdata, err);
   if (err)
     fail($sformatf("access to 0x%03h in the first cycle after reset ended with PSLVERR", addr));
-  if (apb_last_wait != (write ? 0 : 1))
+  if (apb_last_wait != 1)
     fail($sformatf("access in the first cycle after reset took %0d wait states", apb_last_wait));
 endtask
 
@@ -361,7 +361,7 @@ task automatic t_maint_regs();
     case (regs[i].acc)
       ACC_RO: begin
         apb_write_err(regs[i].addr, ~regs[i].reset, err);
-        if (!err || apb_last_wait != 0)
+        if (!err || apb_last_wait != 1)
           fail($sformatf(
                "write to read-only %s: PSLVERR %0d after %0d wait states",
                regs[i].name,
@@ -374,7 +374,8 @@ task automatic t_maint_regs();
       end
       ACC_RW: begin
         apb_write(regs[i].addr, 32'hFFFF_FFFF);
-        if (apb_last_wait != 0) fail($sformatf("write of %s waited", regs[i].name));
+        if (apb_last_wait != 1)
+          fail($sformatf("write of %s took %0d wait states", regs[i].name, apb_last_wait));
         reg_expect(regs[i].addr, 32'hFFFF_FFFF, regs[i].mask, {regs[i].name, " all ones"});
         apb_write(regs[i].addr, 32'h0);
         reg_expect(regs[i].addr, 32'hFFFF_FFFF, 32'h0, {regs[i].name, " all zeros"});

@@ -70,14 +70,21 @@ module hk_maint_chk
   assert property (@(posedge clk) pslverr |-> pready)
   else $error("PSLVERR without PREADY");
 
-  a_apb_write_at_once :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pwrite |-> pready)
-  else $error("write held in a wait state");
+  a_apb_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> !pready)
+  else $error("PREADY in the first cycle of an access");
 
-  a_apb_read_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    psel && !penable && !pwrite |=> !pready ##1 pready)
-  else $error("read did not take exactly one wait state");
+  a_apb_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> ##1 pready)
+  else $error("access did not take exactly one wait state");
+
+  // PREADY is the first access cycle, registered, so it never follows the bus
+  // inputs of its own cycle
+  a_apb_ready_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) pready == $past(
+      rst_n && psel && penable && !pready
+  ))
+  else $error("PREADY does not follow the first access cycle");
 
   // ---- Walk state -------------------------------------------------------------
   a_walk_offer :

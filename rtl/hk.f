@@ -56,4 +56,5 @@ rtl/hk_maint_log.sv
 rtl/hk_maint_walk.sv
 rtl/hk_maint_scrub.sv
 rtl/hk_maint.sv
+rtl/hk_reset.sv
 rtl/hk_top.sv

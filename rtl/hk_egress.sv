@@ -32,16 +32,34 @@ module hk_egress
   logic [     CRD_W-1:0] crd_q          [NUM_OUT_CH];
   logic                  unused_req_crd;
 
+  // Returns pass as many registers as rst_n does on its way to this unit, so
+  // a return made in the first cycle after rst_n rises reaches the counters
+  // in their first cycle out of reset. Resetting the counters from the port
+  // instead would give the rst_n input loads beside the block-edge register.
+  // The delay needs no reset, because the counters stay in reset until it
+  // has been refilled from the port.
+  localparam int CRD_DELAY = 2;
+
+  logic [NUM_CH-1:0] crd_rtn_q   [CRD_DELAY];
+  logic [NUM_CH-1:0] crd_rtn_late;
+
+  always_ff @(posedge clk) begin
+    crd_rtn_q[0] <= out_crd_rtn;
+    for (int i = 1; i < CRD_DELAY; i++) crd_rtn_q[i] <= crd_rtn_q[i-1];
+  end
+
+  assign crd_rtn_late = crd_rtn_q[CRD_DELAY-1];
+
   for (genvar k = 0; k < NUM_OUT_CH; k++) begin : g_crd
     always_ff @(posedge clk) begin
       if (!rst_n) crd_q[k] <= '0;
-      else crd_q[k] <= crd_q[k] + CRD_W'(out_crd_rtn[OUT_CODE[k]]) - CRD_W'(sent[k]);
+      else crd_q[k] <= crd_q[k] + CRD_W'(crd_rtn_late[OUT_CODE[k]]) - CRD_W'(sent[k]);
     end
 
     assign crd_ok[k] = (crd_q[k] != '0);
   end
 
-  assign unused_req_crd = out_crd_rtn[CH_REQ];
+  assign unused_req_crd = crd_rtn_late[CH_REQ];
 
   // ---- Data message queue --------------------------------------------------
   // CompData headers wait here while their two beats are read from the data

@@ -7,6 +7,7 @@ module hk_race
 (
     input logic             clk,
     input logic             rst_n,
+    input logic             rst_progress_n,
     input logic             alloc_valid,
     input tid_t             alloc_tid,
           hk_decide_if.race decide,
@@ -393,7 +394,7 @@ module hk_race
 
   hk_race_progress u_progress (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_progress_n),
       .alloc_valid    (alloc_valid),
       .alloc_tid      (alloc_tid),
       .set_req        (set_req),

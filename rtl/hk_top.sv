@@ -160,17 +160,93 @@ module hk_top
   logic alloc_valid;
   tid_t alloc_tid;
 
+  // ---- Reset ------------------------------------------------------------------
+  // One copy per unit, and two for the race unit, whose transaction slots hold
+  // most of the block's reset registers.
+  localparam int RST_INGRESS = 0;
+  localparam int RST_TRACKER = 1;
+  localparam int RST_PIPE = 2;
+  localparam int RST_RACE = 3;
+  localparam int RST_PROGRESS = 4;
+  localparam int RST_SNOOP = 5;
+  localparam int RST_MEM = 6;
+  localparam int RST_DBUF = 7;
+  localparam int RST_ATOMIC = 8;
+  localparam int RST_EGRESS = 9;
+  localparam int RST_IO = 10;
+  localparam int RST_MAINT = 11;
+  localparam int NUM_RST = 12;
+
+  localparam int PORT_LINK = 0;
+  localparam int PORT_MEM = 1;
+  localparam int PORT_IO = 2;
+  localparam int PORT_APB = 3;
+  localparam int NUM_PORTS = 4;
+
+  logic [  NUM_RST-1:0] unit_rst_n;
+  logic [NUM_PORTS-1:0] port_on;
+  logic                 link_on;
+  logic                 mem_on;
+  logic                 io_on;
+  logic                 apb_on;
+
+  hk_reset #(
+      .COPIES(NUM_RST),
+      .PORTS (NUM_PORTS)
+  ) u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(unit_rst_n),
+      .port_on   (port_on)
+  );
+
+  assign link_on = port_on[PORT_LINK];
+  assign mem_on  = port_on[PORT_MEM];
+  assign io_on   = port_on[PORT_IO];
+  assign apb_on  = port_on[PORT_APB];
+
+  // ---- Gated port outputs -----------------------------------------------------
+  logic [NUM_CH-1:0] core_lnk_in_crd_rtn;
+  logic              core_lnk_out_valid;
+  logic              core_mem_awvalid;
+  logic              core_mem_wvalid;
+  logic              core_mem_bready;
+  logic              core_mem_arvalid;
+  logic              core_mem_rready;
+  logic              core_io_awready;
+  logic              core_io_wready;
+  logic              core_io_bvalid;
+  logic              core_io_arready;
+  logic              core_io_rvalid;
+  logic              core_apb_pready;
+  logic              core_apb_pslverr;
+
+  assign lnk_in_crd_rtn = core_lnk_in_crd_rtn & {NUM_CH{link_on}};
+  assign lnk_out_valid  = core_lnk_out_valid && link_on;
+  assign mem_awvalid    = core_mem_awvalid && mem_on;
+  assign mem_wvalid     = core_mem_wvalid && mem_on;
+  assign mem_bready     = core_mem_bready && mem_on;
+  assign mem_arvalid    = core_mem_arvalid && mem_on;
+  assign mem_rready     = core_mem_rready && mem_on;
+  assign io_awready     = core_io_awready && io_on;
+  assign io_wready      = core_io_wready && io_on;
+  assign io_bvalid      = core_io_bvalid && io_on;
+  assign io_arready     = core_io_arready && io_on;
+  assign io_rvalid      = core_io_rvalid && io_on;
+  assign apb_pready     = core_apb_pready && apb_on;
+  assign apb_pslverr    = core_apb_pslverr && apb_on;
+
   // ---- Inbound link ---------------------------------------------------------
   hk_ingress u_ingress (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n[RST_INGRESS]),
       .slice_id  (slice_id),
       .init_done (init_done),
       .in_valid  (lnk_in_valid),
       .in_ch     (lnk_in_ch),
       .in_hdr    (lnk_in_hdr),
       .in_data   (lnk_in_data),
-      .in_crd_rtn(lnk_in_crd_rtn),
+      .in_crd_rtn(core_lnk_in_crd_rtn),
       .req       (req_bus.src),
       .evt       (evt_bus.src),
       .dbuf_wr   (dbuf_wr_in_bus.src),
@@ -180,7 +256,7 @@ module hk_top
   // ---- Trackers and Retry -----------------------------------------------------
   hk_tracker u_tracker (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n[RST_TRACKER]),
       .req        (req_bus.dst),
       .lookup     (lookup_bus.trk),
       .busy       (busy_bus.trk),
@@ -195,7 +271,7 @@ module hk_top
   // ---- Directory pipeline -----------------------------------------------------
   hk_dir_pipe u_dir_pipe (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[RST_PIPE]),
       .lookup   (lookup_bus.pipe),
       .busy     (busy_bus.pipe),
       .decide   (decide_bus.pipe),
@@ -209,28 +285,29 @@ module hk_top
 
   // ---- Protocol decisions and progress ----------------------------------------
   hk_race u_race (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc_valid(alloc_valid),
-      .alloc_tid  (alloc_tid),
-      .decide     (decide_bus.race),
-      .trk        (trk_bus.race),
-      .evt        (evt_bus.dst),
-      .snpjob     (snpjob_bus.race),
-      .rsp_out    (rsp_race_bus.src),
-      .dat_out    (dat_race_bus.src),
-      .mem        (mem_bus.race),
-      .atom       (atom_bus.race),
-      .io         (io_race_bus.race),
-      .maint      (maint_bus.race),
-      .err_owner  (err_owner_bus.src),
-      .err_out    (err_stray_bus.src)
+      .clk           (clk),
+      .rst_n         (unit_rst_n[RST_RACE]),
+      .rst_progress_n(unit_rst_n[RST_PROGRESS]),
+      .alloc_valid   (alloc_valid),
+      .alloc_tid     (alloc_tid),
+      .decide        (decide_bus.race),
+      .trk           (trk_bus.race),
+      .evt           (evt_bus.dst),
+      .snpjob        (snpjob_bus.race),
+      .rsp_out       (rsp_race_bus.src),
+      .dat_out       (dat_race_bus.src),
+      .mem           (mem_bus.race),
+      .atom          (atom_bus.race),
+      .io            (io_race_bus.race),
+      .maint         (maint_bus.race),
+      .err_owner     (err_owner_bus.src),
+      .err_out       (err_stray_bus.src)
   );
 
   // ---- Snoops -------------------------------------------------------------------
   hk_snoop u_snoop (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (unit_rst_n[RST_SNOOP]),
       .job    (snpjob_bus.snp),
       .trk    (trk_bus.snp),
       .snp_out(snp_bus.src)
@@ -239,14 +316,14 @@ module hk_top
   // ---- Memory master ------------------------------------------------------------
   hk_mem u_mem (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (unit_rst_n[RST_MEM]),
       .cmd    (mem_bus.mem),
       .trk    (trk_bus.mem),
       .dbuf_wr(dbuf_wr_mem_bus.src),
       .dbuf_rd(dbuf_rd_mem_bus.src),
       .err    (err_mem_bus.src),
       .drain  (drain_bus.src),
-      .awvalid(mem_awvalid),
+      .awvalid(core_mem_awvalid),
       .awready(mem_awready),
       .awid   (mem_awid),
       .awaddr (mem_awaddr),
@@ -256,17 +333,17 @@ module hk_top
       .awlock (mem_awlock),
       .awcache(mem_awcache),
       .awprot (mem_awprot),
-      .wvalid (mem_wvalid),
+      .wvalid (core_mem_wvalid),
       .wready (mem_wready),
       .wdata  (mem_wdata),
       .wstrb  (mem_wstrb),
       .wlast  (mem_wlast),
       .wuser  (mem_wuser),
       .bvalid (mem_bvalid),
-      .bready (mem_bready),
+      .bready (core_mem_bready),
       .bid    (mem_bid),
       .bresp  (mem_bresp),
-      .arvalid(mem_arvalid),
+      .arvalid(core_mem_arvalid),
       .arready(mem_arready),
       .arid   (mem_arid),
       .araddr (mem_araddr),
@@ -277,7 +354,7 @@ module hk_top
       .arcache(mem_arcache),
       .arprot (mem_arprot),
       .rvalid (mem_rvalid),
-      .rready (mem_rready),
+      .rready (core_mem_rready),
       .rid    (mem_rid),
       .rdata  (mem_rdata),
       .rresp  (mem_rresp),
@@ -288,7 +365,7 @@ module hk_top
   // ---- Data buffer --------------------------------------------------------------
   hk_dbuf u_dbuf (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n[RST_DBUF]),
       .open_valid(alloc_valid),
       .open_tid  (alloc_tid),
       .wr_in     (dbuf_wr_in_bus.dst),
@@ -304,7 +381,7 @@ module hk_top
   // ---- Far atomics --------------------------------------------------------------
   hk_atomic u_atomic (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (unit_rst_n[RST_ATOMIC]),
       .ctl    (atom_bus.atom),
       .dbuf_rd(dbuf_rd_atom_bus.src),
       .dbuf_wr(dbuf_wr_atom_bus.src),
@@ -314,14 +391,14 @@ module hk_top
   // ---- Outbound link ------------------------------------------------------------
   hk_egress u_egress (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n[RST_EGRESS]),
       .rsp_race   (rsp_race_bus.dst),
       .rsp_retry  (rsp_retry_bus.dst),
       .snp        (snp_bus.dst),
       .dat_race   (dat_race_bus.dst),
       .dat_atom   (dat_atom_bus.dst),
       .dbuf_rd    (dbuf_rd_out_bus.src),
-      .out_valid  (lnk_out_valid),
+      .out_valid  (core_lnk_out_valid),
       .out_ch     (lnk_out_ch),
       .out_hdr    (lnk_out_hdr),
       .out_data   (lnk_out_data),
@@ -333,7 +410,7 @@ module hk_top
       .IO_ID_W(IO_ID_W)
   ) u_io (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[RST_IO]),
       .slice_id (slice_id),
       .init_done(init_done),
       .trk      (io_trk_bus.io),
@@ -341,29 +418,29 @@ module hk_top
       .dbuf_wr  (dbuf_wr_io_bus.src),
       .dbuf_rd  (dbuf_rd_io_bus.src),
       .awvalid  (io_awvalid),
-      .awready  (io_awready),
+      .awready  (core_io_awready),
       .awid     (io_awid),
       .awaddr   (io_awaddr),
       .awlen    (io_awlen),
       .awsize   (io_awsize),
       .awburst  (io_awburst),
       .wvalid   (io_wvalid),
-      .wready   (io_wready),
+      .wready   (core_io_wready),
       .wdata    (io_wdata),
       .wstrb    (io_wstrb),
       .wlast    (io_wlast),
-      .bvalid   (io_bvalid),
+      .bvalid   (core_io_bvalid),
       .bready   (io_bready),
       .bid      (io_bid),
       .bresp    (io_bresp),
       .arvalid  (io_arvalid),
-      .arready  (io_arready),
+      .arready  (core_io_arready),
       .arid     (io_arid),
       .araddr   (io_araddr),
       .arlen    (io_arlen),
       .arsize   (io_arsize),
       .arburst  (io_arburst),
-      .rvalid   (io_rvalid),
+      .rvalid   (core_io_rvalid),
       .rready   (io_rready),
       .rid      (io_rid),
       .rdata    (io_rdata),
@@ -374,7 +451,7 @@ module hk_top
   // ---- Maintenance port -------------------------------------------------------------
   hk_maint u_maint (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[RST_MAINT]),
       .slice_id (slice_id),
       .psel     (apb_psel),
       .penable  (apb_penable),
@@ -382,8 +459,8 @@ module hk_top
       .paddr    (apb_paddr),
       .pwdata   (apb_pwdata),
       .prdata   (apb_prdata),
-      .pready   (apb_pready),
-      .pslverr  (apb_pslverr),
+      .pready   (core_apb_pready),
+      .pslverr  (core_apb_pslverr),
       .irq      (irq),
       .walk     (maint_bus.maint),
       .drain    (drain_bus.dst),
@@ -394,6 +471,5 @@ module hk_top
       .err_owner(err_owner_bus.dst),
       .err_stray(err_stray_bus.dst)
   );
-
 
 endmodule

@@ -333,7 +333,9 @@ task automatic reset_with_access(bit write, int addr, bit [31:0] data, output bi
   model_start();
   model_on = 1'b1;
   rst_n    = 1'b1;
-  apb_transfer(write, addr, data, 1'b1, rdata, err);
+  // The setup phase goes to the next falling edge, in the first cycle after
+  // the edge that samples rst_n high
+  apb_transfer(write, addr, data, 1'b0, rdata, err);
   if (err)
     fail($sformatf("access to 0x%03h in the first cycle after reset ended with PSLVERR", addr));
   if (apb_last_wait != (write ? 0 : 1))

@@ -2,8 +2,12 @@
 // hk_bind.sv  Checker modules bound into the units
 // ============================================================================
 
+// Each checker runs while its unit's reset is known to be high. From an
+// unknown start the unit's reset copy is unknown until the second edge.
+
 bind hk_ingress hk_ingress_chk u_chk (
     .*,
+    .rst_n        (rst_n === 1'b1),
     .req_valid    (req.valid),
     .req_ready    (req.ready),
     .req_hdr      (req.hdr),
@@ -17,6 +21,7 @@ bind hk_ingress hk_ingress_chk u_chk (
 
 bind hk_snoop hk_snoop_chk u_chk (
     .*,
+    .rst_n         (rst_n === 1'b1),
     .job_valid     (job.valid),
     .job_tid       (job.tid),
     .job_kind      (job.kind),
@@ -37,6 +42,7 @@ bind hk_snoop hk_snoop_chk u_chk (
 
 bind hk_egress hk_egress_chk u_chk (
     .*,
+    .rst_n          (rst_n === 1'b1),
     .rsp_race_valid (rsp_race.valid),
     .rsp_race_ready (rsp_race.ready),
     .rsp_retry_valid(rsp_retry.valid),
@@ -52,6 +58,7 @@ bind hk_egress hk_egress_chk u_chk (
 
 bind hk_mem hk_mem_chk u_chk (
     .*,
+    .rst_n      (rst_n === 1'b1),
     .wr_fire    (u_wbuf.wr_fire),
     .wr_replace (u_wbuf.replace),
     .wr_target  (u_wbuf.target),
@@ -73,10 +80,14 @@ bind hk_mem hk_mem_chk u_chk (
     .rd_done_tid(cmd.rd_done_tid)
 );
 
-bind hk_dbuf hk_dbuf_chk u_chk (.*);
+bind hk_dbuf hk_dbuf_chk u_chk (
+    .*,
+    .rst_n(rst_n === 1'b1)
+);
 
 bind hk_atomic hk_atomic_chk u_chk (
     .*,
+    .rst_n      (rst_n === 1'b1),
     .exec_fire  (ctl.exec_valid && ctl.exec_ready),
     .done       (ctl.done),
     .res_valid  (res_out.valid),
@@ -87,10 +98,14 @@ bind hk_atomic hk_atomic_chk u_chk (
     .read_rvalid(dbuf_rd.rvalid)
 );
 
-bind hk_dir_pipe hk_dir_pipe_chk u_chk (.*);
+bind hk_dir_pipe hk_dir_pipe_chk u_chk (
+    .*,
+    .rst_n(rst_n === 1'b1)
+);
 
 bind hk_tracker hk_tracker_chk u_chk (
     .*,
+    .rst_n        (rst_n === 1'b1),
     .req_valid    (req.valid),
     .req_ready    (req.ready),
     .req_hdr      (req.hdr),
@@ -140,24 +155,36 @@ bind hk_tracker hk_tracker_chk u_chk (
     .ent_line     (trk.ent_line)
 );
 
-bind hk_retry hk_retry_chk u_chk (.*);
+bind hk_retry hk_retry_chk u_chk (
+    .*,
+    .rst_n(rst_n === 1'b1)
+);
 
 bind hk_race hk_race_chk u_chk (
     .*,
+    .rst_n(rst_n === 1'b1),
     .ack_load_cnt(trk.ack_cnt)
 );
 
-bind hk_race_effect hk_race_effect_chk u_chk (.*);
+bind hk_race_effect hk_race_effect_chk u_chk (
+    .*,
+    .rst_n(rst_n === 1'b1)
+);
 
+// The I/O and APB checkers also stop while their port is gated. The masters
+// sample rst_n with the block-edge register and may drop a transfer in the
+// next cycle, while the units behind run on until their own reset.
 bind hk_io hk_io_chk #(
     .IO_ID_W(IO_ID_W)
 ) u_chk (
     .*,
+    .rst_n     (rst_n === 1'b1 && hk_top.io_on),
     .w_last_exp(u_wr.w_last)
 );
 
 bind hk_maint hk_maint_chk u_chk (
     .*,
+    .rst_n      (rst_n === 1'b1 && hk_top.apb_on),
     .pass_valid (walk.valid),
     .pass_take  (walk_take),
     .walk_busy  (walk_status[0]),
@@ -172,4 +199,15 @@ bind hk_maint hk_maint_chk u_chk (
     .drain_wait (u_walk.drain_wait),
     .wb_pending (drain.pending),
     .skip       (u_walk.skip)
+);
+
+bind hk_top hk_top_chk u_chk (
+    .*,
+    .ingress_rst_n(unit_rst_n[RST_INGRESS]),
+    .egress_rst_n (unit_rst_n[RST_EGRESS]),
+    .mem_rst_n    (unit_rst_n[RST_MEM]),
+    .io_rst_n     (unit_rst_n[RST_IO]),
+    .maint_rst_n  (unit_rst_n[RST_MAINT]),
+    .crd_q        (u_egress.crd_q),
+    .crd_rtn_q    (u_egress.crd_rtn_q)
 );

@@ -9,7 +9,7 @@ module hk_egress_chk
     input logic               rst_n,
     input logic               out_valid,
     input chan_e              out_ch,
-    input logic  [NUM_CH-1:0] out_crd_rtn,
+    input logic  [NUM_CH-1:0] crd_rtn_late,
     input logic  [       2:0] sent,
     input logic  [       2:0] crd_ok,
     input logic  [ CRD_W-1:0] crd_q          [          3],
@@ -54,12 +54,12 @@ module hk_egress_chk
 
     a_crd_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (crd_q[k] == '1) && out_crd_rtn[OUT_CODE[k]] |-> sent[k])
+        (crd_q[k] == '1) && crd_rtn_late[OUT_CODE[k]] |-> sent[k])
     else $error("egress: channel %0d credit counter overflow", OUT_CODE[k]);
   end
 
   a_crd_no_req :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_crd_rtn[CH_REQ])
+  assert property (@(posedge clk) disable iff (!rst_n) !crd_rtn_late[CH_REQ])
   else $error("egress: credit returned on the request channel");
 
   a_out_ch_legal :

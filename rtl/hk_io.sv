@@ -125,8 +125,8 @@ module hk_io
 
   assign ar_slot = slot_index(ar_m);
   assign aw_slot = slot_index(aw_m);
-  assign arready = rst_n && init_done && any_free && (two_free || turn_ar || !awvalid);
-  assign awready = rst_n && init_done && any_free && (two_free || !turn_ar || !arvalid);
+  assign arready = init_done && any_free && (two_free || turn_ar || !awvalid);
+  assign awready = init_done && any_free && (two_free || !turn_ar || !arvalid);
   assign ar_fire = arvalid && arready;
   assign aw_fire = awvalid && awready;
 
@@ -432,7 +432,7 @@ module hk_io
     end
   end
 
-  assign bvalid = rst_n && b_valid;
+  assign bvalid = b_valid;
 
   // ---- Slot release ---------------------------------------------------------------------
   // A read frees its slot, and its tracker, once its last beat has left and its

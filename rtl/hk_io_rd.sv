@@ -201,7 +201,7 @@ module hk_io_rd
     end
   end
 
-  assign rvalid     = rst_n && out_count != '0;
+  assign rvalid     = out_count != '0;
   assign rid        = out_id[out_rd];
   assign rdata      = out_data[out_rd];
   assign rresp      = out_err[out_rd] ? AXI_SLVERR : AXI_OKAY;

@@ -110,7 +110,7 @@ module hk_io_wr
   assign first     = beat_cnt == '0;
   assign ofs_now   = first ? head.ofs : cur_ofs;
   assign w_last    = beat_cnt == head.len;
-  assign wready    = rst_n && aw_count != '0;
+  assign wready    = aw_count != '0;
   assign w_fire    = wvalid && wready;
   assign lanes     = io_lanes(ofs_now, head.size) & wstrb;
 

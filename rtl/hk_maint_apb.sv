@@ -230,10 +230,9 @@ module hk_maint_apb
   end
 
   // ---- Response ---------------------------------------------------------------------------
-  // PREADY is held low in reset, so no transfer completes while the unit is
-  // reset. Writes complete in their first access cycle. PRDATA comes from
-  // registers alone, which keeps rst_n and the bus inputs off its path.
-  assign pready  = rst_n && access_phase && (pwrite || read_done_q);
+  // Writes complete in their first access cycle. PRDATA comes from registers
+  // alone, which keeps the bus inputs off its path.
+  assign pready  = access_phase && (pwrite || read_done_q);
   assign pslverr = pready && (pwrite ? write_error : read_error_q);
   assign prdata  = read_done_q ? read_data_q : '0;
 

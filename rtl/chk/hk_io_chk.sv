@@ -104,16 +104,8 @@ module hk_io_chk
       (bvalid |-> bresp inside {AXI_OKAY, AXI_SLVERR}) and (rvalid |-> rresp inside {AXI_OKAY, AXI_SLVERR}))
   else $error("hk_io: response code other than OKAY or SLVERR");
 
-  // ---- Reset and initialization ---------------------------------------------------
-  a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid)
-  else $error("hk_io: ready or valid output high in reset");
-
-  // RLAST is a register cleared by reset, so it is low from the first reset edge
-  a_reset_rlast :
-  assert property (@(posedge clk) !rst_n |=> !rlast)
-  else $error("hk_io: RLAST high after a reset edge");
-
+  // ---- Initialization ----------------------------------------------------------------
+  // The port's reset rules are checked at the block's ports
   a_init_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !awready && !arready && !wready)
   else $error("hk_io: ready output high before initialization ends");

@@ -63,8 +63,8 @@ module hk_maint_chk
 
   // ---- APB slave responses ----------------------------------------------------
   a_apb_ready_phase :
-  assert property (@(posedge clk) pready |-> rst_n && psel && penable)
-  else $error("PREADY outside an access phase or in reset");
+  assert property (@(posedge clk) pready |-> psel && penable)
+  else $error("PREADY outside an access phase");
 
   a_apb_error_ready :
   assert property (@(posedge clk) pslverr |-> pready)

@@ -84,11 +84,11 @@ set_output_delay -min 50 -clock clk_port $apb_outputs
 set_input_delay -max 940 -clock clk_port [get_ports slice_id*]
 set_input_delay -min 50  -clock clk_port [get_ports slice_id*]
 
-# The SoC releases rst_n from the register of its reset synchronizer next to
-# the block. The block's reset tree is buffered only after placement, so 600 ps
-# leaves it about two thirds of the cycle. The minimum is the synchronizer's
-# clock-to-output delay.
-set_input_delay -max 600 -clock clk_port [get_ports rst_n]
+# The SoC releases rst_n from the register of its reset synchronizer. Inside
+# the block rst_n feeds a single register at the edge, and the unit copies and
+# their trees are timed from there, so rst_n takes the same 40 percent as the
+# other ports. The minimum is the synchronizer's clock-to-output delay.
+set_input_delay -max 940 -clock clk_port [get_ports rst_n]
 set_input_delay -min 50  -clock clk_port [get_ports rst_n]
 
 # ---- Drive and load ----------------------------------------------------------

@@ -9,6 +9,10 @@ module tb_gl_reset;
   localparam int RESET_CYCLES = 8;
   localparam int CHECK_CYCLES = 600;
 
+  // The other control outputs come from unit registers, reset two edges
+  // after rst_n is sampled low
+  localparam int LEVEL_CYCLE = 2;
+
   // ---- Clock -------------------------------------------------------------------
   logic clk;
   logic rst_n;
@@ -79,14 +83,19 @@ module tb_gl_reset;
   end
 
   // ---- Output groups -------------------------------------------------------------
-  // Control outputs must be known. Data outputs are only reported.
-  logic [63:0] control;
-  assign control = {
+  // Control outputs must be known. The ready, valid and credit outputs among
+  // them are also low from the first cycle after rst_n is sampled low to the
+  // first cycle after it is sampled high. Data outputs are only reported.
+  localparam int NUM_GATED = 17;
+
+  logic [NUM_GATED-1:0] gated;
+  logic [          2:0] levels;
+
+  assign gated = {
     lnk_in_crd_rtn,
     lnk_out_valid,
     mem_awvalid,
     mem_wvalid,
-    mem_wlast,
     mem_bready,
     mem_arvalid,
     mem_rready,
@@ -95,19 +104,31 @@ module tb_gl_reset;
     io_bvalid,
     io_arready,
     io_rvalid,
-    io_rlast,
     apb_pready,
-    apb_pslverr,
-    irq,
-    44'd0
+    apb_pslverr
   };
+  assign levels = {mem_wlast, io_rlast, irq};
 
-  string control_names[] = '{
-    "lnk_in_crd_rtn[3]", "lnk_in_crd_rtn[2]", "lnk_in_crd_rtn[1]", "lnk_in_crd_rtn[0]",
-    "lnk_out_valid", "mem_awvalid", "mem_wvalid", "mem_wlast", "mem_bready", "mem_arvalid",
-    "mem_rready", "io_awready", "io_wready", "io_bvalid", "io_arready", "io_rvalid",
-    "io_rlast", "apb_pready", "apb_pslverr", "irq"
+  string gated_names[NUM_GATED] = '{
+      "lnk_in_crd_rtn[3]",
+      "lnk_in_crd_rtn[2]",
+      "lnk_in_crd_rtn[1]",
+      "lnk_in_crd_rtn[0]",
+      "lnk_out_valid",
+      "mem_awvalid",
+      "mem_wvalid",
+      "mem_bready",
+      "mem_arvalid",
+      "mem_rready",
+      "io_awready",
+      "io_wready",
+      "io_bvalid",
+      "io_arready",
+      "io_rvalid",
+      "apb_pready",
+      "apb_pslverr"
   };
+  string level_names[3] = '{"mem_wlast", "io_rlast", "irq"};
 
   function automatic void report_data(input string name, input logic [1023:0] value, input int width);
     int unknown = 0;
@@ -118,20 +139,46 @@ module tb_gl_reset;
   // ---- Check ---------------------------------------------------------------------
   int errors = 0;
 
-  initial begin
-    rst_n = 1'b0;
-    repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk) rst_n = 1'b1;
+  function automatic void error(input string phase, input int cycle, input string msg);
+    if (errors < 20) $display("ERROR %s cycle %0d: %s", phase, cycle, msg);
+    errors++;
+  endfunction
 
-    for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
-      @(negedge clk);
-      for (int i = 0; i < control_names.size(); i++) begin
-        if ($isunknown(control[63-i])) begin
-          if (errors < 20) $display("ERROR cycle %0d after reset: %s is unknown", cycle, control_names[i]);
-          errors++;
-        end
-      end
+  // Sampled at the falling edge, in the middle of the cycle. quiet asks for
+  // the gated outputs to be low, levels_known for the other control outputs
+  // to be known.
+  task automatic check_cycle(input string phase, input int cycle, input bit quiet, input bit levels_known);
+    @(negedge clk);
+    for (int i = 0; i < NUM_GATED; i++) begin
+      if ($isunknown(gated[NUM_GATED-1-i])) error(phase, cycle, {gated_names[i], " is unknown"});
+      else if (quiet && gated[NUM_GATED-1-i]) error(phase, cycle, {gated_names[i], " is high"});
     end
+    if (levels_known) begin
+      for (int i = 0; i < 3; i++)
+        if ($isunknown(levels[2-i])) error(phase, cycle, {level_names[i], " is unknown"});
+    end
+  endtask
+
+  // rst_n is driven at a falling edge, so it is first sampled at the rising
+  // edge that follows, which starts cycle 0.
+  task automatic reset_for(input int edges);
+    rst_n = 1'b0;
+    for (int cycle = 0; cycle < edges; cycle++)
+      check_cycle("assertion", cycle, 1'b1, cycle >= LEVEL_CYCLE);
+    rst_n = 1'b1;
+    check_cycle("deassertion", 0, 1'b1, edges >= LEVEL_CYCLE);
+    for (int cycle = 1; cycle < CHECK_CYCLES; cycle++) check_cycle("deassertion", cycle, 1'b0, 1'b1);
+  endtask
+
+  initial begin
+    rst_n = 1'bx;
+    @(negedge clk);
+
+    // A single edge with rst_n low, from unknown state
+    reset_for(1);
+
+    // A long reset from a running block
+    reset_for(RESET_CYCLES);
 
     report_data("lnk_out_ch", 1024'(lnk_out_ch), $bits(lnk_out_ch));
     report_data("lnk_out_hdr", 1024'(lnk_out_hdr), HDR_W);
@@ -163,7 +210,7 @@ module tb_gl_reset;
     report_data("apb_prdata", 1024'(apb_prdata), 32);
 
     if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d unknown control output samples", errors);
+    else $display("TEST FAILED: %0d control output samples unknown or high in reset", errors);
     $finish;
   end
 

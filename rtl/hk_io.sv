@@ -145,8 +145,8 @@ module hk_io
 
   assign ar_slot = slot_index(ar_m);
   assign aw_slot = slot_index(aw_m);
-  assign arready = rst_n && init_done && ar_offer;
-  assign awready = rst_n && init_done && aw_offer;
+  assign arready = init_done && ar_offer;
+  assign awready = init_done && aw_offer;
   assign ar_fire = arvalid && arready;
   assign aw_fire = awvalid && awready;
 
@@ -491,7 +491,7 @@ module hk_io
     end
   end
 
-  assign bvalid = rst_n && b_valid;
+  assign bvalid = b_valid;
 
   // ---- Slot release ---------------------------------------------------------------------
   // A read frees its slot, and its tracker, once its last beat has left and its

@@ -227,9 +227,8 @@ module hk_maint_apb
     else read_data_q <= '0;
   end
 
-  // PREADY is held low in reset, so no transfer completes while the unit is reset
-  assign pready  = rst_n && response_q;
-  assign pslverr = pready && error_q;
+  assign pready  = response_q;
+  assign pslverr = response_q && error_q;
   assign prdata  = read_data_q;
 
   logic unused_addr;

@@ -133,6 +133,8 @@ module hk_io
   io_mask_t                free_now;
   io_mask_t                r_free_m;
   logic                    b_fire;
+  logic                    r_end;
+  io_slot_t                r_end_slot;
 
   assign free_m = ~slot_v;
 
@@ -153,13 +155,14 @@ module hk_io
   // Offer for the next cycle. The free slots left by the registered state are
   // counted up to FREE_CAP first, so the port handshakes only add and subtract
   // one each at the end of the path.
-  assign kept_m = slot_v & ~r_free_m;
+  assign kept_m = slot_v;
 
   assign kept_count = (IO_SLOT_W + 1)'($countones(~kept_m));
   assign kept_free = (kept_count > (IO_SLOT_W + 1)'(FREE_CAP)) ? free_cnt_t'(FREE_CAP)
       : free_cnt_t'(kept_count);
 
-  assign free_next = kept_free + free_cnt_t'(b_fire) - free_cnt_t'(ar_fire) - free_cnt_t'(aw_fire);
+  assign free_next = kept_free + free_cnt_t'(b_fire) + free_cnt_t'(r_end) - free_cnt_t'(ar_fire)
+      - free_cnt_t'(aw_fire);
   assign any_free_next = free_next != '0;
   assign two_free_next = free_next >= free_cnt_t'(2);
   assign ar_wait_next = arvalid && !arready;
@@ -383,13 +386,11 @@ module hk_io
   io_mask_t r_ready;
   logic     r_start;
   io_slot_t r_start_slot;
-  logic     r_end;
-  io_slot_t r_end_slot;
 
   always_comb begin
     for (int i = 0; i < IO_SLOTS; i++) begin
-      r_ready[i] = slot_v[i] && !slot_wr[i] && !r_started[i] && (ev_seen[i] || bad_m[i])
-          && (ahead[i] & ~r_done) == '0;
+      r_ready[i] = slot_v[i] && !slot_wr[i] && !r_started[i] && released[i]
+          && (ev_seen[i] || bad_m[i]) && (ahead[i] & ~r_done) == '0;
     end
   end
 
@@ -494,20 +495,16 @@ module hk_io
   assign bvalid = b_valid;
 
   // ---- Slot release ---------------------------------------------------------------------
-  // A read frees its slot, and its tracker, once its last beat has left and its
-  // line is released; one such read per cycle.
-  io_mask_t r_free_cand;
-  logic     trk_free;
+  // A read starts its R beats only once its line is released, so it frees its
+  // slot and its tracker with its last beat. One beat leaves per cycle, so at
+  // most one read is freed in a cycle.
+  logic trk_free;
   io_slot_t trk_free_slot;
 
-  always_comb begin
-    r_free_cand = slot_v & ~slot_wr & r_done & released;
-    r_free_m    = '0;
-    for (int i = IO_SLOTS - 1; i >= 0; i--) if (r_free_cand[i]) r_free_m = io_mask_t'(1) << i;
-  end
+  assign r_free_m = slot_bit(r_end, r_end_slot);
 
   assign free_now = r_free_m | slot_bit(b_fire, b_slot);
-  assign trk_free_slot = slot_index(r_free_m);
+  assign trk_free_slot = r_end_slot;
   assign trk_free = (r_free_m & placed) != '0;
 
   always_ff @(posedge clk) begin

@@ -12,5 +12,6 @@ rtl/chk/hk_race_chk.sv
 rtl/chk/hk_race_effect_chk.sv
 rtl/chk/hk_io_chk.sv
 rtl/chk/hk_maint_chk.sv
+rtl/chk/hk_chk_arm.sv
 rtl/chk/hk_top_chk.sv
 rtl/chk/hk_bind.sv

@@ -2,9 +2,12 @@
 // hk_tb_bind.sv  Testbench monitors bound into the design
 // ============================================================================
 
+// The monitors in the units take their enable from the unit's checker enable
+// (rtl/chk/hk_bind.sv), which waits for the unit's first reset.
+
 bind hk_dir_pipe hk_tb_commit_mon u_tb_commit_mon (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (u_arm.armed),
     .valid    (commit.valid),
     .tid      (commit.tid),
     .line     (commit.line),
@@ -24,7 +27,7 @@ bind hk_top hk_tb_cov_top #(
 
 bind hk_race hk_tb_cov_race u_tb_cov_race (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (u_arm.armed),
     .dec_valid     (decide.valid),
     .dec_op        (decide.op),
     .dec_hit       (decide.hit),
@@ -65,7 +68,7 @@ bind hk_race hk_tb_cov_race u_tb_cov_race (
 
 bind hk_tracker hk_tb_cov_trk u_tb_cov_trk (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (u_arm.armed),
     .req_valid(req.valid),
     .req_hdr  (req.hdr),
     .n_valid  (lookup.n_valid),
@@ -82,14 +85,14 @@ bind hk_maint hk_tb_cov_log #(
     .SOURCES(NUM_SRC)
 ) u_tb_cov_log (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (u_arm.armed),
     .rpt_valid(rpt_valid),
     .rpt_rec  (rpt_rec)
 );
 
 bind hk_retry hk_tb_cov_retry u_tb_cov_retry (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .rst_n     (u_arm.armed),
     .req_valid (ctl.req_valid),
     .req_credit(ctl.req_credit),
     .gen_free  (ctl.gen_free),

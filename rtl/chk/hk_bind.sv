@@ -2,12 +2,79 @@
 // hk_bind.sv  Checker modules bound into the units
 // ============================================================================
 
-// Each checker runs while its unit's reset is known to be high. From an
-// unknown start the unit's reset copy is unknown until the second edge.
+// ---- Checker enables ----------------------------------------------------------
+// Each checker runs once its unit has been reset and while the unit is out of
+// reset.
+bind hk_ingress hk_chk_arm u_arm (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+bind hk_snoop hk_chk_arm u_arm (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+bind hk_egress hk_chk_arm u_arm (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+bind hk_mem hk_chk_arm u_arm (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+bind hk_dbuf hk_chk_arm u_arm (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+bind hk_atomic hk_chk_arm u_arm (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+bind hk_dir_pipe hk_chk_arm u_arm (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+bind hk_tracker hk_chk_arm u_arm (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+bind hk_retry hk_chk_arm u_arm (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+bind hk_race hk_chk_arm u_arm (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+bind hk_race_effect hk_chk_arm u_arm (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+bind hk_io hk_chk_arm u_arm (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+bind hk_maint hk_chk_arm u_arm (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
+
+// ---- Checkers ------------------------------------------------------------------
 
 bind hk_ingress hk_ingress_chk u_chk (
     .*,
-    .rst_n        (rst_n === 1'b1),
+    .rst_n        (u_arm.armed),
     .req_valid    (req.valid),
     .req_ready    (req.ready),
     .req_hdr      (req.hdr),
@@ -21,7 +88,7 @@ bind hk_ingress hk_ingress_chk u_chk (
 
 bind hk_snoop hk_snoop_chk u_chk (
     .*,
-    .rst_n         (rst_n === 1'b1),
+    .rst_n         (u_arm.armed),
     .job_valid     (job.valid),
     .job_tid       (job.tid),
     .job_kind      (job.kind),
@@ -42,7 +109,7 @@ bind hk_snoop hk_snoop_chk u_chk (
 
 bind hk_egress hk_egress_chk u_chk (
     .*,
-    .rst_n          (rst_n === 1'b1),
+    .rst_n          (u_arm.armed),
     .rsp_race_valid (rsp_race.valid),
     .rsp_race_ready (rsp_race.ready),
     .rsp_retry_valid(rsp_retry.valid),
@@ -58,7 +125,7 @@ bind hk_egress hk_egress_chk u_chk (
 
 bind hk_mem hk_mem_chk u_chk (
     .*,
-    .rst_n      (rst_n === 1'b1),
+    .rst_n      (u_arm.armed),
     .wr_fire    (u_wbuf.wr_fire),
     .wr_replace (u_wbuf.replace),
     .wr_target  (u_wbuf.target),
@@ -82,12 +149,12 @@ bind hk_mem hk_mem_chk u_chk (
 
 bind hk_dbuf hk_dbuf_chk u_chk (
     .*,
-    .rst_n(rst_n === 1'b1)
+    .rst_n(u_arm.armed)
 );
 
 bind hk_atomic hk_atomic_chk u_chk (
     .*,
-    .rst_n      (rst_n === 1'b1),
+    .rst_n      (u_arm.armed),
     .exec_fire  (ctl.exec_valid && ctl.exec_ready),
     .done       (ctl.done),
     .res_valid  (res_out.valid),
@@ -100,12 +167,12 @@ bind hk_atomic hk_atomic_chk u_chk (
 
 bind hk_dir_pipe hk_dir_pipe_chk u_chk (
     .*,
-    .rst_n(rst_n === 1'b1)
+    .rst_n(u_arm.armed)
 );
 
 bind hk_tracker hk_tracker_chk u_chk (
     .*,
-    .rst_n        (rst_n === 1'b1),
+    .rst_n        (u_arm.armed),
     .req_valid    (req.valid),
     .req_ready    (req.ready),
     .req_hdr      (req.hdr),
@@ -157,18 +224,18 @@ bind hk_tracker hk_tracker_chk u_chk (
 
 bind hk_retry hk_retry_chk u_chk (
     .*,
-    .rst_n(rst_n === 1'b1)
+    .rst_n(u_arm.armed)
 );
 
 bind hk_race hk_race_chk u_chk (
     .*,
-    .rst_n(rst_n === 1'b1),
+    .rst_n(u_arm.armed),
     .ack_load_cnt(trk.ack_cnt)
 );
 
 bind hk_race_effect hk_race_effect_chk u_chk (
     .*,
-    .rst_n(rst_n === 1'b1)
+    .rst_n(u_arm.armed)
 );
 
 // The I/O and APB checkers also stop while their port is gated. The masters
@@ -178,13 +245,13 @@ bind hk_io hk_io_chk #(
     .IO_ID_W(IO_ID_W)
 ) u_chk (
     .*,
-    .rst_n     (rst_n === 1'b1 && hk_top.io_on),
+    .rst_n     (u_arm.armed && hk_top.io_on),
     .w_last_exp(u_wr.w_last)
 );
 
 bind hk_maint hk_maint_chk u_chk (
     .*,
-    .rst_n      (rst_n === 1'b1 && hk_top.apb_on),
+    .rst_n      (u_arm.armed && hk_top.apb_on),
     .pass_valid (walk.valid),
     .pass_take  (walk_take),
     .walk_busy  (walk_status[0]),

@@ -91,24 +91,31 @@ module hk_top_chk
   else $error("RLAST or irq high two cycles after rst_n was sampled low");
 
   // ---- No transfer into a unit in reset -------------------------------------------------
+  // The gates and unit resets are undefined before rst_n is first sampled, so
+  // these checks start at the second edge.
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   a_io_live :
-  assert property (@(posedge clk) io_take |-> io_rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen) io_take |-> io_rst_n)
   else $error("I/O transfer while the I/O unit is in reset");
 
   a_mem_live :
-  assert property (@(posedge clk) mem_take |-> mem_rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen) mem_take |-> mem_rst_n)
   else $error("memory transfer while the memory unit is in reset");
 
   a_apb_live :
-  assert property (@(posedge clk) apb_take |-> maint_rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen) apb_take |-> maint_rst_n)
   else $error("APB access completed while the maintenance unit is in reset");
 
   a_out_live :
-  assert property (@(posedge clk) lnk_out_valid |-> egress_rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen) lnk_out_valid |-> egress_rst_n)
   else $error("outbound flit while the egress is in reset");
 
   a_in_credit_live :
-  assert property (@(posedge clk) lnk_in_crd_rtn != '0 |-> ingress_rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen) lnk_in_crd_rtn != '0 |-> ingress_rst_n)
   else $error("inbound credit returned while the ingress is in reset");
 
   // ---- Outbound credits -------------------------------------------------------------------
@@ -128,7 +135,7 @@ module hk_top_chk
 
   for (genvar k = 0; k < 3; k++) begin : g_crd
     a_out_credit_count :
-    assert property (@(posedge clk) disable iff (!link_on)
+    assert property (@(posedge clk) disable iff (!reset_seen || !link_on)
         shadow[k] == int'(crd_q[k]) + int'(crd_rtn_q[0][OUT_CODE[k]]) + int'(crd_rtn_q[1][OUT_CODE[k]])
         + int'(lnk_out_valid && lnk_out_ch == OUT_CODE[k]))
     else

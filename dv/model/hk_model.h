@@ -389,6 +389,7 @@ typedef struct {
   int       at_known;
   int       mem_read_seen;
   int       io;
+  long long retry_cause;
 } hkm_htxn;
 
 // ---- Lines ----------------------------------------------------------------------
@@ -591,6 +592,7 @@ int         hkm_tx_new(void);
 void        hkm_tx_claim(int ti, int tid);
 void        hkm_tx_release(int ti);
 int         hkm_tx_waiting(int ti);
+void        hkm_tx_unbind(int ti);
 uint64_t    hkm_entry_holders(const hkm_entry *e);
 void        hkm_entry_write(int line, const hkm_entry *e);
 void        hkm_entry_text(const hkm_entry *e, char *buf, size_t len);

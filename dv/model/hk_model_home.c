@@ -69,6 +69,7 @@ static int tx_new(void) {
   hkm.tx[t].qprev = -1;
   hkm.tx[t].qnext = -1;
   hkm.tx[t].fwd_owner = -1;
+  hkm.tx[t].retry_cause = -1;
   return t;
 }
 
@@ -481,7 +482,10 @@ static int lookup_ready(int ti) {
     }
   }
   for (int c = ln->qhead; c >= 0 && c != ti; c = hkm.tx[c].qnext) {
-    if (hkm.tx[c].state == H_PENDING) hkm.tx[c].state = H_MUSTRETRY;
+    if (hkm.tx[c].state == H_PENDING) {
+      hkm.tx[c].state = H_MUSTRETRY;
+      hkm.tx[c].retry_cause = t->seq;
+    }
   }
   return 1;
 }
@@ -612,7 +616,10 @@ static void rebind(int ta, int tw, const hkm_dec *d2) {
   a->dirty = 0;
   a->applied = 0;
   for (int c = a->qnext; c >= 0 && c != tw; c = hkm.tx[c].qnext) {
-    if (hkm.tx[c].state == H_PENDING) hkm.tx[c].state = H_MUSTRETRY;
+    if (hkm.tx[c].state == H_PENDING) {
+      hkm.tx[c].state = H_MUSTRETRY;
+      hkm.tx[c].retry_cause = w->seq;
+    }
   }
   hkm_trace("home moves the lookup on line %llx from agent %d txn %d to agent %d txn %d",
             (unsigned long long)ln->addr, a->agent, a->txn, w->agent, w->txn);
@@ -1750,6 +1757,20 @@ void hkm_tx_release(int ti) {
 
 int hkm_tx_waiting(int ti) {
   return waiting(&hkm.tx[ti]);
+}
+
+// The lookup bound to ti belonged to an I/O operation, which is not ordered
+// with agent requests, so the requests ahead of ti that the binding marked
+// for Retry wait again.
+void hkm_tx_unbind(int ti) {
+  hkm_line *ln = &hkm.lines[hkm.tx[ti].line];
+  long long seq = hkm.tx[ti].seq;
+  for (int c = ln->qhead; c >= 0 && c != ti; c = hkm.tx[c].qnext) {
+    if (hkm.tx[c].state == H_MUSTRETRY && hkm.tx[c].retry_cause == seq) {
+      hkm.tx[c].state = H_PENDING;
+      hkm.tx[c].retry_cause = -1;
+    }
+  }
 }
 
 uint64_t hkm_entry_holders(const hkm_entry *e) {

@@ -539,6 +539,7 @@ static int take_over(int i, int tid) {
   t->ack_wait = 0;
   t->dirty = 0;
   t->state = H_PENDING;
+  hkm_tx_unbind(ta);
   ln->active = ti;
   o->state = IOS_ACTIVE;
   o->ti = ti;
@@ -596,6 +597,7 @@ int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {
         if (t->tid >= 0 && hkm.tid_map[t->tid] == ln->active) hkm.tid_map[t->tid] = -1;
         t->tid = -1;
         t->state = H_PENDING;
+        hkm_tx_unbind(ln->active);
         ln->active = -1;
         io_stat[IO_STAT_MOVED_LOOKUPS]++;
         hkm_trace("home moves the lookup on line %llx from agent %d txn %d to I/O %s",

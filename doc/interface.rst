@@ -945,11 +945,46 @@ Flow control and limits
 -----------------------
 
 The I/O unit holds 16 operation slots. An operation takes a slot when AR or AW
-accepts it and frees it with its last R beat or its B handshake. AWREADY and
-ARREADY are low while every slot is in use, and both are low during reset and
-filter initialization. WREADY can be high only while a write accepted on AW
-still expects W beats, so W beats never arrive ahead of their AW, and W beats follow
-AW order as AXI4 requires. An operation holds at most one general tracker, so
+accepts it and frees it with its last R beat or its B handshake. A slot is in
+use from the cycle after that acceptance up to and including the cycle of that
+last beat or handshake. AWREADY and ARREADY are low while every slot is in use,
+and both are low during reset and filter initialization.
+
+Outside reset, ARREADY and AWREADY in a cycle depend only on the number of slots
+free in that cycle and on the address channels in the cycle before, never on
+ARVALID or AWVALID in the same cycle. A channel *waits* in a cycle when its
+valid was high in the cycle before without a handshake, so by the AXI4 rules
+its valid is still high. The *turn* names the channel that was not served
+last: it passes to the other channel in each cycle with an address handshake
+on exactly one channel, is kept in a cycle with handshakes on both, and is AR
+after reset. The table below gives both readies in a cycle outside reset and
+filter initialization.
+
+.. table:: Address readies
+
+   ===================================  ==============================  ==============================
+   Slots free in the cycle              ARREADY                         AWREADY
+   ===================================  ==============================  ==============================
+   None                                 Low                             Low
+   Two or more                          High                            High
+   One, and only AR waits               High                            Low
+   One, and only AW waits               Low                             High
+   One, and both or neither wait        High when the turn is AR        High when the turn is AW
+   ===================================  ==============================  ==============================
+
+With one slot free, only one channel is offered it, and the offer passes from
+one waiting channel to the other only through a handshake. A channel that waits
+is therefore accepted in the first or the second cycle with a free slot from
+the start of its wait, so a steady stream on one channel cannot starve the
+other. When neither channel waits, the slot is offered to the turn, and a valid
+raised on the other channel is accepted one cycle later at the earliest.
+
+WREADY can be high only while a write accepted on AW still expects W beats, so
+W beats never arrive ahead of their AW, and W beats follow AW order as AXI4
+requires. Outside reset, every ready, valid, ID, response and data output of
+the I/O port is driven from state that was registered at the clock edge that
+starts the cycle, so no output depends on an input in the same cycle. An
+operation holds at most one general tracker, so
 I/O operations hold at most 16 of the 56 general trackers (``IO_TRK_MAX``)
 and a master that stalls R or B cannot take the trackers agents need. I/O
 operations are never retried. Because a slot is freed only by its response,
@@ -1002,12 +1037,22 @@ each kind of access.
    Read of a mapped register                        1            0        PRDATA holds the register
    Read of a write-only register                    1            0        PRDATA is 0
    Read of an unmapped address                      1            1        PRDATA is 0
-   Write to an RW, W1C or write-only register       0            0        As the register table gives
-   Write to a read-only register                    0            1        None
-   Write to an unmapped address                     0            1        None
-   Write to WALK_CMD while WALK_STATUS.BUSY is set  0            1        None
-   Write to WALK_CMD with both RANGE and SWEEP set  0            1        None
+   Write to an RW, W1C or write-only register       1            0        As the register table gives
+   Write to a read-only register                    1            1        None
+   Write to an unmapped address                     1            1        None
+   Write to WALK_CMD while WALK_STATUS.BUSY is set  1            1        None
+   Write to WALK_CMD with both RANGE and SWEEP set  1            1        None
    ===============================================  ===========  =======  ===========================
+
+Every access takes exactly one wait state. PREADY is low in the first cycle of
+the access phase and high in the second, which ends the access, and PSLVERR and
+PRDATA are valid with it. PREADY, PSLVERR and PRDATA are driven from registers
+loaded at the end of the first access cycle, so outside reset they depend on no
+input in the cycle in which they are driven. A read returns the value that the
+register held in the first cycle of its access phase. The response of a write,
+including the refusal of a WALK_CMD write while BUSY is set, is decided in the
+first cycle of its access phase, and the write takes effect at the clock edge
+that ends the access, so the next access sees it.
 
 An address is unmapped when it is not in the register table or when
 ``apb_paddr[1:0]`` is not zero. Reads have no side effect. Bits that the table

@@ -39,33 +39,68 @@ Clock and reset
 ===============
 
 The block has one clock, ``clk``, with a target of 425 MHz, and one reset,
-``rst_n``, which is synchronous and active low. The SoC deasserts it
-synchronously. There is no other clock or reset domain.
+``rst_n``, which is synchronous and active low. The SoC asserts and deasserts
+it synchronously. There is no other clock or reset domain.
 
-Reset clears every control state. After reset the block writes every row of the
-filter as empty, eight banks in parallel, which takes 256 cycles. The table
-below gives what each port does from the first cycle of reset until the filter
-initialization ends.
+``rst_n`` is sampled by one register at the block edge, and each unit takes its
+reset from registers of its own fed by that one, so the units are reset two
+clock edges after the port. Reset timing is counted in rising edges of ``clk``.
+Edge 0 of an assertion is the first edge at which ``rst_n`` is sampled low, and
+edge 0 of a deassertion is the first edge at which it is sampled high. Cycle
+*n* is the clock cycle that follows edge *n*, so cycle -1 ends at edge 0. The
+block's registers take their reset values at edge 2 of the assertion and at
+every edge up to edge 1 of the deassertion, and they run again from edge 2 of
+the deassertion. A single edge at which ``rst_n`` is sampled low is a complete
+reset.
 
-.. table:: Port behaviour in reset and initialization
+Reset clears every control state. From edge 2 of the deassertion the block
+writes every row of the filter as empty, eight banks in parallel, which takes
+256 cycles. The filter initialization ends in cycle 257, the first cycle in
+which the I/O slave and the filter pipeline accept work.
 
-   ==================  =====================================================
-   Port                Behaviour
-   ==================  =====================================================
-   Inbound link        No credit is returned, so the sender can send nothing
-   Outbound link       No flit is sent; credit returns are counted once reset
-                       is deasserted
-   Memory master       No AR or AW is issued; BREADY and RREADY may be high
-   I/O slave           AWREADY, WREADY and ARREADY are low, BVALID and RVALID
-                       are low
-   APB                 PREADY is low while rst_n is low. Accesses complete
-                       during the initialization (section 16)
-   ==================  =====================================================
+The block-edge register gates every ready and valid output of the link, memory,
+I/O and APB ports: ``lnk_in_crd_rtn``, ``lnk_out_valid``, ``mem_awvalid``,
+``mem_wvalid``, ``mem_bready``, ``mem_arvalid``, ``mem_rready``,
+``io_awready``, ``io_wready``, ``io_bvalid``, ``io_arready``, ``io_rvalid``,
+``apb_pready`` and ``apb_pslverr``. These outputs are low from cycle 0 of the
+assertion to cycle 0 of the deassertion, both included. ``rst_n`` reaches no
+output in the cycle in which it falls, so a transfer whose handshake is in
+cycle -1 of the assertion still completes at edge 0. That is the last transfer
+to complete at any port before the reset, and it is lost with every other
+operation in flight. The units keep running until edge 2 and are then reset,
+so neither its effect nor its response survives. An APB write that completes
+at edge 0, for example, changes its register only until edge 2.
+``io_rlast`` and ``irq`` come from reset registers and are low from cycle 2
+of the assertion.
+
+The table below gives the cycle of the deassertion from which each port works
+again.
+
+.. table:: Ports after reset
+
+   ==================  =========================================================
+   Port                From the deassertion
+   ==================  =========================================================
+   Inbound link        No credit is returned before cycle 258. The home returns
+                       8 credits on each of REQ, RSP and DAT in cycles 258 to
+                       265, so the first flit may arrive in cycle 259
+   Outbound link       Every credit return that is sampled at edge 0 or later
+                       is counted, so the receiver may return credits from
+                       cycle -1 on. Returns sampled earlier are dropped, and the
+                       counters start from zero. No flit is sent before the
+                       filter initialization ends
+   Memory master       BREADY and RREADY may be high from cycle 1. No AR or AW
+                       is issued before the filter initialization ends
+   I/O slave           AWREADY and ARREADY are first high in cycle 257, so the
+                       first AR or AW is accepted at edge 258
+   APB                 PREADY and PSLVERR are low in cycle 0. An access whose
+                       setup phase is in cycle 0 or later completes normally
+                       (section 16.1), during the initialization as well
+   ==================  =========================================================
 
 The filter holds no usable state after a reset. The agents, the memory and
 the I/O master around the block must therefore be reset with it, and a
-transfer in flight at reset is lost. The first inbound credits are returned in the first cycle after
-initialization, and a request may arrive in the cycle after that.
+transfer in flight at reset is lost.
 
 Ports
 =====
@@ -81,7 +116,7 @@ The table below lists the global ports.
    Name          Dir    Width   Description
    ============  =====  ======  ================================================
    clk           in     1       Clock
-   rst_n         in     1       Synchronous reset, active low
+   rst_n         in     1       Synchronous reset, active low (section 2)
    slice_id      in     4       Slice strap, compared with line address bits 3:0
    irq           out    1       Error interrupt, a level (section 16)
    ============  =====  ======  ================================================
@@ -1005,13 +1040,15 @@ its own.
 Reset
 -----
 
-During reset and filter initialization every I/O ready output, BVALID and
-RVALID are low. They are gated by ``rst_n`` in the same cycle, so no transfer
-completes at a clock edge at which reset is asserted. RLAST is low from the
-first clock edge of reset until the first R beat is presented. An operation in
-flight when reset is asserted is lost without a response, so the I/O master
-must be reset with the block, like the agents and the memory. The first AR or
-AW can be accepted in the first cycle after initialization ends.
+AWREADY, WREADY, ARREADY, BVALID and RVALID are low from cycle 0 of a reset's
+assertion until the filter initialization ends (section 2). A transfer whose
+handshake is in cycle -1 of the assertion, the cycle in which ``rst_n`` is
+first low, is the last to complete, and it is lost with its operation. RLAST
+is low from cycle 2 of the assertion until the first R beat is presented. An
+operation in flight when reset is asserted is lost without a response, so the
+I/O master must be reset with the block, like the agents and the memory.
+AWREADY and ARREADY are first high in cycle 257 of the deassertion, so the
+first AR or AW is accepted at edge 258.
 
 Maintenance port
 ================
@@ -1056,10 +1093,11 @@ that ends the access, so the next access sees it.
 
 An address is unmapped when it is not in the register table or when
 ``apb_paddr[1:0]`` is not zero. Reads have no side effect. Bits that the table
-does not list read as 0, and writes to them are ignored. ``apb_pready`` is low
-while ``rst_n`` is low. An access whose setup phase is in the first cycle after
-reset completes normally, and the port works during the filter
-initialization.
+does not list read as 0, and writes to them are ignored. ``apb_pready`` and
+``apb_pslverr`` are low from cycle 0 of a reset's assertion to cycle 0 of its
+deassertion (section 2). An access that completes at edge 0 of the assertion
+is lost. An access whose setup phase is in cycle 0 of the deassertion or later
+completes normally, and the port works during the filter initialization.
 
 Register map
 ------------
@@ -1375,12 +1413,13 @@ A sweep over full sets has V = 2,048 and R up to 24,576.
 Reset
 -----
 
-``rst_n`` returns every maintenance register to its reset value, empties the
-error log and its holding registers, clears the counters and the sticky status,
-stops the scrub and abandons a walk in progress without setting DONE.
-FENCE_SEQ returns to 0, and the filter initialization (section 2) erases every
-fence entry. A walk command written during the initialization is accepted, and
-its passes, like scrub passes, start when the initialization ends.
+A reset returns every maintenance register to its reset value at edge 2 of
+its assertion (section 2), empties the error log and its holding registers,
+clears the counters and the sticky status, stops the scrub and abandons a walk
+in progress without setting DONE. FENCE_SEQ returns to 0, and the filter
+initialization (section 2) erases every fence entry. A walk command written
+during the initialization is accepted, and its passes, like scrub passes, start
+when the initialization ends.
 
 Performance
 ===========

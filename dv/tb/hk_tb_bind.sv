@@ -15,6 +15,10 @@ bind hk_dir_pipe hk_tb_commit_mon u_tb_commit_mon (
     .vic_entry(commit.vic_entry)
 );
 
+// ---- Port checkers --------------------------------------------------------------
+bind hk_top hk_tb_reset_chk u_tb_reset_chk (.*);
+bind hk_top hk_tb_io_turn_chk u_tb_io_turn_chk (.*);
+
 // ---- Cover points --------------------------------------------------------------
 bind hk_top hk_tb_cov_top #(
     .IO_ID_W(IO_ID_W)

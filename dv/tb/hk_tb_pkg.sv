@@ -95,6 +95,13 @@ package hk_tb_pkg;
     CORE_NUM = 7
   } core_op_e;
 
+  // ---- Reset timing -------------------------------------------------------------
+  // Cycle n of a deassertion follows edge n, the first edge with rst_n sampled
+  // high being edge 0
+  localparam int RST_IO_CYCLE = 257;
+  localparam int RST_CRD_CYCLE = 258;
+  localparam int RST_STEADY_CYCLE = 1000;
+
   // ---- Shared run state --------------------------------------------------------
   // cycle is the index of the cycle in progress. It is updated with <=, so a
   // block that samples at the rising edge sees the cycle that just ended.

@@ -91,11 +91,31 @@ task automatic io_random_setup();
   need("io_partial_writes");
 endtask
 
+// Among the random traffic, an agent takes a line of its own unique and
+// stores to it every 1,000 cycles, and a partial I/O write then lands on the
+// dirty line, so every seed merges into an owner's data.
 task automatic t_io_random();
   io_random_setup();
   need("io_dirty_merges");
   start();
-  run_random(15000);
+  random_on = 1'b1;
+  for (int k = 0; k < 10; k++) begin
+    longint line;
+    int     agent;
+    int     started;
+    line  = mk_line(300 + k, (k * 211 + 17) % NUM_SETS);
+    agent = (k * 7 + seed) % NUM_AGENTS;
+    repeat (1000) @(negedge clk);
+    send_cmd(agent, OP_READ_UNIQUE, line);
+    send_store(agent, line);
+    started = cycle;
+    while (agents[agent].state_of(line) != ST_M) begin
+      @(negedge clk);
+      if (cycle - started > 5000) fail($sformatf("agent %0d did not make line %0h dirty", agent, line));
+    end
+    void'(u_io.write_part(u_io.num_ids, line, 8 * (k % 8), 8));
+  end
+  repeat (5000) @(negedge clk);
   finish_test();
 endtask
 

@@ -231,8 +231,11 @@ module tb_top;
       lnk_in_hdr   <= '0;
       lnk_in_data  <= '0;
     end
-    lnk_out_crd_rtn <= net.out_returns();
+    lnk_out_crd_rtn <= net.out_returns() | crd_rtn_next;
   endfunction
+
+  // Credit returns that a test drives from the next rising edge, in reset too
+  bit [NUM_CH-1:0] crd_rtn_next;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -241,10 +244,11 @@ module tb_top;
       lnk_in_ch       <= CH_REQ;
       lnk_in_hdr      <= '0;
       lnk_in_data     <= '0;
-      lnk_out_crd_rtn <= '0;
+      lnk_out_crd_rtn <= crd_rtn_next;
     end else begin
       env_step();
     end
+    crd_rtn_next = '0;
   end
 
   // ---- Model step and watchdog ----------------------------------------------------------
@@ -312,9 +316,11 @@ module tb_top;
   `include "hk_tb_tests.svh"
   `include "hk_tb_tests_maint.svh"
   `include "hk_tb_tests_io.svh"
+  `include "hk_tb_tests_reset.svh"
   `include "hk_tb_tests_coarse.svh"
 
   bit io_test;
+  bit reset_test;
 
   initial begin
     set_defaults();
@@ -343,7 +349,8 @@ module tb_top;
     foreach (agents[a]) agents[a] = new(a, seed, net);
     $display("tb_top: test %s seed %0d slice %0d agents %0d", test_name, seed, slice, NUM_AGENTS);
     run_test_io(test_name, io_test);
-    if (!io_test) begin
+    if (!io_test) run_test_reset(test_name, reset_test);
+    if (!io_test && !reset_test) begin
       if (maint_test(test_name)) run_maint_test(test_name);
       else run_test(test_name);
     end

@@ -229,7 +229,6 @@ task automatic t_reset_first();
     bit        err;
     write = pass == 1;
     reset_assert(edges[pass]);
-    for (int a = 0; a < 8; a++) send_cmd(a, a % 2 != 0 ? OP_READ_UNIQUE : OP_READ_SHARED, pool[a]);
     r         = u_io.read_line(1, pool[8]);
     w         = u_io.write_line(2, pool[9]);
     apb_setup = -2;
@@ -240,7 +239,12 @@ task automatic t_reset_first();
     flit_at   = -2;
     fork
       apb_transfer(write, write ? R_SCRUB_INTERVAL : R_ID, 32'h0000_0789, 1'b0, value, err);
-      reset_model_start();
+      begin
+        // Agent requests wait for the model, which starts in cycle 1
+        reset_model_start();
+        for (int a = 0; a < 8; a++)
+          send_cmd(a, a % 2 != 0 ? OP_READ_UNIQUE : OP_READ_SHARED, pool[a]);
+      end
       while (flit_at < -1 || ar_at < -1 || aw_at < -1 || apb_done < -1) begin
         @(posedge clk);
         if (reset_cycle() >= RST_STEADY_CYCLE)

@@ -85,6 +85,39 @@ module hk_tb_io_turn_chk
     end
   end
 
+  // ---- Port history for failure reports -------------------------------------------------
+  localparam int HISTORY = 4;
+
+  string history[HISTORY];
+
+  always @(posedge clk) begin
+    for (int i = HISTORY - 1; i > 0; i--) history[i] <= history[i-1];
+    history[0] <= $sformatf(
+        "cycle %0d: free %0d waits AR %0d AW %0d turn %s, AR %0d/%0d AW %0d/%0d, last R %0d, B %0d",
+        cycle,
+        free,
+        ar_wait,
+        aw_wait,
+        turn_aw ? "AW" : "AR",
+        io_arvalid,
+        io_arready,
+        io_awvalid,
+        io_awready,
+        freed_r,
+        freed_b
+    );
+  end
+
+  function automatic void report(string msg);
+    $display("TB ERROR cycle=%0d %s", cycle, msg);
+    for (int i = HISTORY - 1; i >= 0; i--) $display("  %s", history[i]);
+    $display(
+        "  cycle %0d: free %0d waits AR %0d AW %0d turn %s, AR %0d/%0d AW %0d/%0d, last R %0d, B %0d",
+        cycle, free, ar_wait, aw_wait, turn_aw ? "AW" : "AR", io_arvalid, io_arready, io_awvalid,
+        io_awready, freed_r, freed_b);
+    tb_errors++;
+  endfunction
+
   a_slot_count :
   assert property (@(posedge clk) live |-> free >= 0 && free <= IO_SLOTS)
   else begin
@@ -95,9 +128,9 @@ module hk_tb_io_turn_chk
   a_readies :
   assert property (@(posedge clk) live |-> io_arready == exp_ar && io_awready == exp_aw)
   else begin
-    $error("I/O readies AR %0d AW %0d, expected %0d %0d (free %0d, waits AR %0d AW %0d, turn %s)",
-           io_arready, io_awready, exp_ar, exp_aw, free, ar_wait, aw_wait, turn_aw ? "AW" : "AR");
-    tb_errors++;
+    report($sformatf(
+           "I/O readies AR %0d AW %0d, expected %0d %0d", io_arready, io_awready, exp_ar, exp_aw));
+    $error("I/O readies against the slot rules");
   end
 
   // ---- Wait bound -----------------------------------------------------------------------
@@ -160,15 +193,15 @@ module hk_tb_io_turn_chk
   a_ar_wait_bound :
   assert property (@(posedge clk) live && ar_wait |-> (ar_hs ? ar_free_next <= 2 : ar_free_next < 2))
   else begin
-    $error("AR waits past its second cycle with a free slot");
-    tb_errors++;
+    report("AR waits past its second cycle with a free slot");
+    $error("AR wait bound");
   end
 
   a_aw_wait_bound :
   assert property (@(posedge clk) live && aw_wait |-> (aw_hs ? aw_free_next <= 2 : aw_free_next < 2))
   else begin
-    $error("AW waits past its second cycle with a free slot");
-    tb_errors++;
+    report("AW waits past its second cycle with a free slot");
+    $error("AW wait bound");
   end
 
 endmodule

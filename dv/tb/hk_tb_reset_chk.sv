@@ -63,9 +63,10 @@ module hk_tb_reset_chk
   assert property (@(posedge clk) gated |-> !any_live)
   else begin
     $error(
-        "ready or valid output high in reset: crd_rtn %b lnk_out %0d mem aw %0d w %0d b %0d ar %0d r %0d io aw %0d w %0d b %0d ar %0d r %0d apb pready %0d pslverr %0d",
-        lnk_in_crd_rtn, lnk_out_valid, mem_awvalid, mem_wvalid, mem_bready, mem_arvalid, mem_rready,
-        io_awready, io_wready, io_bvalid, io_arready, io_rvalid, apb_pready, apb_pslverr);
+        "cycle %0d: ready or valid output high in reset: crd_rtn %b lnk_out %0d mem aw %0d w %0d b %0d ar %0d r %0d io aw %0d w %0d b %0d ar %0d r %0d apb pready %0d pslverr %0d",
+        cycle, lnk_in_crd_rtn, lnk_out_valid, mem_awvalid, mem_wvalid, mem_bready, mem_arvalid,
+        mem_rready, io_awready, io_wready, io_bvalid, io_arready, io_rvalid, apb_pready,
+        apb_pslverr);
     tb_errors++;
   end
 
@@ -74,7 +75,8 @@ module hk_tb_reset_chk
   a_reset_registers :
   assert property (@(posedge clk) low_edges[2] |-> !io_rlast && !irq)
   else begin
-    $error("RLAST %0d or irq %0d high after the block's registers were reset", io_rlast, irq);
+    $error("cycle %0d: RLAST %0d or irq %0d high after the block's registers were reset", cycle,
+           io_rlast, irq);
     tb_errors++;
   end
 
@@ -93,29 +95,30 @@ module hk_tb_reset_chk
   assert property (@(posedge clk) in_init |-> !io_awready && !io_wready && !io_bvalid && !io_arready
       && !io_rvalid && !lnk_out_valid && !mem_arvalid && !mem_awvalid && !mem_wvalid)
   else begin
-    $error("I/O ready or valid, flit or memory request in cycle %0d of the deassertion", rst_cycle);
+    $error("cycle %0d: I/O ready or valid, flit or memory request in cycle %0d of the deassertion",
+           cycle, rst_cycle);
     tb_errors++;
   end
 
   a_rlast_quiet :
   assert property (@(posedge clk) rst_cycle >= 0 && !r_seen && !io_rvalid |-> !io_rlast)
   else begin
-    $error("RLAST high before the first R beat after reset");
+    $error("cycle %0d: RLAST high before the first R beat after reset", cycle);
     tb_errors++;
   end
 
   a_io_open :
   assert property (@(posedge clk) rst_cycle == RST_IO_CYCLE |-> io_arready && io_awready)
   else begin
-    $error("ARREADY %0d AWREADY %0d in cycle %0d of the deassertion", io_arready, io_awready,
-           RST_IO_CYCLE);
+    $error("cycle %0d: ARREADY %0d AWREADY %0d in cycle %0d of the deassertion", cycle, io_arready,
+           io_awready, RST_IO_CYCLE);
     tb_errors++;
   end
 
   a_credit_quiet :
   assert property (@(posedge clk) rst_cycle >= 0 && rst_cycle < RST_CRD_CYCLE |-> lnk_in_crd_rtn == '0)
   else begin
-    $error("inbound credit returned in cycle %0d of the deassertion", rst_cycle);
+    $error("cycle %0d: inbound credit returned in cycle %0d of the deassertion", cycle, rst_cycle);
     tb_errors++;
   end
 
@@ -124,8 +127,8 @@ module hk_tb_reset_chk
       lnk_in_crd_rtn == NUM_CH'(4'b0111))
   else begin
     $error(
-        "inbound credit returns %b in cycle %0d of the deassertion, expected one on REQ, RSP and DAT",
-        lnk_in_crd_rtn, rst_cycle);
+        "cycle %0d: inbound credit returns %b in cycle %0d of the deassertion, expected one on REQ, RSP and DAT",
+        cycle, lnk_in_crd_rtn, rst_cycle);
     tb_errors++;
   end
 
@@ -143,14 +146,14 @@ module hk_tb_reset_chk
   a_apb_wait :
   assert property (@(posedge clk) apb_psel && apb_penable && apb_setup_q && !gated |-> !apb_pready)
   else begin
-    $error("APB access without a wait state");
+    $error("cycle %0d: APB access without a wait state", cycle);
     tb_errors++;
   end
 
   a_apb_ready :
   assert property (@(posedge clk) apb_psel && apb_penable && apb_wait_q && !gated |-> apb_pready)
   else begin
-    $error("APB access with more than one wait state");
+    $error("cycle %0d: APB access with more than one wait state", cycle);
     tb_errors++;
   end
 

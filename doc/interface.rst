@@ -625,16 +625,16 @@ Gifts
 ~~~~~
 
 A ticket's operation can proceed except while it is a miss that waits for a
-claim in its set to resolve, from the decision of the pass that finds every
-usable way of its set held and claimed to the wake-up after which it looks up
-again. The walk's operation can always proceed.
+claim in its set to resolve, from the cycle after the decision of the pass that
+finds every usable way of its set held and claimed to the wake-up after which
+it looks up again. The walk's operation can always proceed.
 
 In each cycle, when a reserved tracker is free and is not held for a ticket, it
 is given to the oldest ticket that holds no tracker and whose operation can
-proceed. At most one tracker is given in each cycle. A tracker is not given to
-a ticket whose pass is in stage P3 or P4, or to a ticket in the cycle after the
-decision of its pass that parks, passes its tracker on or ends the ticket. In
-those cycles the gift waits and does not pass to a younger ticket.
+proceed. At most one tracker is given in each cycle, and none to a ticket that
+ends in that cycle. A tracker is not given to a ticket whose pass is in stage
+P3 or P4. In those two cycles the gift waits and does not pass to a younger
+ticket.
 
 A tracker given to a ticket is always a reserved tracker, and the next pass of
 the ticket's operation takes it. A pass whose ticket holds no tracker is refused

@@ -288,6 +288,9 @@ module hk_dir_pipe
 
   assign busy.q_valid = p2_live;
   assign busy.q_set = p2_set;
+  assign busy.q_req = p2_op.kind == LK_REQ;
+  assign busy.q_walk = p2_op.kind == LK_MAINT && p2_op.mop inside {MNT_RANGE, MNT_SWEEP, MNT_CLEAR};
+  assign busy.q_tid = p2_op.tid;
 
   assign mem.rd0_valid = p2_live && (((p2_op.kind == LK_REQ)
       && (p2_op.opcode inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_ATOMIC}))

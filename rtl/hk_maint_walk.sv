@@ -236,7 +236,7 @@ module hk_maint_walk
                 skip         <= skip | (way_mask_t'(1) << res_way_q);
                 recall_count <= recall_count + RECALLS_W'(1);
               end
-              // The tracker's claim keeps a tracker for the reissued pass
+              // The reissued pass keeps the walk's recall ticket
               WR_REFUSED: state <= WS_OFFER;
               default: begin
                 state <= WS_NEXT;

@@ -69,6 +69,16 @@ package hk_pkg;
   typedef logic [TXN_W-1:0] txn_t;
   typedef logic [ACK_W-1:0] ack_cnt_t;
 
+  // ---- Recall queue ------------------------------------------------------------
+  // One ticket per general tracker for its miss, and one for the walk
+  localparam int NUM_TICKET = NUM_GEN_TRK + 1;
+  localparam int TKT_W = $clog2(NUM_TICKET);
+  localparam int TKT_WALK = NUM_GEN_TRK;
+  localparam int RSV_CNT_W = $clog2(NUM_RECALL_TRK + 1);
+
+  typedef logic [TKT_W-1:0] tkt_t;
+  typedef logic [NUM_TICKET-1:0] tkt_mask_t;
+
   // ---- Data --------------------------------------------------------------------
   localparam int DATA_W = 256;
   localparam int BEATS = 2;
@@ -373,6 +383,10 @@ package hk_pkg;
 
   function automatic tid_mask_t tid_bit(logic valid, tid_t tid);
     return valid ? tid_mask_t'(1) << tid : '0;
+  endfunction
+
+  function automatic tkt_mask_t tkt_bit(logic valid, tkt_t tkt);
+    return valid ? tkt_mask_t'(1) << tkt : '0;
   endfunction
 
   // Log-depth prefix OR: every bit at or above the lowest set bit

@@ -130,6 +130,7 @@ module hk_race
   logic       retry_valid;
   logic       inst_valid;
   logic       wk_valid;
+  logic       rec_need;
   logic       walk_valid;
   walk_res_e  walk_res;
   logic       owner_error;
@@ -225,6 +226,7 @@ module hk_race
       .retry_valid    (retry_valid),
       .inst_valid     (inst_valid),
       .wk_valid       (wk_valid),
+      .rec_need       (rec_need),
       .walk_valid     (walk_valid),
       .walk_res       (walk_res),
       .owner_error    (owner_error),
@@ -283,6 +285,8 @@ module hk_race
   assign trk.cl_line     = dec_alloc_line;
   assign trk.wk_valid    = wk_valid;
   assign trk.wk_line     = dec_alloc_line;
+  assign trk.tk_need     = rec_need;
+  assign trk.tk_park     = park_valid;
 
   // ---- Snoop job -----------------------------------------------------------
   assign snpjob.valid    = snp_valid;
@@ -487,6 +491,7 @@ module hk_race
       .err_rec        (err_out.rec),
       .ack_dec_valid  (trk.ack_dec_valid),
       .ack_dec_tid    (trk.ack_dec_tid),
+      .rel_hold       (trk.rel_hold),
       .rel_valid      (rel_valid),
       .rel_tid        (rel_tid)
   );
@@ -565,7 +570,6 @@ module hk_race
   assign maint.rel_valid[1] = rel_valid[1];
   assign maint.rel_tid[0]   = rel_tid[0];
   assign maint.rel_tid[1]   = rel_tid[1];
-  assign trk.wk_pass        = walk_valid;
 
   // ---- Releases ------------------------------------------------------------
   assign trk.rel_valid[0]   = rel_valid[0];

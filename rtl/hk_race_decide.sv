@@ -57,6 +57,7 @@ module hk_race_decide
     output logic retry_valid,
     output logic inst_valid,
     output logic wk_valid,
+    output logic rec_need,
 
     // ---- Walk result -------------------------------------------------------
     output logic      walk_valid,
@@ -299,6 +300,7 @@ module hk_race_decide
   assign decided = (is_req || is_inst || is_io) && !retry_valid && !park_valid && !claimed;
   assign replay = retry_valid || park_valid;
   assign inst_valid = is_inst && decided;
+  assign rec_need = (is_req && vic_job) || cl_valid || walk_cand;
   assign vic_tid = (is_inst || is_wrec) ? tid : rc_tid;
 
   // ---- Commit --------------------------------------------------------------

@@ -112,6 +112,7 @@ module hk_race_progress
     output err_rec_t err_rec,
     output logic     ack_dec_valid[2],
     output tid_t     ack_dec_tid  [2],
+    input  logic     rel_hold,
     output logic     rel_valid    [2],
     output tid_t     rel_tid      [2]
 );
@@ -408,7 +409,9 @@ module hk_race_progress
 
   // ---- Release -------------------------------------------------------------
   // Two round-robin picks, one over even and one over odd trackers, so the two
-  // ports never meet on a tracker and neither pick waits on the other.
+  // ports never meet on a tracker and neither pick waits on the other. A pass
+  // holding a recall tracker holds the releases of its decision cycle, so its
+  // line's head cannot leave under it.
   localparam int HALF_TRK = NUM_TRK / 2;
 
   typedef logic [HALF_TRK-1:0] half_mask_t;
@@ -422,7 +425,7 @@ module hk_race_progress
     logic [TID_W-2:0] half_index;
 
     for (genvar i = 0; i < HALF_TRK; i++) begin : g_half
-      assign rel_req[k][i]   = want_rel[2*i+k];
+      assign rel_req[k][i]   = want_rel[2*i+k] & ~rel_hold;
       assign take_rel[2*i+k] = rel_grant[k][i];
     end
 

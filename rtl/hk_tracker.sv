@@ -153,8 +153,13 @@ module hk_tracker
   logic                 io_alloc;
   logic [IO_WAIT_W-1:0] io_wait;
 
+  // A pass that holds a recall tracker holds the port in P4 and P5, so no
+  // request is allocated under its decision and none pends into it.
+  logic                 req_hold;
+
   assign io_steal = io.req_valid & rty.io_ok & (io_wait == IO_WAIT_MAX);
-  assign io_take  = io.req_valid & rty.io_ok & ~pend_v & (io_steal | ~(req.valid & rty.req_ready));
+  assign io_take  = io.req_valid & rty.io_ok & ~pend_v & ~req_hold
+      & (io_steal | ~(req.valid & rty.req_ready));
   assign io_alloc = rty.io_admit;
 
   always_ff @(posedge clk) begin
@@ -171,7 +176,7 @@ module hk_tracker
   assign new_opcode     = io_take ? io.req_opcode : req.hdr.opcode;
   assign new_src        = io_take ? agent_t'(io.req_slot) : req.hdr.src;
   assign new_txn        = io_take ? '0 : req.hdr.txn;
-  assign req.ready      = rty.req_ready & ~pend_v & ~io_steal;
+  assign req.ready      = rty.req_ready & ~pend_v & ~io_steal & ~req_hold;
   assign req_fire       = req.valid & req.ready;
   assign req_alloc      = rty.admit | io_alloc;
   assign n_fire         = req_alloc & lookup.n_take;
@@ -200,19 +205,25 @@ module hk_tracker
   tid_mask_t cam_match;
   tid_mask_t head_m;
   logic      rc_hit;
+  logic      rc_same;
   logic      cl_head;
-  logic      rsv_any;
+  logic      rec_gen;
   tid_t      rec_tid;
   tid_mask_t rec_cand;
-  logic      vic_avail;
-  logic      walk_avail;
+  logic      rec_avail;
+  logic      rc_fit;
   logic      rc_ok;
   logic      cl_valid;
+  logic      cl_fit;
   logic      cl_ok;
+  logic      wk_same;
   logic      wk_hit;
   logic      wk_fit;
   logic      wk_now;
   logic      wk_queue;
+  logic      rec_fit;
+  logic      rec_port;
+  logic      rel_hold;
   logic      rec_active;
   logic      rec_behind;
   logic      rec_alloc;
@@ -269,23 +280,26 @@ module hk_tracker
       | (rec_same & |(fresh_rec & ~wait_m & rel_m));
 
   assign head_tail = |(head_m & tail_q);
-  assign rc_hit         = |old_match | (new_same & |fresh_new) | (rec_same & |fresh_rec)
-      | (req_alloc & (req_line == trk.rc_line));
+  assign rc_same = req_alloc & (req_line == trk.rc_line);
+  assign rc_hit = |old_match | (new_same & |fresh_new) | (rec_same & |fresh_rec) | rc_same;
   assign cl_head = head_any & ~head_rel;
 
-  assign rc_ok = trk.rc_valid & ~rc_hit & vic_avail;
+  assign rc_fit = trk.rc_valid & ~rc_hit;
+  assign rc_ok = rc_fit & rec_avail;
   assign cl_valid = trk.cl_valid;
-  assign cl_ok = cl_valid & ~trk.rc_valid & cl_head & vic_avail;
+  assign cl_fit = cl_valid & ~trk.rc_valid & cl_head;
+  assign cl_ok = cl_fit & rec_avail;
 
   // A walk recall starts at once on an idle line, or queues behind the head
   // as a claim does. The walk chose the line from the filter, so the head
   // hits when it looks up and needs no recall tracker of its own. A request
   // allocated on an idle line in this cycle is not in the CAM yet, so it
   // refuses both.
-  assign wk_hit = |cam_match | (req_alloc & (req_line == trk.wk_line));
+  assign wk_same = req_alloc & (req_line == trk.wk_line);
+  assign wk_hit = |cam_match | wk_same;
   assign wk_fit = ~wk_hit | cl_head;
-  assign wk_now = trk.wk_valid & ~wk_hit & walk_avail;
-  assign wk_queue = trk.wk_valid & cl_head & walk_avail;
+  assign wk_now = trk.wk_valid & ~wk_hit & rec_avail;
+  assign wk_queue = trk.wk_valid & cl_head & rec_avail;
   assign rec_active = rc_ok | wk_now;
   assign rec_behind = cl_ok | wk_queue;
   assign rec_alloc = rec_active | rec_behind;
@@ -294,25 +308,39 @@ module hk_tracker
   // new recall instead of the head.
   assign link_to_recall = req_alloc & rec_behind & |(head_m & req_tail);
 
+  // ---- Recall queue ---------------------------------------------------------
+  // A pass that could take a recall tracker but for its availability is
+  // refused for want of one. A refusal because the line's head is released,
+  // or a request for the line allocated, in the decision cycle counts as the
+  // same, since a pass that holds a tracker holds both off.
+  assign rec_fit = rc_fit | cl_fit | (trk.wk_valid & wk_fit);
+  assign rec_port = (trk.rc_valid & (head_rel | rc_same)) | (cl_valid & ~trk.rc_valid & head_rel)
+      | (trk.wk_valid & ~wk_fit);
+
   hk_tracker_recall u_recall (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .free_m    (free_m),
-      .gen_ok    (rty.gen_ok),
-      .pend_v    (pend_v),
-      .vic_want  ((trk.rc_valid & ~rc_hit) | (cl_valid & ~trk.rc_valid & cl_head)),
-      .vic_alloc (rc_ok | cl_ok),
-      .walk_pass (trk.wk_pass),
-      .walk_valid(trk.wk_valid),
-      .walk_fit  (wk_fit),
-      .walk_alloc(wk_now | wk_queue),
-      .rel_valid (trk.rel_valid),
-      .rel_tid   (trk.rel_tid),
-      .rsv_any   (rsv_any),
-      .rec_tid   (rec_tid),
-      .rec_cand  (rec_cand),
-      .vic_avail (vic_avail),
-      .walk_avail(walk_avail)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .free_m   (free_m),
+      .parked_m (parked_m[NUM_GEN_TRK-1:0]),
+      .gen_ok   (rty.gen_ok),
+      .pend_v   (pend_v),
+      .rel_valid(trk.rel_valid),
+      .rel_tid  (trk.rel_tid),
+      .q_valid  (busy.q_valid),
+      .q_req    (busy.q_req),
+      .q_walk   (busy.q_walk),
+      .q_tid    (busy.q_tid),
+      .fit      (rec_fit),
+      .port     (rec_port),
+      .need     (trk.tk_need),
+      .park     (trk.tk_park),
+      .rec_alloc(rec_alloc),
+      .avail    (rec_avail),
+      .rec_tid  (rec_tid),
+      .rec_cand (rec_cand),
+      .rec_gen  (rec_gen),
+      .req_hold (req_hold),
+      .rel_hold (rel_hold)
   );
 
   assign trk.rc_ok = rc_ok;
@@ -320,6 +348,7 @@ module hk_tracker
   assign trk.cl_ok = cl_ok;
   assign trk.wk_ok = wk_now | wk_queue;
   assign trk.wk_queued = wk_queue;
+  assign trk.rel_hold = rel_hold;
 
   // ---- Allocation pulse -----------------------------------------------------
   // A recall allocated with a request in one cycle pulses first, and the
@@ -529,7 +558,7 @@ module hk_tracker
       wake_set <= '0;
       n_kill_q <= 1'b0;
     end else begin
-      gen_free <= gen_free + rel_gen - trk_cnt_t'(req_alloc) - trk_cnt_t'(rec_alloc && !rsv_any);
+      gen_free <= gen_free + rel_gen - trk_cnt_t'(req_alloc) - trk_cnt_t'(rec_alloc && rec_gen);
       pend_v   <= rec_alloc & req_alloc;
       pend_tid <= gen_lo;
       wake_v   <= trk.inst_valid;

@@ -1,5 +1,5 @@
 // ============================================================================
-// hk_tracker_recall.sv  Recall tracker choice and the walk's claim
+// hk_tracker_recall.sv  Recall tracker choice and recall queue
 // ============================================================================
 
 module hk_tracker_recall
@@ -8,30 +8,43 @@ module hk_tracker_recall
     input logic clk,
     input logic rst_n,
 
-    // ---- Free trackers --------------------------------------------------------
-    input tid_mask_t free_m,
-    input logic      gen_ok,
-    input logic      pend_v,
+    // ---- Trackers -------------------------------------------------------------
+    input tid_mask_t                   free_m,
+    input logic      [NUM_GEN_TRK-1:0] parked_m,
+    input logic                        gen_ok,
+    input logic                        pend_v,
+    input logic                        rel_valid[2],
+    input tid_t                        rel_tid  [2],
 
-    // ---- Recall requests in P5 ------------------------------------------------
-    input logic vic_want,
-    input logic vic_alloc,
-    input logic walk_pass,
-    input logic walk_valid,
-    input logic walk_fit,
-    input logic walk_alloc,
+    // ---- Pass in P2 -----------------------------------------------------------
+    input logic q_valid,
+    input logic q_req,
+    input logic q_walk,
+    input tid_t q_tid,
 
-    // ---- Releases ---------------------------------------------------------------
-    input logic rel_valid[2],
-    input tid_t rel_tid  [2],
+    // ---- Decision in P5 -------------------------------------------------------
+    input logic fit,
+    input logic port,
+    input logic need,
+    input logic park,
+    input logic rec_alloc,
 
     // ---- Choice -----------------------------------------------------------------
-    output logic      rsv_any,
+    output logic      avail,
     output tid_t      rec_tid,
     output tid_mask_t rec_cand,
-    output logic      vic_avail,
-    output logic      walk_avail
+    output logic      rec_gen,
+
+    // ---- Port holds -------------------------------------------------------------
+    output logic req_hold,
+    output logic rel_hold
 );
+
+  typedef logic signed [RSV_CNT_W+1:0] spare_t;
+
+  function automatic tkt_t pass_tkt(logic walk, tid_t tid);
+    return walk ? tkt_t'(TKT_WALK) : tkt_t'(tid);
+  endfunction
 
   // ---- Tracker choice -----------------------------------------------------------
   // A recall takes the lowest free reserved tracker, else the highest free
@@ -42,7 +55,7 @@ module hk_tracker_recall
   tid_mask_t rsv_free_m;
   tid_mask_t gen_hi_m;
   tid_mask_t rsv_lo_m;
-  logic      rsv_two;
+  logic      use_rsv;
 
   always_comb begin
     gen_hi = '0;
@@ -55,38 +68,171 @@ module hk_tracker_recall
   assign rsv_free_m = free_m & ~GEN_TRK_MASK;
   assign gen_hi_m   = gen_free_m & ~(tid_spread_down(gen_free_m) >> 1);
   assign rsv_lo_m   = rsv_free_m & ~(tid_spread_up(rsv_free_m) << 1);
-  assign rsv_any    = |rsv_free_m;
-  assign rsv_two    = |(rsv_free_m & ~rsv_lo_m);
-  assign rec_cand   = rsv_any ? rsv_lo_m : gen_hi_m;
-  assign rec_tid    = rsv_any ? rsv_lo : gen_hi;
 
-  // A pending request pulse owns the allocation port, so recalls wait a cycle.
-  // The second tracker is counted among the reserved ones only, because a
-  // request can take a free general tracker at any time.
-  logic one_free;
-  logic two_free;
+  // ---- Queue state ----------------------------------------------------------------
+  // older[r][j] is set when ticket j was taken before ticket r. Only rows and
+  // columns of held tickets are meaningful. spare counts the free reserved
+  // trackers not given to tickets. It dips to -1 for the cycle after a ticket
+  // uses its tracker, before the ticket's end is counted.
+  tkt_mask_t tkt_v;
+  tkt_mask_t tkt_asg;
+  tkt_mask_t older     [NUM_TICKET];
+  spare_t    spare;
+  logic      spare_any;
 
-  assign one_free = ~pend_v & (rsv_any | gen_ok);
-  assign two_free = ~pend_v & rsv_two;
+  assign spare_any = spare > spare_t'(0);
 
-  // ---- Walk claim and victims' turn ---------------------------------------------
-  // While the claim keeps a tracker, victims need a second free reserved one.
-  // After the walk is given a tracker with victims waiting, the walk needs a
-  // second free reserved one until a victim is served or two reserved trackers
-  // are released.
-  localparam int REL_CNT_W = 2;
+  // ---- Pass stages ------------------------------------------------------------------
+  // A pass's ticket is looked up in P3. Gifts skip a ticket in P3 or P4, so
+  // what P3 saw holds through the decision, and a pass that holds a tracker
+  // holds the request port in P4 and P5 and the releases of P5.
+  logic s3_v;
+  tkt_t s3_tkt;
+  logic s4_v;
+  tkt_t s4_tkt;
+  logic s4_held;
+  logic s4_asg;
+  logic s5_v;
+  tkt_t s5_tkt;
+  logic s5_held;
+  logic s5_asg;
 
-  logic                 claim_q;
-  logic                 turn_q;
-  logic                 vic_wait_q;
-  logic [REL_CNT_W-1:0] turn_rel_q;
-  logic [REL_CNT_W-1:0] rsv_rel_n;
-  logic [  REL_CNT_W:0] turn_rel_sum;
-  logic                 keep;
-  logic                 walk_short;
-  logic                 walk_drop;
-  logic                 vic_short;
-  logic                 turn_end;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_v    <= 1'b0;
+      s4_v    <= 1'b0;
+      s4_held <= 1'b0;
+      s4_asg  <= 1'b0;
+      s5_v    <= 1'b0;
+      s5_held <= 1'b0;
+      s5_asg  <= 1'b0;
+    end else begin
+      s3_v    <= q_valid & (q_req | q_walk);
+      s4_v    <= s3_v;
+      s4_held <= s3_v & tkt_v[s3_tkt];
+      s4_asg  <= s3_v & tkt_v[s3_tkt] & tkt_asg[s3_tkt];
+      s5_v    <= s4_v;
+      s5_held <= s4_held;
+      s5_asg  <= s4_asg;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_tkt <= pass_tkt(q_walk, q_tid);
+    s4_tkt <= s3_tkt;
+    s5_tkt <= s4_tkt;
+  end
+
+  assign req_hold = s4_asg | s5_asg;
+  assign rel_hold = s4_asg;
+
+  // ---- Decision results ---------------------------------------------------------------
+  // The queue acts on a decision a cycle later, which keeps the P5 paths off it.
+  logic ev_v;
+  tkt_t ev_tkt;
+  logic ev_held;
+  logic ev_asg;
+  logic ev_use;
+  logic ev_need;
+  logic ev_park;
+  logic ev_want;
+  logic ev_port;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev_v <= 1'b0;
+    end else begin
+      ev_v <= s5_v;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ev_tkt  <= s5_tkt;
+    ev_held <= s5_held;
+    ev_asg  <= s5_asg;
+    ev_use  <= rec_alloc;
+    ev_need <= need;
+    ev_park <= park;
+    ev_want <= fit & ~rec_alloc;
+    ev_port <= port;
+  end
+
+  tkt_mask_t ev_m;
+  logic      ev_given;
+  logic      take;
+  logic      leave;
+  logic      pass_on;
+  tkt_mask_t leave_m;
+
+  assign ev_m     = tkt_bit(ev_v, ev_tkt);
+  assign ev_given = tkt_asg[ev_tkt];
+  assign take     = ev_v & ~ev_held & ~ev_use & (ev_want | ev_port);
+  assign leave    = ev_v & ev_held & (ev_use | (~ev_need & ~ev_park));
+  assign pass_on  = ev_v & ev_held & ~leave & ev_given & (ev_asg | ev_park);
+  assign leave_m  = leave ? ev_m : '0;
+
+  // ---- Availability in P5 -------------------------------------------------------------
+  // A ticket holder takes the tracker it was given. A pass without a ticket
+  // takes one only when every ticket that can proceed holds one. A miss
+  // cannot proceed from the cycle after its pass parks, before its tracker
+  // shows it parked.
+  tkt_mask_t stop_m;
+  tkt_mask_t elig;
+  logic      elig_any;
+  logic      free_ok;
+
+  assign stop_m   = tkt_mask_t'(parked_m) | (ev_park ? ev_m : '0);
+
+  assign elig     = tkt_v & ~tkt_asg & ~stop_m;
+  assign elig_any = |elig;
+  assign free_ok  = ~s5_held & ~elig_any & ~pend_v & (spare_any | gen_ok);
+  assign avail    = s5_asg | free_ok;
+  assign use_rsv  = s5_asg | spare_any;
+  assign rec_gen  = ~use_rsv;
+  assign rec_cand = use_rsv ? rsv_lo_m : gen_hi_m;
+  assign rec_tid  = use_rsv ? rsv_lo : gen_hi;
+
+  // ---- Gifts --------------------------------------------------------------------------
+  // The oldest ticket that holds no tracker and can proceed is given a free
+  // reserved one, leaving out a ticket that ends in this cycle. When that
+  // ticket is in P3 or P4 the gift waits a cycle rather than go to a younger
+  // ticket.
+  tkt_mask_t cand_m;
+  tkt_mask_t head_m;
+  tkt_mask_t skip_m;
+  logic      give;
+  tkt_mask_t give_m;
+
+  assign cand_m = elig & ~leave_m;
+
+  always_comb begin
+    for (int i = 0; i < NUM_TICKET; i++) head_m[i] = cand_m[i] & ~|(cand_m & older[i]);
+  end
+
+  assign skip_m = tkt_bit(s3_v, s3_tkt) | tkt_bit(s4_v, s4_tkt);
+  assign give   = spare_any & |cand_m & ~|(head_m & skip_m);
+  assign give_m = give ? head_m : '0;
+
+  // ---- Monitor pulses -----------------------------------------------------------------
+  // tkt_stop_m is read only by the bound checker and the testbench monitors.
+  tkt_mask_t tkt_take_m;
+  tkt_mask_t tkt_give_m;
+  tkt_mask_t tkt_pass_m;
+  tkt_mask_t tkt_end_m;
+  /* verilator lint_off UNUSEDSIGNAL */
+  tkt_mask_t tkt_stop_m;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tkt_take_m = take ? ev_m : '0;
+  assign tkt_give_m = give_m;
+  assign tkt_pass_m = pass_on ? ev_m : '0;
+  assign tkt_end_m  = leave ? ev_m : '0;
+  assign tkt_stop_m = tkt_v & stop_m;
+
+  // ---- Queue update -------------------------------------------------------------------
+  logic [1:0] rsv_rel_n;
+  logic       rsv_take;
+  logic       back;
 
   always_comb begin
     rsv_rel_n = '0;
@@ -95,36 +241,25 @@ module hk_tracker_recall
     end
   end
 
-  assign keep         = claim_q & ~turn_q;
-  assign vic_avail    = keep ? two_free : one_free;
-  assign walk_avail   = turn_q ? two_free : one_free;
-
-  assign walk_short   = walk_valid & walk_fit & ~walk_avail;
-  assign walk_drop    = walk_alloc | (walk_pass & ~walk_valid);
-  assign vic_short    = vic_want & ~vic_avail;
-  assign turn_rel_sum = turn_rel_q + rsv_rel_n;
-  assign turn_end     = vic_alloc | (turn_rel_sum >= (REL_CNT_W + 1)'(2));
+  assign back     = (leave & ev_given) | pass_on;
+  assign rsv_take = rec_alloc & use_rsv;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      claim_q    <= 1'b0;
-      turn_q     <= 1'b0;
-      vic_wait_q <= 1'b0;
-      turn_rel_q <= '0;
+      tkt_v   <= '0;
+      tkt_asg <= '0;
+      spare   <= spare_t'(NUM_RECALL_TRK);
     end else begin
-      if (walk_drop) claim_q <= 1'b0;
-      else if (walk_short) claim_q <= 1'b1;
+      tkt_v   <= (tkt_v | tkt_take_m) & ~tkt_end_m;
+      tkt_asg <= (tkt_asg | tkt_give_m) & ~tkt_end_m & ~tkt_pass_m;
+      spare   <= spare + spare_t'(rsv_rel_n) + spare_t'(back) - spare_t'(give) - spare_t'(rsv_take);
+    end
+  end
 
-      if (vic_alloc) vic_wait_q <= 1'b0;
-      else if (vic_short) vic_wait_q <= 1'b1;
-
-      if (walk_alloc && vic_wait_q) begin
-        turn_q     <= 1'b1;
-        turn_rel_q <= '0;
-      end else if (turn_q) begin
-        if (turn_end) turn_q <= 1'b0;
-        turn_rel_q <= turn_rel_sum[REL_CNT_W-1:0];
-      end
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_TICKET; r++) begin
+      if (tkt_take_m[r]) older[r] <= tkt_v;
+      else older[r] <= older[r] & ~tkt_take_m;
     end
   end
 

@@ -10,7 +10,9 @@
 # strengthening invariants as assertions, and all but grant_order take the
 # allocation properties of the alloc task as given. The issue tasks take
 # hk_tracker_issue alone, and the head task takes the issue bound as given
-# and proves the obligations it rests on.
+# and proves the obligations it rests on. The queue tasks take
+# hk_tracker_recall alone, with the reserved trackers' lifetime and the pass
+# after a gift bounded by the harness.
 
 [tasks]
 alloc
@@ -20,6 +22,8 @@ order
 head
 issue
 issue_pass
+queue_bound
+queue_pass
 
 [options]
 timeout 480
@@ -37,6 +41,8 @@ order: smtbmc yices
 head: smtbmc yices
 issue: abc pdr
 issue_pass: abc pdr
+queue_bound: abc pdr
+queue_pass: abc pdr
 
 [script]
 alloc: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_ALLOC -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
@@ -51,11 +57,16 @@ grant_wait: prep -top hk_tracker_fv
 grant_order: prep -top hk_tracker_fv
 order: prep -top hk_tracker_fv
 head: prep -top hk_tracker_fv
+queue_bound: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_BOUND -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
+queue_pass: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_PASS -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
 issue: prep -top hk_tracker_issue_fv
 issue_pass: prep -top hk_tracker_issue_fv
+queue_bound: prep -top hk_tracker_recall_fv
+queue_pass: prep -top hk_tracker_recall_fv
 
 [files]
 rtl rtl
 hk_tracker_fv.sv dv/formal/hk_tracker_fv.sv
 hk_tracker_issue_env.sv dv/formal/hk_tracker_issue_env.sv
 hk_tracker_issue_fv.sv dv/formal/hk_tracker_issue_fv.sv
+hk_tracker_recall_fv.sv dv/formal/hk_tracker_recall_fv.sv

@@ -118,6 +118,9 @@ module hk_tracker_fv
   assign busy.q_valid  = 1'b0;
   assign busy.q_set    = '0;
   assign busy.vic_line = line_t'(vic_line_sel);
+  assign busy.q_req    = 1'b0;
+  assign busy.q_walk   = 1'b0;
+  assign busy.q_tid    = '0;
 
   assign trk.hold_valid   = hold_valid;
   assign trk.hold_tid     = hold_tid;
@@ -132,6 +135,8 @@ module hk_tracker_fv
   assign trk.cl_line      = vic_line_q;
   assign trk.wk_valid     = wk_valid;
   assign trk.wk_line      = vic_line_q;
+  assign trk.tk_need      = 1'b0;
+  assign trk.tk_park      = 1'b0;
   assign trk.park_valid   = park_valid;
   assign trk.park_tid     = park_tid;
   assign trk.replay_valid = replay_valid;
@@ -286,12 +291,15 @@ module hk_tracker_fv
   // ---- Properties ---------------------------------------------------------------
   // Each task proves one group; the others stay assertions of the simulation.
   logic [TID_W:0] free_gen;
+  int             free_rsv;
 
   always_comb begin
     free_gen = '0;
+    free_rsv = 0;
     for (int i = 0; i < NUM_GEN_TRK; i++) begin
       if (!trk.ent_valid[i] && !u_trk.io_keep[i]) free_gen = free_gen + 1'b1;
     end
+    for (int i = NUM_GEN_TRK; i < NUM_TRK; i++) if (!trk.ent_valid[i]) free_rsv++;
   end
 
   // The alloc task proves these properties. The other tasks take them as
@@ -311,6 +319,13 @@ module hk_tracker_fv
   p_resv :
   `FV_ALLOC_CHECK property (@(posedge clk)
     !rst_n || u_trk.u_retry.resv_cnt <= u_trk.u_retry.gen_free);
+  // No pass reaches the recall queue here, so it stays empty and its spare
+  // count is the free reserved trackers.
+  p_queue_idle :
+  `FV_ALLOC_CHECK property (@(posedge clk)
+    !rst_n || (u_trk.u_recall.tkt_v == '0 && !u_trk.u_recall.s5_held && !u_trk.u_recall.s5_asg
+               && !u_trk.u_recall.s4_asg && !u_trk.u_recall.ev_v
+               && int'(u_trk.u_recall.spare) == free_rsv));
 `undef FV_ALLOC_CHECK
 `endif
 

@@ -113,28 +113,28 @@ module tb_tracker;
   endfunction
 
   // ---- Reference model: trackers --------------------------------------------
-  bit        m_valid    [  NUM_TRK];
-  bit        m_recall   [  NUM_TRK];
-  bit        m_inst     [  NUM_TRK];
-  int        m_aux      [  NUM_TRK];
-  int        m_lidx     [  NUM_TRK];
-  int        m_rid      [  NUM_TRK];
-  int        m_seq      [  NUM_TRK];
-  int        m_phase    [  NUM_TRK];
-  int        m_since    [  NUM_TRK];
-  bit        m_hold_v   [  NUM_TRK];
-  int        m_hold_six [  NUM_TRK];
-  int        m_hold_way [  NUM_TRK];
-  bit        m_claim_v  [  NUM_TRK];
-  int        m_claim_six[  NUM_TRK];
-  int        m_claim_way[  NUM_TRK];
-  int        m_ack      [  NUM_TRK];
-  bit        m_ack_want [  NUM_TRK];
-  int        m_rel_at   [  NUM_TRK];
+  bit        m_valid    [   NUM_TRK];
+  bit        m_recall   [   NUM_TRK];
+  bit        m_inst     [   NUM_TRK];
+  int        m_aux      [   NUM_TRK];
+  int        m_lidx     [   NUM_TRK];
+  int        m_rid      [   NUM_TRK];
+  int        m_seq      [   NUM_TRK];
+  int        m_phase    [   NUM_TRK];
+  int        m_since    [   NUM_TRK];
+  bit        m_hold_v   [   NUM_TRK];
+  int        m_hold_six [   NUM_TRK];
+  int        m_hold_way [   NUM_TRK];
+  bit        m_claim_v  [   NUM_TRK];
+  int        m_claim_six[   NUM_TRK];
+  int        m_claim_way[   NUM_TRK];
+  int        m_ack      [   NUM_TRK];
+  bit        m_ack_want [   NUM_TRK];
+  int        m_rel_at   [   NUM_TRK];
 
-  int        lst        [MAX_LINES] [   $];
-  bit        dir_v      [ MAX_SETS] [WAYS];
-  int        dir_l      [ MAX_SETS] [WAYS];
+  int        lst        [ MAX_LINES] [   $];
+  bit        dir_v      [  MAX_SETS] [WAYS];
+  int        dir_l      [  MAX_SETS] [WAYS];
   int        seq_ctr;
   bit        m_wake_v;
   int        m_wake_six;
@@ -142,10 +142,28 @@ module tb_tracker;
   // ---- Reference model: Retry and grants ------------------------------------
   int        m_gen_free;
   int        m_resv;
-  int        m_fifo     [        $];
-  flit_hdr_t m_rspq     [        $];
+  int        m_fifo     [         $];
+  flit_hdr_t m_rspq     [         $];
   bit        m_pend;
   tid_t      m_pend_tid;
+
+  // ---- Reference model: recall queue ----------------------------------------
+  // Tickets of the misses, their take order and gifts, and the decision of
+  // the previous cycle, which the queue acts on
+  bit        tk_held    [NUM_TICKET];
+  bit        tk_given   [NUM_TICKET];
+  int        tk_stamp   [NUM_TICKET];
+  int        tk_since   [NUM_TICKET];
+  int        tk_ctr;
+  bit        ev_v;
+  int        ev_t;
+  bit        ev_held;
+  bit        ev_asg;
+  bit        ev_use;
+  bit        ev_need;
+  bit        ev_park;
+  bit        ev_want;
+  bit        ev_port;
 
   // ---- Agents, requests and network -----------------------------------------
   typedef struct packed {
@@ -192,6 +210,9 @@ module tb_tracker;
   // does, or -1
   int               pipe_vway     [         5];
   int               pipe_vic      [         5];
+  // The ticket of a pass as it stood when the pass was in P3
+  bit               pipe_held     [         5];
+  bit               pipe_asg      [         5];
   int               race_line;
 
   bit               bq_pending;
@@ -225,6 +246,12 @@ module tb_tracker;
   int               n_link_recall;
   int               n_pend;
   int               last_rel;
+  int               n_tk_take;
+  int               n_tk_give;
+  int               n_tk_pass;
+  int               n_tk_end;
+  int               n_tk_port;
+  int               max_tk_wait;
 
   // The verdict is printed before the first $error, because some simulators
   // stop at the first $error.
@@ -282,6 +309,17 @@ module tb_tracker;
         rc_rel_min = 100;
         rc_rel_max = 250;
         gen_cycles = 5000;
+      end
+      "queue": begin
+        n_sets     = 2;
+        n_tags     = 30;
+        req_pct    = 60;
+        rel_min    = 40;
+        rel_max    = 160;
+        rc_rel_min = 150;
+        rc_rel_max = 400;
+        replay_pct = 8;
+        gen_cycles = 6000;
       end
       "fair": begin
         n_sets        = 4;
@@ -467,6 +505,27 @@ module tb_tracker;
     return -1;
   endfunction
 
+  // Free reserved trackers not given to a ticket
+  function automatic int tk_spare();
+    int n;
+    n = 0;
+    for (int t = NUM_GEN_TRK; t < n_trk; t++) if (!m_valid[t]) n++;
+    for (int k = 0; k < NUM_TICKET; k++) if (tk_given[k]) n--;
+    return n;
+  endfunction
+
+  // A ticket that holds no tracker and whose miss can proceed: not parked,
+  // and not parking by the decision of the previous cycle
+  function automatic bit tk_eligible(int k);
+    return tk_held[k] && !tk_given[k] && !(k < NUM_GEN_TRK && m_phase[k] == M_PARKED) &&
+        !(ev_v && ev_t == k && ev_park);
+  endfunction
+
+  // The pass of a miss in pipeline slot k, which can hold a ticket
+  function automatic bit tk_pass_in(int k);
+    return pipe_v[k] && !pipe_kill[k] && pipe_op[k].kind == LK_REQ;
+  endfunction
+
   // ---- Checks at the start of a cycle ---------------------------------------
   function automatic void check_registered();
     for (int t = 0; t < n_trk; t++) begin
@@ -561,6 +620,20 @@ module tb_tracker;
   bit     q_take;
   bit     n_take;
   bit     rel_mask    [NUM_TRK];
+  // Recall queue
+  bit     need_do;
+  bit     hold4;
+  bit     hold5;
+  bit     p5_held;
+  bit     p5_asg;
+  bit     use_rsv;
+  bit     rec_fit;
+  bit     rec_port;
+  bit     tk_take;
+  bit     tk_leave;
+  bit     tk_pass;
+  bit     tk_give;
+  int     tk_give_t;
 
 
   // The way chosen in P4 still holds its line and is still a candidate: not
@@ -584,8 +657,9 @@ module tb_tracker;
     trk_bus.hold_valid       = 1'b0;
     trk_bus.rc_valid         = 1'b0;
     trk_bus.cl_valid         = 1'b0;
-    trk_bus.wk_pass          = 1'b0;
     trk_bus.wk_valid         = 1'b0;
+    trk_bus.tk_need          = 1'b0;
+    trk_bus.tk_park          = 1'b0;
     trk_bus.wk_line          = '0;
     trk_bus.park_valid       = 1'b0;
     trk_bus.replay_valid     = 1'b0;
@@ -616,8 +690,11 @@ module tb_tracker;
       rel_do[k] = 1'b0;
       dec_do[k] = 1'b0;
     end
+    // No release leaves in the decision cycle of a pass holding a recall tracker
+    hold4 = tk_pass_in(3) && pipe_asg[3];
+    hold5 = tk_pass_in(4) && pipe_asg[4];
     rel_k = 0;
-    for (int tries = 0; tries < 8 && rel_k < 2; tries++) begin
+    for (int tries = 0; tries < 8 && rel_k < 2 && !hold5; tries++) begin
       int t;
       t = below(NUM_TRK);
       if (m_valid[t] && m_phase[t] == M_ACTIVE && m_ack[t] == 0 && m_rel_at[t] <= cyc && !rel_mask[t] &&
@@ -675,6 +752,7 @@ module tb_tracker;
     hold_t      = 0;
     hold_six    = 0;
     hold_way    = 0;
+    need_do     = 1'b0;
     if (p5_v) begin
       int lidx;
       lidx = m_lidx[p5_t];
@@ -711,7 +789,10 @@ module tb_tracker;
         busy_m = model_busy(six) | model_claimed(six);
         if (p5.kind != LK_REQ || int'(p5.tid) >= NUM_TRK || m_inst[p5_t]) fail("bad lookup kind");
         if (chance(replay_pct)) begin
+          // A replay for another reason, such as a snoop unit that cannot take
+          // the job, with or without a victim in view
           replay_do = 1'b1;
+          need_do   = chance(50);
         end else if (hit_way >= 0) begin
           hold_do  = 1'b1;
           hold_way = hit_way;
@@ -736,6 +817,7 @@ module tb_tracker;
               end else begin
                 replay_do = 1'b1;
               end
+              need_do = 1'b1;
             end else begin
               way_mask_t claimed_m;
               claimed_m = model_claimed(six);
@@ -753,6 +835,7 @@ module tb_tracker;
                 end else begin
                   replay_do = 1'b1;
                 end
+                need_do = 1'b1;
               end else begin
                 park_do = 1'b1;
               end
@@ -804,6 +887,8 @@ module tb_tracker;
       trk_bus.park_valid = 1'b1;
       trk_bus.park_tid   = tid_t'(p5_t);
     end
+    trk_bus.tk_need = need_do;
+    trk_bus.tk_park = park_do;
     if (inst_do) begin
       trk_bus.inst_valid = 1'b1;
       trk_bus.inst_tid   = tid_t'(p5_t);
@@ -850,8 +935,19 @@ module tb_tracker;
     end
 
     // ---- Busy query and response backpressure
-    bq_do            = chance(50);
-    bq_six           = below(n_sets);
+    // The lookup in P2 asks for its own set and names its tracker. Without one,
+    // a random set is asked for.
+    bq_do           = chance(50);
+    bq_six          = below(n_sets);
+    busy_bus.q_req  = 1'b0;
+    busy_bus.q_walk = 1'b0;
+    busy_bus.q_tid  = '0;
+    if (pipe_v[1] && !pipe_kill[1]) begin
+      bq_do          = 1'b1;
+      bq_six         = line_set_ix[m_lidx[int'(pipe_op[1].tid)]];
+      busy_bus.q_req = pipe_op[1].kind == LK_REQ;
+      busy_bus.q_tid = pipe_op[1].tid;
+    end
     busy_bus.q_valid = bq_do;
     busy_bus.q_set   = set_vals[bq_six];
     rsp_rdy          = chance(rsp_ready_pct);
@@ -863,7 +959,8 @@ module tb_tracker;
   function automatic void check_answers();
 
     // ---- Expected admission and grants, from the state at the start of the cycle
-    ready_exp = m_rspq.size() <= RSPQ_DEPTH - 2 && !m_pend;
+    ready_exp = m_rspq.size() <= RSPQ_DEPTH - 2 && !m_pend && !hold4 && !hold5;
+    if (trk_bus.rel_hold !== hold4) fail($sformatf("rel_hold: expected %0b", hold4));
     if (req_bus.ready !== ready_exp) fail($sformatf("req.ready: expected %0b", ready_exp));
     fire      = req_pres && ready_exp;
     take_resv = fire && rq_credit[rid] && m_resv > 0;
@@ -896,29 +993,79 @@ module tb_tracker;
       end
     end
 
-    // Recall and claim answers
-    rsv_free  = free_reserved() >= 0;
-    rec_avail = !m_pend && (rsv_free || gen_ok);
+    // Recall and claim answers. A ticket holder takes its given tracker, and
+    // a pass without a ticket takes one only when every ticket that can
+    // proceed holds one.
+    p5_held   = tk_pass_in(4) && pipe_held[4];
+    p5_asg    = tk_pass_in(4) && pipe_asg[4];
+    rsv_free  = tk_spare() > 0;
+    rec_avail = p5_asg || (!p5_held && !m_pend && (rsv_free || gen_ok));
+    for (int k = 0; k < NUM_TICKET; k++) if (tk_eligible(k) && !p5_asg) rec_avail = 1'b0;
+    use_rsv   = p5_asg || rsv_free;
     rc_ok_exp = 1'b0;
     cl_ok_exp = 1'b0;
+    rec_fit   = 1'b0;
+    rec_port  = 1'b0;
     head_t    = -1;
     if (plan == 2) begin
-      rc_ok_exp = rec_avail && !line_tracked(plan_victim) &&
-          !(admit && rq_lidx[rid] == plan_victim);
+      rec_fit = !line_tracked(plan_victim) && !(admit && rq_lidx[rid] == plan_victim);
+      rec_port  = (admit && rq_lidx[rid] == plan_victim) ||
+          (lst[plan_victim].size() > 0 && rel_mask[lst[plan_victim][0]]);
+      rc_ok_exp = rec_avail && rec_fit;
       if (trk_bus.rc_ok !== rc_ok_exp) fail($sformatf("rc_ok: expected %0b", rc_ok_exp));
     end
     if (plan == 3) begin
       if (lst[plan_victim].size() > 0) head_t = lst[plan_victim][0];
-      cl_ok_exp = rec_avail && head_t >= 0 && !rel_mask[head_t];
+      rec_fit   = head_t >= 0 && !rel_mask[head_t];
+      rec_port  = head_t >= 0 && rel_mask[head_t];
+      cl_ok_exp = rec_avail && rec_fit;
       if (trk_bus.cl_ok !== cl_ok_exp) fail($sformatf("cl_ok: expected %0b", cl_ok_exp));
     end
     rec_ok = rc_ok_exp || cl_ok_exp;
     rec_t  = trk_bus.rc_tid;
     if (rec_ok) begin
       if (m_valid[rec_t]) fail($sformatf("recall got busy tracker %0d", rec_t));
-      if (rsv_free && int'(rec_t) < NUM_GEN_TRK)
-        fail("recall took a general tracker with reserved ones free");
+      if (use_rsv != (int'(rec_t) >= NUM_GEN_TRK))
+        fail($sformatf("recall took tracker %0d, reserved expected %0b", rec_t, use_rsv));
       if (admit && rec_t == new_t) fail("request and recall got one tracker");
+    end
+    if (p5_asg && rec_fit && !rec_ok) fail("ticket holder refused its given tracker");
+
+    // Queue actions on the decision of the previous cycle, and the gift
+    tk_take   = ev_v && !ev_held && !ev_use && (ev_want || ev_port);
+    tk_leave  = ev_v && ev_held && (ev_use || (!ev_need && !ev_park));
+    tk_pass   = ev_v && ev_held && !tk_leave && tk_given[ev_t] && (ev_asg || ev_park);
+    tk_give   = 1'b0;
+    tk_give_t = -1;
+    for (int k = 0; k < NUM_TICKET; k++) begin
+      if (tk_eligible(
+              k
+          ) && !(tk_leave && ev_t == k) && (tk_give_t < 0 || tk_stamp[k] < tk_stamp[tk_give_t]))
+        tk_give_t = k;
+    end
+    if (tk_give_t >= 0 && tk_spare() > 0) begin
+      tk_give = 1'b1;
+      if (tk_pass_in(2) && int'(pipe_op[2].tid) == tk_give_t) tk_give = 1'b0;
+      if (tk_pass_in(3) && int'(pipe_op[3].tid) == tk_give_t) tk_give = 1'b0;
+    end
+    for (int k = 0; k < NUM_TICKET; k++) begin
+      if (dut.u_recall.tkt_take_m[k] !== (tk_take && ev_t == k) ||
+          dut.u_recall.tkt_end_m[k] !== (tk_leave && ev_t == k) ||
+          dut.u_recall.tkt_pass_m[k] !== (tk_pass && ev_t == k) ||
+          dut.u_recall.tkt_give_m[k] !== (tk_give && tk_give_t == k)) begin
+        fail($sformatf(
+             "ticket %0d: take %0b end %0b pass %0b give %0b, expected %0b %0b %0b %0b",
+             k,
+             dut.u_recall.tkt_take_m[k],
+             dut.u_recall.tkt_end_m[k],
+             dut.u_recall.tkt_pass_m[k],
+             dut.u_recall.tkt_give_m[k],
+             tk_take && ev_t == k,
+             tk_leave && ev_t == k,
+             tk_pass && ev_t == k,
+             tk_give && tk_give_t == k
+             ));
+      end
     end
 
     // Allocation pulse
@@ -1148,6 +1295,52 @@ module tb_tracker;
     m_pend_tid  = new_t;
     if (m_pend) n_pend++;
 
+    // Recall queue: this cycle's actions, then the decision for the next.
+    // The pass entering P4 keeps the ticket as it stood in P3.
+    begin
+      bit held3;
+      bit asg3;
+      held3 = tk_pass_in(2) && tk_held[int'(pipe_op[2].tid)];
+      asg3  = held3 && tk_given[int'(pipe_op[2].tid)];
+      if (tk_take) begin
+        tk_held[ev_t]  = 1'b1;
+        tk_stamp[ev_t] = tk_ctr++;
+        tk_since[ev_t] = cyc;
+        n_tk_take++;
+        if (!ev_want) n_tk_port++;
+      end
+      if (tk_leave) begin
+        tk_held[ev_t]  = 1'b0;
+        tk_given[ev_t] = 1'b0;
+        n_tk_end++;
+      end
+      if (tk_pass) begin
+        tk_given[ev_t] = 1'b0;
+        tk_since[ev_t] = cyc;
+        n_tk_pass++;
+      end
+      if (tk_give) begin
+        tk_given[tk_give_t] = 1'b1;
+        if (cyc - tk_since[tk_give_t] > max_tk_wait) max_tk_wait = cyc - tk_since[tk_give_t];
+        n_tk_give++;
+      end
+      ev_v    = p5_v && p5.kind == LK_REQ;
+      ev_t    = p5_t;
+      ev_held = p5_held;
+      ev_asg  = p5_asg;
+      ev_use  = rec_ok;
+      ev_need = need_do;
+      ev_park = park_do;
+      ev_want = rec_fit && !rec_ok;
+      ev_port = rec_port;
+      for (int k = 4; k > 3; k--) begin
+        pipe_held[k] = pipe_held[k-1];
+        pipe_asg[k]  = pipe_asg[k-1];
+      end
+      pipe_held[3] = held3;
+      pipe_asg[3]  = asg3;
+    end
+
     // Lookup issue
     for (int k = 4; k > 0; k--) begin
       pipe_op[k]   = pipe_op[k-1];
@@ -1295,6 +1488,18 @@ module tb_tracker;
       pipe_vway[k] = -1;
       pipe_vic[k]  = -1;
     end
+    for (int k = 0; k < NUM_TICKET; k++) begin
+      tk_held[k]  = 1'b0;
+      tk_given[k] = 1'b0;
+      tk_stamp[k] = 0;
+      tk_since[k] = 0;
+    end
+    for (int k = 0; k < 5; k++) begin
+      pipe_held[k] = 1'b0;
+      pipe_asg[k]  = 1'b0;
+    end
+    tk_ctr      = 0;
+    ev_v        = 1'b0;
     m_gen_free  = NUM_GEN_TRK;
     m_resv      = 0;
     m_pend      = 1'b0;
@@ -1314,6 +1519,9 @@ module tb_tracker;
     busy_bus.q_valid  = 1'b0;
     busy_bus.q_set    = '0;
     busy_bus.vic_line = '0;
+    busy_bus.q_req    = 1'b0;
+    busy_bus.q_walk   = 1'b0;
+    busy_bus.q_tid    = '0;
     rsp_bus.ready     = 1'b0;
     rsp_bus.done      = 1'b0;
     rsp_bus.done_tid  = '0;
@@ -1362,8 +1570,15 @@ module tb_tracker;
         "tb_tracker %s: %0d installs, %0d releases, %0d killed offers, %0d links behind a new recall, %0d held pulses",
         test, n_inst, n_rel, n_kill_seen, n_link_recall, n_pend);
     $display(
+        "tb_tracker %s: tickets %0d taken (%0d for a head or request in the decision cycle), %0d gifts, %0d passed on, %0d ended, longest wait %0d cycles",
+        test, n_tk_take, n_tk_port, n_tk_give, n_tk_pass, n_tk_end, max_tk_wait);
+    $display(
         "tb_tracker %s: most other allocations on a line between a Retry and its allocation: %0d",
         test, max_ahead);
+    for (int k = 0; k < NUM_TICKET; k++)
+    if (tk_held[k]) fail($sformatf("ticket %0d left after drain", k));
+    if (test == "queue" && (n_tk_give < 20 || n_tk_pass == 0))
+      fail("the queue test gave too few tickets a tracker or passed none on");
     if (max_ahead > NUM_AGENTS - 1)
       fail($sformatf("a retried request was passed by %0d others on its line", max_ahead));
 

@@ -44,15 +44,24 @@ module hk_tracker_chk
     input logic      pend_v,
     input logic      alloc_valid,
 
-    // Walk claim
-    input logic wk_pass,
-    input logic wk_valid,
-    input logic wk_now,
-    input logic wk_queue,
-    input logic claim_q,
-    input logic keep,
-    input logic vic_wait_q,
-    input logic two_free,
+    // Recall queue
+    input logic                        wk_valid,
+    input tid_mask_t                   free_m,
+    input tid_t                        rec_tid,
+    input logic                        rec_gen,
+    input tkt_mask_t                   tkt_v,
+    input tkt_mask_t                   tkt_asg,
+    input logic signed [RSV_CNT_W+1:0] spare,
+    input logic                        s5_held,
+    input logic                        s5_asg,
+    input logic                        ev_v,
+    input logic                        ev_asg,
+    input tkt_t                        ev_tkt,
+    input tkt_mask_t                   tkt_take_m,
+    input tkt_mask_t                   tkt_give_m,
+    input tkt_mask_t                   tkt_pass_m,
+    input tkt_mask_t                   tkt_end_m,
+    input tkt_mask_t                   tkt_stop_m,
 
     // Lookup issue
     input logic q_valid,
@@ -95,7 +104,7 @@ module hk_tracker_chk
     input tid_t      inst_tid,
     input tid_t      inst_aux,
     input tid_mask_t ent_valid,
-    input line_t     ent_line  [NUM_TRK]
+    input line_t     ent_line     [NUM_TRK]
 );
 
   // Two batches of 64 trackers at most
@@ -282,51 +291,245 @@ module hk_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) !late)
   else $error("ready tracker passed over by more than %0d lookups", ISSUE_BOUND);
 
-  // ---- Walk claim -----------------------------------------------------------
-  // Victim recalls and claims are counted together as victims.
-  logic       vic_alloc;
-  logic       walk_alloc;
-  logic [1:0] rsv_rel_n;
-  logic [2:0] rsv_rel_sum;
-  logic       vic_waited;
-  logic       vic_served;
-  logic [1:0] rsv_rel_cnt;
+  // ---- Recall queue -----------------------------------------------------------------
+  // The queue is checked from its pulses, the trackers' lifetimes and the
+  // releases: the holders, the order of gifts by take, the port holds, and
+  // the bound of ceil(k / 8) rounds of A + L + 24 cycles. A and L are the
+  // longest head times seen so far, ongoing ones included, of every tracker
+  // and of the recall trackers.
+  localparam int PASS_CYCLES = 24;
+  localparam int LIFE_W = 16;
+  localparam int STAMP_W = 32;
+  localparam int WAIT_W = 24;
 
-  assign vic_alloc = rc_ok || cl_ok;
-  assign walk_alloc = wk_now || wk_queue;
-  assign rsv_rel_n   = 2'(rel_valid[0] && int'(rel_tid[0]) >= NUM_GEN_TRK)
-      + 2'(rel_valid[1] && int'(rel_tid[1]) >= NUM_GEN_TRK);
-  assign rsv_rel_sum = 3'(rsv_rel_cnt) + 3'(rsv_rel_n);
+  function automatic int popcount_tid(tid_mask_t x);
+    int n;
+    n = 0;
+    for (int i = 0; i < NUM_TRK; i++) n += int'(x[i]);
+    return n;
+  endfunction
 
-  // Since the latest walk allocation: whether victims were waiting at it, and
-  // whether a victim was served or reserved trackers were released after it
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      vic_waited  <= 1'b0;
-      vic_served  <= 1'b0;
-      rsv_rel_cnt <= '0;
-    end else if (walk_alloc) begin
-      vic_waited  <= vic_wait_q;
-      vic_served  <= 1'b0;
-      rsv_rel_cnt <= '0;
-    end else begin
-      if (vic_alloc) vic_served <= 1'b1;
-      rsv_rel_cnt <= rsv_rel_sum > 3'd2 ? 2'd2 : rsv_rel_sum[1:0];
+  function automatic int popcount_tkt(tkt_mask_t x);
+    int n;
+    n = 0;
+    for (int i = 0; i < NUM_TICKET; i++) n += int'(x[i]);
+    return n;
+  endfunction
+
+  a_tkt_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(spare) == popcount_tid(
+      free_m & ~GEN_TRK_MASK
+  ) - popcount_tkt(
+      tkt_asg
+  ))
+  else $error("recall queue spare count %0d does not match the free reserved trackers", spare);
+
+  a_tkt_given :
+  assert property (@(posedge clk) disable iff (!rst_n) (tkt_asg & ~tkt_v) == '0)
+  else $error("recall tracker given to a ticket not in the queue");
+
+  a_tkt_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) (tkt_asg & tkt_stop_m & ~tkt_pass_m) == '0)
+  else $error("recall tracker held for a parked miss");
+
+  logic tkt_dead;
+
+  always_comb begin
+    tkt_dead = 1'b0;
+    for (int i = 0; i < NUM_GEN_TRK; i++) if (tkt_v[i] && !ent_v[i]) tkt_dead = 1'b1;
+  end
+
+  a_tkt_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !tkt_dead)
+  else $error("ticket held for a free general tracker");
+
+  a_tkt_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s5_asg |-> !rel_valid[0] && !rel_valid[1] && !req_alloc && !pend_v)
+  else $error("release or request allocation under a pass holding a recall tracker");
+
+  a_tkt_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_alloc && s5_asg |-> !rec_gen && int'(rec_tid) >= NUM_GEN_TRK && free_m[rec_tid])
+  else $error("ticket holder took tracker %0d, not a free reserved one", rec_tid);
+
+  a_tkt_free_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_alloc && !s5_held |-> (tkt_v & ~tkt_asg & ~tkt_stop_m) == '0)
+  else $error("recall tracker taken without a ticket while a ticket that can proceed waits");
+
+  // A tracker held when the pass entered P3 is used or passed on by that pass
+  a_tkt_one_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ev_v && ev_asg |-> tkt_end_m[ev_tkt] || tkt_pass_m[ev_tkt])
+  else $error("ticket %0d kept its recall tracker past a pass", ev_tkt);
+
+  a_tkt_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      tkt_give_m
+  ) && $onehot0(
+      tkt_take_m | tkt_pass_m | tkt_end_m
+  ) && (tkt_give_m & ~tkt_v) == '0 && (tkt_give_m & (tkt_asg | tkt_stop_m)) == '0 &&
+      (tkt_take_m & tkt_v) == '0 && ((tkt_pass_m | tkt_end_m) & ~tkt_v) == '0 &&
+      (tkt_pass_m & ~tkt_asg) == '0)
+  else $error("inconsistent recall queue pulses");
+
+  // ---- Observed lifetimes -------------------------------------------------------------
+  logic      [LIFE_W-1:0] head_life   [NUM_TRK];
+  tid_mask_t              recall_kind;
+  logic      [LIFE_W-1:0] a_seen;
+  logic      [LIFE_W-1:0] l_seen;
+  logic      [LIFE_W-1:0] a_now;
+  logic      [LIFE_W-1:0] l_now;
+
+  always_comb begin
+    a_now = a_seen;
+    l_now = l_seen;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (head_m[i] && head_life[i] > a_now) a_now = head_life[i];
+      if (head_m[i] && recall_kind[i] && head_life[i] > l_now) l_now = head_life[i];
     end
   end
 
-  a_claim_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) wk_pass && !wk_valid |=> !claim_q)
-  else $error("walk claim kept after a walk pass with nothing to recall");
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_seen      <= '0;
+      l_seen      <= '0;
+      recall_kind <= '0;
+      for (int i = 0; i < NUM_TRK; i++) head_life[i] <= '0;
+    end else begin
+      a_seen      <= a_now;
+      l_seen      <= l_now;
+      recall_kind <= (recall_kind & ~new_m) | rec_m;
+      for (int i = 0; i < NUM_TRK; i++) begin
+        if (!head_m[i]) head_life[i] <= '0;
+        else if (head_life[i] != '1) head_life[i] <= head_life[i] + 1'b1;
+      end
+    end
+  end
 
-  a_claim_keeps :
-  assert property (@(posedge clk) disable iff (!rst_n) vic_alloc && keep |-> two_free)
-  else $error("victim given the tracker kept for the walk");
+  // ---- Waits ---------------------------------------------------------------------------
+  // Take order, each ticket's wait and position, from the pulses alone
+  logic      [STAMP_W-1:0] take_count;
+  logic      [STAMP_W-1:0] stamp      [NUM_TICKET];
+  tkt_mask_t               held_c;
+  tkt_mask_t               given_c;
+  tkt_mask_t               stop_q;
+  tkt_mask_t               waiting;
+  logic      [ WAIT_W-1:0] wait_cnt   [NUM_TICKET];
+  logic      [STAMP_W-1:0] pos        [NUM_TICKET];
+  logic                    bound_bad;
+  tkt_t                    bound_tkt;
+  logic                    order_bad;
+  logic      [STAMP_W-1:0] pos_start  [NUM_TICKET];
+  tkt_mask_t               start_m;
 
-  a_victim_turn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    walk_alloc && vic_waited && !vic_served && rsv_rel_cnt < 2'd2 |-> two_free)
-  else $error("walk given the only free recall tracker during the victims' turn");
+  always_comb begin
+    int rounds;
+    rounds  = 0;
+    start_m = '0;
+    for (int t = 0; t < NUM_TICKET; t++) begin
+      if (tkt_take_m[t] || tkt_pass_m[t] || (stop_q[t] && !tkt_stop_m[t] && held_c[t]))
+        start_m[t] = 1'b1;
+      pos_start[t] = 1;
+      for (int j = 0; j < NUM_TICKET; j++) begin
+        if (j != t && held_c[j] && stamp[j] < (tkt_take_m[t] ? take_count : stamp[t]))
+          pos_start[t] = pos_start[t] + 1;
+      end
+    end
+
+    bound_bad = 1'b0;
+    bound_tkt = '0;
+    order_bad = 1'b0;
+    for (int t = 0; t < NUM_TICKET; t++) begin
+      if (tkt_give_m[t]) begin
+        rounds = start_m[t] ? 1 : (int'(pos[t]) + NUM_RECALL_TRK - 1) / NUM_RECALL_TRK;
+        if (!(waiting[t] || start_m[t]) || (!start_m[t]
+            && int'(wait_cnt[t]) > rounds * (int'(a_now) + int'(l_now) + PASS_CYCLES)))
+        begin
+          bound_bad = 1'b1;
+          bound_tkt = tkt_t'(t);
+        end
+        for (int j = 0; j < NUM_TICKET; j++) begin
+          if (j != t && held_c[j] && !given_c[j] && !tkt_stop_m[j] && !tkt_end_m[j]
+              && stamp[j] < stamp[t])
+            order_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_count <= '0;
+      held_c     <= '0;
+      given_c    <= '0;
+      stop_q     <= '0;
+      waiting    <= '0;
+      for (int t = 0; t < NUM_TICKET; t++) begin
+        stamp[t]    <= '0;
+        wait_cnt[t] <= '0;
+        pos[t]      <= '0;
+      end
+    end else begin
+      if (tkt_take_m != '0) take_count <= take_count + 1'b1;
+      held_c  <= (held_c | tkt_take_m) & ~tkt_end_m;
+      given_c <= (given_c | tkt_give_m) & ~tkt_pass_m & ~tkt_end_m;
+      stop_q  <= tkt_stop_m;
+      for (int t = 0; t < NUM_TICKET; t++) begin
+        if (tkt_take_m[t]) stamp[t] <= take_count;
+
+        // A wait runs from its start to the gift while the operation can
+        // proceed. An older ticket's pass-on moves it back one place.
+        if (tkt_give_m[t] || tkt_end_m[t] || tkt_stop_m[t]) begin
+          waiting[t] <= 1'b0;
+        end else if (start_m[t]) begin
+          waiting[t]  <= 1'b1;
+          wait_cnt[t] <= WAIT_W'(1);
+          pos[t]      <= pos_start[t];
+        end else if (waiting[t]) begin
+          if (wait_cnt[t] != '1) wait_cnt[t] <= wait_cnt[t] + 1'b1;
+          for (int j = 0; j < NUM_TICKET; j++) begin
+            if (tkt_pass_m[j] && j != t && stamp[j] < stamp[t]) pos[t] <= pos[t] + 1;
+          end
+        end
+      end
+    end
+  end
+
+  a_tkt_state :
+  assert property (@(posedge clk) disable iff (!rst_n) held_c == tkt_v && given_c == tkt_asg)
+  else $error("recall queue state differs from its pulses");
+
+  a_tkt_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_bad)
+  else $error("recall tracker given ahead of an older ticket that can proceed");
+
+  a_tkt_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !bound_bad)
+  else
+    $error(
+        "ticket %0d given a tracker after %0d cycles in position %0d, A %0d, L %0d",
+        bound_tkt,
+        wait_cnt[bound_tkt],
+        pos[bound_tkt],
+        a_now,
+        l_now
+    );
+
+  // The walk's ticket holds a tracker for one pass at most
+  localparam int WALK_HOLD_MAX = PASS_CYCLES + 1;
+
+  logic [7:0] walk_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !tkt_asg[TKT_WALK]) walk_hold <= '0;
+    else if (walk_hold != '1) walk_hold <= walk_hold + 1'b1;
+  end
+
+  a_tkt_walk_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(walk_hold) <= WALK_HOLD_MAX)
+  else $error("walk ticket held a recall tracker for %0d cycles", walk_hold);
 
   // ---- Reference lists --------------------------------------------------------------
   // The properties of the formal proofs, at full size. The head bound is

@@ -17,8 +17,11 @@
 //   walk     allocate a recall tracker for wk_line for a maintenance walk:
 //            at once when no tracker holds the line (wk_ok, wk_queued = 0),
 //            or queued directly behind the line's head
-//            (wk_queued), with an MNT_RECALL pass at the head; rc_tid names it.
-//            wk_pass marks every walk set pass in P5, offered or not
+//            (wk_queued), with an MNT_RECALL pass at the head; rc_tid names it
+//   queue    tk_need: the P5 pass needs a recall tracker (victim, claim or
+//            walk recall), whatever else refuses it. tk_park: the P5 pass
+//            parks. rel_hold (tracker to race): no release may leave in the
+//            next cycle, the decision cycle of a pass holding a recall tracker
 //   park     tid waits for a claim in its set to resolve, then looks up again
 //   replay   tid looks up again
 //   install  the install pass of recall tracker tid has written the entry of
@@ -59,11 +62,15 @@ interface hk_trk_if;
   logic            cl_ok;
 
   // Walk recalls
-  logic            wk_pass;
   logic            wk_valid;
   line_t           wk_line;
   logic            wk_ok;
   logic            wk_queued;
+
+  // Recall queue
+  logic            tk_need;
+  logic            tk_park;
+  logic            rel_hold;
 
   // Parking, replay, install pass
   logic            park_valid;
@@ -108,11 +115,13 @@ interface hk_trk_if;
       input cl_way,
       input cl_line,
       output cl_ok,
-      input wk_pass,
       input wk_valid,
       input wk_line,
       output wk_ok,
       output wk_queued,
+      input tk_need,
+      input tk_park,
+      output rel_hold,
       input park_valid,
       input park_tid,
       input replay_valid,
@@ -151,11 +160,13 @@ interface hk_trk_if;
       output cl_way,
       output cl_line,
       input cl_ok,
-      output wk_pass,
       output wk_valid,
       output wk_line,
       input wk_ok,
       input wk_queued,
+      output tk_need,
+      output tk_park,
+      input rel_hold,
       output park_valid,
       output park_tid,
       output replay_valid,

@@ -1073,8 +1073,9 @@ another transfer on this port.
 An I/O operation enters the trackers through the request port that agent
 requests use. It takes the port in a cycle in which no agent request is
 presented, and in at least one cycle of every 16 while it is ready and a
-tracker is available to it (section 10). Its lookup then competes for the
-filter pipeline as a request does.
+tracker is available to it (section 10), not counting the cycles in which a
+recall holds the port (section 10.1). Its lookup then competes for the filter
+pipeline as a request does.
 
 The port is sized for these rates: one AR and one AW per cycle, one W beat per
 cycle, one R beat per cycle while RREADY is high, and up to 16 operations in

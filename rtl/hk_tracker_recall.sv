@@ -97,6 +97,10 @@ module hk_tracker_recall
   logic s5_held;
   logic s5_asg;
 
+  tkt_mask_t s3_m;
+
+  assign s3_m = tkt_bit(s3_v, s3_tkt);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s3_v    <= 1'b0;
@@ -109,8 +113,8 @@ module hk_tracker_recall
     end else begin
       s3_v    <= q_valid & (q_req | q_walk);
       s4_v    <= s3_v;
-      s4_held <= s3_v & tkt_v[s3_tkt];
-      s4_asg  <= s3_v & tkt_v[s3_tkt] & tkt_asg[s3_tkt];
+      s4_held <= |(tkt_v & s3_m);
+      s4_asg  <= |(tkt_v & tkt_asg & s3_m);
       s5_v    <= s4_v;
       s5_held <= s4_held;
       s5_asg  <= s4_asg;
@@ -165,7 +169,7 @@ module hk_tracker_recall
   tkt_mask_t leave_m;
 
   assign ev_m     = tkt_bit(ev_v, ev_tkt);
-  assign ev_given = tkt_asg[ev_tkt];
+  assign ev_given = |(tkt_asg & ev_m);
   assign take     = ev_v & ~ev_held & ~ev_use & (ev_want | ev_port);
   assign leave    = ev_v & ev_held & (ev_use | (~ev_need & ~ev_park));
   assign pass_on  = ev_v & ev_held & ~leave & ev_given & (ev_asg | ev_park);
@@ -209,7 +213,7 @@ module hk_tracker_recall
     for (int i = 0; i < NUM_TICKET; i++) head_m[i] = cand_m[i] & ~|(cand_m & older[i]);
   end
 
-  assign skip_m = tkt_bit(s3_v, s3_tkt) | tkt_bit(s4_v, s4_tkt);
+  assign skip_m = s3_m | tkt_bit(s4_v, s4_tkt);
   assign give   = spare_any & |cand_m & ~|(head_m & skip_m);
   assign give_m = give ? head_m : '0;
 

@@ -22,7 +22,8 @@ order
 head
 issue
 issue_pass
-queue_bound
+queue_order
+queue_prompt
 queue_pass
 
 [options]
@@ -41,7 +42,8 @@ order: smtbmc yices
 head: smtbmc yices
 issue: abc pdr
 issue_pass: abc pdr
-queue_bound: abc pdr
+queue_order: abc pdr
+queue_prompt: abc pdr
 queue_pass: abc pdr
 
 [script]
@@ -57,11 +59,13 @@ grant_wait: prep -top hk_tracker_fv
 grant_order: prep -top hk_tracker_fv
 order: prep -top hk_tracker_fv
 head: prep -top hk_tracker_fv
-queue_bound: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_BOUND -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
+queue_order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_ORDER -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
+queue_prompt: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_PROMPT -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
 queue_pass: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_PASS -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
 issue: prep -top hk_tracker_issue_fv
 issue_pass: prep -top hk_tracker_issue_fv
-queue_bound: prep -top hk_tracker_recall_fv
+queue_order: prep -top hk_tracker_recall_fv
+queue_prompt: prep -top hk_tracker_recall_fv
 queue_pass: prep -top hk_tracker_recall_fv
 
 [files]

@@ -5,7 +5,6 @@
 module hk_tracker_recall_fv
   import hk_pkg::*;
 #(
-    parameter int LIFE_MAX = 4,
     parameter int PASS_MAX = 6
 ) (
     input logic clk,
@@ -34,16 +33,14 @@ module hk_tracker_recall_fv
   always_ff @(posedge clk) rst_n <= 1'b1;
 
   // ---- Reserved trackers ------------------------------------------------------
-  // Each is released within LIFE_MAX cycles of its allocation (A + L), a
-  // cycle later when a pass holding a tracker holds the release.
-  localparam int AGE_W = $clog2(LIFE_MAX + 3);
+  // A busy one is released at any time, but not in a cycle whose releases a
+  // pass holding a tracker holds. The proofs need no bound on its life.
   localparam int REL_PORTS = 2;
 
   logic      [NUM_RECALL_TRK-1:0] rsv_busy;
-  logic      [         AGE_W-1:0] rsv_age  [NUM_RECALL_TRK];
   tid_mask_t                      free_m;
-  logic                           rel_valid[     REL_PORTS];
-  tid_t                           rel_tid  [     REL_PORTS];
+  logic                           rel_valid[REL_PORTS];
+  tid_t                           rel_tid  [REL_PORTS];
 
   assign free_m = {~rsv_busy, gen_free};
 
@@ -95,14 +92,10 @@ module hk_tracker_recall_fv
     for (int r = 0; r < NUM_RECALL_TRK; r++) begin
       if (!rst_n) begin
         rsv_busy[r] <= 1'b0;
-        rsv_age[r]  <= '0;
       end else if (rec_alloc && !rec_gen && int'(rec_tid) == NUM_GEN_TRK + r) begin
         rsv_busy[r] <= 1'b1;
-        rsv_age[r]  <= '0;
       end else if (rel_in[r]) begin
         rsv_busy[r] <= 1'b0;
-      end else if (rsv_busy[r] && int'(rsv_age[r]) <= LIFE_MAX) begin
-        rsv_age[r] <= rsv_age[r] + 1'b1;
       end
     end
   end
@@ -172,35 +165,27 @@ module hk_tracker_recall_fv
   assume property (@(posedge clk) !q_valid || !(q_req || q_walk) || !flight_m[q_tkt]);
   m_pass_parked :
   assume property (@(posedge clk) !q_valid || !q_req || !parked[q_tid[TKT_W-1:0]]);
+`ifdef FV_QUEUE_PASS
   m_pass_due :
   assume property (@(posedge clk)
     overdue == '0 || (q_valid && (q_req || q_walk) && overdue[q_tkt]));
-  m_decide :
+`endif  m_decide :
   assume property (@(posedge clk)
     u_recall.s5_v ? ((!fit || need) && (!port || (need && !fit))
                      && (!park || (!need && !fit && !port)))
                   : !(fit || port || need || park));
   m_held_port :
   assume property (@(posedge clk) !(u_recall.s5_asg && (port || pend_v)));
-  logic                      rel_hold_q;
-  logic [NUM_RECALL_TRK-1:0] release_due;
+
+  logic rel_hold_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) rel_hold_q <= 1'b0;
     else rel_hold_q <= rel_hold;
   end
 
-  always_comb begin
-    for (int r = 0; r < NUM_RECALL_TRK; r++) begin
-      release_due[r] = rsv_busy[r] && int'(rsv_age[r]) >= LIFE_MAX - 1;
-    end
-  end
-
   m_release :
   assume property (@(posedge clk) (rel_in & ~rsv_busy) == '0 && (!rel_hold_q || rel_in == '0));
-  m_release_due :
-  assume property (@(posedge clk)
-    rel_hold_q || release_due == '0 || (rel_in & release_due) == release_due);
 
   // ---- One pass ---------------------------------------------------------------------
   // A tracker held when the pass entered P3 is used or passed on by that pass,
@@ -224,18 +209,17 @@ module hk_tracker_recall_fv
 `endif
 
   // ---- Bound ------------------------------------------------------------------------
-  // The bound of ceil(k / 8) rounds is proved in two parts, which hold at any
-  // lifetimes. Order: while a ticket waits and can proceed, no more trackers
-  // are given to other tickets than the places ahead of it, which are the
-  // older tickets at the start of the wait and each pass-on of an older
-  // ticket during it. Promptness: while a reserved tracker is free beyond
-  // those given and a ticket that can proceed holds none, a tracker is given
-  // within GIFT_MAX cycles. With every busy reserved tracker back within
-  // LIFE_MAX and every given one back within PASS_MAX plus LIFE_MAX, the
-  // ticket's gift follows within ceil(k / NUM_RECALL_TRK) rounds of
-  // LIFE_MAX + PASS_MAX + GIFT_MAX cycles. One ticket, chosen freely in the
-  // reset cycle, is watched.
-  localparam int GIFT_MAX = 4;
+  // The bound of ceil(k / 8) rounds rests on two properties, which hold at
+  // any lifetimes. Order: while a ticket waits and can proceed, no more
+  // trackers are given to other tickets than the places ahead of it, which
+  // are the older tickets at the start of the wait and each pass-on of an
+  // older ticket during it. Promptness: while a reserved tracker is free
+  // beyond those given and a ticket that can proceed holds none, a tracker is
+  // given within GIFT_MAX cycles. With each reserved tracker back within a
+  // round (A + L for a busy one, one pass and A + L for a given one), the
+  // ticket's gift follows within ceil(k / NUM_RECALL_TRK) rounds. One ticket,
+  // chosen freely in the reset cycle, is watched.
+  localparam int GIFT_MAX = 3;
   localparam int POS_MAX = NUM_TICKET + 2;
   localparam int POS_W = $clog2(POS_MAX + 2);
   localparam int IDLE_W = $clog2(GIFT_MAX + 2);
@@ -305,10 +289,13 @@ module hk_tracker_recall_fv
     else if (int'(idle) <= GIFT_MAX) idle <= idle + 1'b1;
   end
 
-`ifdef FV_QUEUE_BOUND
+`ifdef FV_QUEUE_ORDER
   p_order :
   assert property (@(posedge clk)
     !rst_n || !waiting || int'(pos) > POS_MAX || int'(gifts) < int'(pos));
+`endif
+
+`ifdef FV_QUEUE_PROMPT
   p_prompt :
   assert property (@(posedge clk) !rst_n || int'(idle) < GIFT_MAX);
 `endif

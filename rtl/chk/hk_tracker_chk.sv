@@ -358,6 +358,24 @@ module hk_tracker_chk
     rec_alloc && !s5_held |-> (tkt_v & ~tkt_asg & ~tkt_stop_m) == '0)
   else $error("recall tracker taken without a ticket while a ticket that can proceed waits");
 
+  // A free reserved tracker beyond those given waits at most two cycles for a
+  // ticket that can proceed, while the oldest such ticket's pass is in P3 and P4
+  localparam int GIFT_WAIT_MAX = 2;
+
+  logic [1:0] gift_wait;
+  logic       gift_due;
+
+  assign gift_due = spare > 0 && (tkt_v & ~tkt_asg & ~tkt_stop_m & ~tkt_end_m) != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !gift_due || tkt_give_m != '0) gift_wait <= '0;
+    else if (gift_wait != '1) gift_wait <= gift_wait + 1'b1;
+  end
+
+  a_tkt_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(gift_wait) <= GIFT_WAIT_MAX)
+  else $error("free recall tracker not given for %0d cycles", gift_wait);
+
   // A tracker held when the pass entered P3 is used or passed on by that pass
   a_tkt_one_pass :
   assert property (@(posedge clk) disable iff (!rst_n)

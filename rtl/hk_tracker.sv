@@ -74,6 +74,7 @@ module hk_tracker
   tid_mask_t       wait_m;
   tid_mask_t       ready_m;
   tid_mask_t       parked_m;
+  tid_mask_t       wake_m;
 
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
@@ -322,6 +323,7 @@ module hk_tracker
       .rst_n    (rst_n),
       .free_m   (free_m),
       .parked_m (parked_m[NUM_GEN_TRK-1:0]),
+      .wake_m   (wake_m[NUM_GEN_TRK-1:0]),
       .gen_ok   (rty.gen_ok),
       .pend_v   (pend_v),
       .rel_valid(trk.rel_valid),
@@ -382,7 +384,6 @@ module hk_tracker
   tid_mask_t park_m;
   tid_mask_t inst_m;
   tid_mask_t aux_m;
-  tid_mask_t wake_m;
   tid_mask_t wake_set_m;
   logic      q_valid;
   logic      q_fire;

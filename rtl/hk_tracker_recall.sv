@@ -11,6 +11,7 @@ module hk_tracker_recall
     // ---- Trackers -------------------------------------------------------------
     input tid_mask_t                   free_m,
     input logic      [NUM_GEN_TRK-1:0] parked_m,
+    input logic      [NUM_GEN_TRK-1:0] wake_m,
     input logic                        gen_ok,
     input logic                        pend_v,
     input logic                        rel_valid[2],
@@ -179,7 +180,9 @@ module hk_tracker_recall
   // A ticket holder takes the tracker it was given. A pass without a ticket
   // takes one only when every ticket that can proceed holds one. A miss
   // cannot proceed from the cycle after its pass parks, before its tracker
-  // shows it parked.
+  // shows it parked. Whether a ticket waits without a tracker is registered
+  // for P5 from the next state, counting a miss that parks in this cycle as
+  // waiting, so a pass without a ticket is at worst refused a cycle early.
   tkt_mask_t stop_m;
   tkt_mask_t elig;
   logic      elig_any;
@@ -188,7 +191,6 @@ module hk_tracker_recall
   assign stop_m   = tkt_mask_t'(parked_m) | (ev_park ? ev_m : '0);
 
   assign elig     = tkt_v & ~tkt_asg & ~stop_m;
-  assign elig_any = |elig;
   assign free_ok  = ~s5_held & ~elig_any & ~pend_v & (spare_any | gen_ok);
   assign avail    = s5_asg | free_ok;
   assign use_rsv  = s5_asg | spare_any;
@@ -258,6 +260,18 @@ module hk_tracker_recall
       tkt_asg <= (tkt_asg | tkt_give_m) & ~tkt_end_m & ~tkt_pass_m;
       spare   <= spare + spare_t'(rsv_rel_n) + spare_t'(back) - spare_t'(give) - spare_t'(rsv_take);
     end
+  end
+
+  logic      [NUM_GEN_TRK-1:0] still_parked;
+  tkt_mask_t                   elig_next;
+
+  assign still_parked = parked_m & ~wake_m;
+  assign elig_next = (tkt_v | tkt_take_m) & ~tkt_end_m & ~((tkt_asg | tkt_give_m) & ~tkt_pass_m)
+      & ~tkt_mask_t'(still_parked);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) elig_any <= 1'b0;
+    else elig_any <= |elig_next;
   end
 
   always_ff @(posedge clk) begin

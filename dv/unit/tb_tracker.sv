@@ -113,28 +113,28 @@ module tb_tracker;
   endfunction
 
   // ---- Reference model: trackers --------------------------------------------
-  bit        m_valid    [   NUM_TRK];
-  bit        m_recall   [   NUM_TRK];
-  bit        m_inst     [   NUM_TRK];
-  int        m_aux      [   NUM_TRK];
-  int        m_lidx     [   NUM_TRK];
-  int        m_rid      [   NUM_TRK];
-  int        m_seq      [   NUM_TRK];
-  int        m_phase    [   NUM_TRK];
-  int        m_since    [   NUM_TRK];
-  bit        m_hold_v   [   NUM_TRK];
-  int        m_hold_six [   NUM_TRK];
-  int        m_hold_way [   NUM_TRK];
-  bit        m_claim_v  [   NUM_TRK];
-  int        m_claim_six[   NUM_TRK];
-  int        m_claim_way[   NUM_TRK];
-  int        m_ack      [   NUM_TRK];
-  bit        m_ack_want [   NUM_TRK];
-  int        m_rel_at   [   NUM_TRK];
+  bit        m_valid     [   NUM_TRK];
+  bit        m_recall    [   NUM_TRK];
+  bit        m_inst      [   NUM_TRK];
+  int        m_aux       [   NUM_TRK];
+  int        m_lidx      [   NUM_TRK];
+  int        m_rid       [   NUM_TRK];
+  int        m_seq       [   NUM_TRK];
+  int        m_phase     [   NUM_TRK];
+  int        m_since     [   NUM_TRK];
+  bit        m_hold_v    [   NUM_TRK];
+  int        m_hold_six  [   NUM_TRK];
+  int        m_hold_way  [   NUM_TRK];
+  bit        m_claim_v   [   NUM_TRK];
+  int        m_claim_six [   NUM_TRK];
+  int        m_claim_way [   NUM_TRK];
+  int        m_ack       [   NUM_TRK];
+  bit        m_ack_want  [   NUM_TRK];
+  int        m_rel_at    [   NUM_TRK];
 
-  int        lst        [ MAX_LINES] [   $];
-  bit        dir_v      [  MAX_SETS] [WAYS];
-  int        dir_l      [  MAX_SETS] [WAYS];
+  int        lst         [ MAX_LINES] [   $];
+  bit        dir_v       [  MAX_SETS] [WAYS];
+  int        dir_l       [  MAX_SETS] [WAYS];
   int        seq_ctr;
   bit        m_wake_v;
   int        m_wake_six;
@@ -142,18 +142,18 @@ module tb_tracker;
   // ---- Reference model: Retry and grants ------------------------------------
   int        m_gen_free;
   int        m_resv;
-  int        m_fifo     [         $];
-  flit_hdr_t m_rspq     [         $];
+  int        m_fifo      [         $];
+  flit_hdr_t m_rspq      [         $];
   bit        m_pend;
   tid_t      m_pend_tid;
 
   // ---- Reference model: recall queue ----------------------------------------
   // Tickets of the misses, their take order and gifts, and the decision of
   // the previous cycle, which the queue acts on
-  bit        tk_held    [NUM_TICKET];
-  bit        tk_given   [NUM_TICKET];
-  int        tk_stamp   [NUM_TICKET];
-  int        tk_since   [NUM_TICKET];
+  bit        tk_held     [NUM_TICKET];
+  bit        tk_given    [NUM_TICKET];
+  int        tk_stamp    [NUM_TICKET];
+  int        tk_since    [NUM_TICKET];
   int        tk_ctr;
   bit        ev_v;
   int        ev_t;
@@ -164,6 +164,10 @@ module tb_tracker;
   bit        ev_park;
   bit        ev_want;
   bit        ev_port;
+  // Whether a ticket waits without a tracker, as the trackers register it for
+  // the next cycle: a miss that parks in a cycle still counts as waiting
+  bit        tk_wait_any;
+  bit        tk_parked_at[NUM_TICKET];
 
   // ---- Agents, requests and network -----------------------------------------
   typedef struct packed {
@@ -1000,7 +1004,7 @@ module tb_tracker;
     p5_asg    = tk_pass_in(4) && pipe_asg[4];
     rsv_free  = tk_spare() > 0;
     rec_avail = p5_asg || (!p5_held && !m_pend && (rsv_free || gen_ok));
-    for (int k = 0; k < NUM_TICKET; k++) if (tk_eligible(k) && !p5_asg) rec_avail = 1'b0;
+    if (tk_wait_any && !p5_asg) rec_avail = 1'b0;
     use_rsv   = p5_asg || rsv_free;
     rc_ok_exp = 1'b0;
     cl_ok_exp = 1'b0;
@@ -1148,6 +1152,7 @@ module tb_tracker;
 
   // ---- One cycle: model update ----------------------------------------------
   function automatic void apply_cycle();
+    for (int k = 0; k < NUM_GEN_TRK; k++) tk_parked_at[k] = m_valid[k] && m_phase[k] == M_PARKED;
 
     // ---- Apply the cycle to the model
     // Responses leave, then this cycle's answer and grant are queued
@@ -1436,6 +1441,13 @@ module tb_tracker;
       n_inst++;
     end
 
+    tk_wait_any = 1'b0;
+    for (int k = 0; k < NUM_TICKET; k++) begin
+      if (tk_held[k] && !tk_given[k] &&
+          !(k < NUM_GEN_TRK && tk_parked_at[k] && m_phase[k] == M_PARKED))
+        tk_wait_any = 1'b1;
+    end
+
     // Ack counters
     if (load_do) begin
       m_ack[load_t]      = load_n;
@@ -1500,6 +1512,7 @@ module tb_tracker;
     end
     tk_ctr      = 0;
     ev_v        = 1'b0;
+    tk_wait_any = 1'b0;
     m_gen_free  = NUM_GEN_TRK;
     m_resv      = 0;
     m_pend      = 1'b0;

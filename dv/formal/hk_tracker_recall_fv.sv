@@ -285,7 +285,7 @@ module hk_tracker_recall_fv
   // Cycles in a row with a spare reserved tracker, a ticket that can proceed
   // without one, and no gift
   always_ff @(posedge clk) begin
-    if (!rst_n || !u_recall.spare_any || !u_recall.elig_any || u_recall.give) idle <= '0;
+    if (!rst_n || !u_recall.spare_any || u_recall.cand_m == '0 || u_recall.give) idle <= '0;
     else if (int'(idle) <= GIFT_MAX) idle <= idle + 1'b1;
   end
 

@@ -324,8 +324,8 @@ module hk_tracker_fv
   p_queue_idle :
   `FV_ALLOC_CHECK property (@(posedge clk)
     !rst_n || (u_trk.u_recall.tkt_v == '0 && !u_trk.u_recall.s5_held && !u_trk.u_recall.s5_asg
-               && !u_trk.u_recall.s4_asg && !u_trk.u_recall.ev_v
-               && int'(u_trk.u_recall.spare) == free_rsv));
+               && !u_trk.u_recall.s4_asg && !u_trk.u_recall.ev_v && !u_trk.u_recall.elig_any
+               && u_trk.u_recall.tkt_asg == '0 && int'(u_trk.u_recall.spare) == free_rsv));
 `undef FV_ALLOC_CHECK
 `endif
 

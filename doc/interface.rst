@@ -549,6 +549,9 @@ finds every usable way held and claimed waits and looks up again, oldest first,
 when a claim in its set resolves. A miss therefore waits for at most one
 transaction on another line, plus the claims ahead of it in that set.
 
+A victim recall and a claim each need a recall tracker, which the miss is given
+in age order through the recall queue (section 10.1).
+
 I/O traffic
 -----------
 
@@ -563,10 +566,10 @@ A request is allocated a tracker, linked into its line's wait list, retried or
 answered with an error in the cycle after it is accepted, or one cycle later
 when a victim recall is allocated in that cycle or the queue of Retry and
 CreditGrant messages is nearly full. It also waits for every cycle in which an
-I/O operation takes the request port (section 15.6). Of the 64 trackers,
-56 are general and 8 are reserved for victim recalls. A recall uses a reserved
-tracker, or a free general tracker when all 8 are busy and no credit grant is
-owed.
+I/O operation takes the request port (section 15.6), and for every cycle in
+which a recall holds the port (section 10.1). Of the 64 trackers, 56 are
+general and 8 are reserved for recalls. A recall takes a reserved tracker, or
+a free general tracker under the rules of section 10.1.
 
 The home sends Retry to a request without a credit when no general tracker is
 free for it or when any credit grant is owed. Each Retry adds one entry to a
@@ -592,6 +595,115 @@ and no I/O operation on its line, no request waits behind more than 31 other
 completions on its line. With 64 agents the bound is 63. I/O operations on the
 same line can add up to 16 completions to either bound, because at most 16 are
 outstanding.
+
+Recall queue
+------------
+
+Three kinds of pass need a recall tracker: the victim recall and the claim of
+an agent miss (section 9.5), and the recall of a maintenance walk pass
+(section 16.4). They are given recall trackers in age order through a recall
+queue of tickets. A miss uses the ticket of its general tracker (0 to 55) and
+the walk has one ticket of its own (56), so the queue holds at most 57 tickets.
+
+A pass is refused for want of a recall tracker when it needs one, nothing else
+refuses it and no recall tracker is available to it. An operation that holds
+no ticket takes one when a pass of its operation is refused for want of a
+recall tracker, and it becomes the youngest ticket in the queue. The operation
+keeps its ticket across its later passes.
+
+The two lifetimes below set the bounds of this section and of section 16.7. L
+is the longest life of a recall tracker, from its allocation on an idle line or
+its arrival at the head of its line's wait list to its release. A recall
+tracker lives for one snoop round trip to the line's holders, plus the time to
+post a dirty line to the write buffer. A is the longest time a transaction
+spends at the head of its line, from its acceptance on an idle line or the
+release of its predecessor to its own release. A recall queued behind a head is
+therefore released within A + L of its allocation, and every recall tracker
+busy in some cycle is released within A + L of that cycle.
+
+Gifts
+~~~~~
+
+A ticket's operation can proceed except while it is a miss that waits for a
+claim in its set to resolve, from the decision of the pass that finds every
+usable way of its set held and claimed to the wake-up after which it looks up
+again. The walk's operation can always proceed.
+
+In each cycle, when a reserved tracker is free and is not held for a ticket, it
+is given to the oldest ticket that holds no tracker and whose operation can
+proceed. At most one tracker is given in each cycle. A tracker is not given to
+a ticket whose pass is in stage P3 or P4, or to a ticket in the cycle after the
+decision of its pass that parks, passes its tracker on or ends the ticket. In
+those cycles the gift waits and does not pass to a younger ticket.
+
+A tracker given to a ticket is always a reserved tracker, and the next pass of
+the ticket's operation takes it. The ticket uses the tracker, passes it on or
+ends by the cycle after the decision of the first pass of its operation that
+enters stage P3 after the gift, which is called one pass below.
+
+An operation without a ticket is given a recall tracker at its pass only when
+every ticket whose operation can proceed holds a tracker. It then takes a
+reserved tracker if one is free beyond those held for tickets, or else a free
+general tracker if no credit grant is owed and a general tracker is free
+(section 10). A pending request pulse owns the allocation port for one cycle,
+so a pass without a ticket is refused for want of a recall tracker in the cycle
+after a recall and a request were allocated together.
+
+Ends and pass-ons
+~~~~~~~~~~~~~~~~~
+
+A ticket ends in the cycle after the decision of a pass that uses its tracker,
+or of a pass that no longer needs a recall tracker (the line hit, a way became
+empty, the miss was poisoned in a fenced set, or the walk found no way left to
+take in its set). A tracker held for a ticket that ends unused is free again.
+
+A ticket that holds a tracker passes it on in the cycle after the decision of a
+pass that does not use it, and keeps its place in the queue. This happens when
+the miss parks because every usable way of its set is held and claimed, when
+the snoop unit cannot take the pass's snoop job, when the victim line is held
+by a tracker that the busy-way mask did not show, and when the claimed line has
+no transaction at its head. The ticket is given a tracker again, in its place,
+when it can proceed.
+
+Request port
+~~~~~~~~~~~~
+
+A pass whose ticket holds a tracker when the pass enters stage P3 holds the
+request port in the cycle before its decision and in its decision cycle, so no
+request or I/O operation is allocated a tracker in those two cycles, and no
+tracker is released in its decision cycle. Such a pass is therefore never
+refused because its line's head is released, or a request for its line
+allocated, in its decision cycle. A pass that holds no tracker and is refused
+that way is refused for want of a recall tracker, and takes a ticket if it has
+none. Such a refusal therefore happens at most once to each ticket, at the pass
+that takes it, because the ticket's later passes either hold no tracker or hold
+the port.
+
+Bound
+~~~~~
+
+A ticket waits from the start of its wait to the cycle in which it is given a
+tracker. The wait starts in the latest of these cycles: the cycle after its
+take, the cycle after it last passed a tracker on, and the cycle after the
+wake-up that last let its operation proceed. The ticket's position k is 1 plus
+the number of tickets older than it in the cycle in which the wait starts, plus
+1 for each tracker that an older ticket passes on during the wait. The ticket
+is given a tracker within k / 8 rounded up rounds of A + L + 24 cycles, that is
+within
+
+  ceil(k / 8) x (A + L + 24) cycles
+
+of the start of its wait, where 24 cycles is one pass. The bound holds for
+victim recalls, claims and the walk alike. A wait in which the ticket's
+operation stops being able to proceed ends without a gift, and a new wait
+starts when the operation can proceed again.
+
+The bound holds because each of the 8 reserved trackers is free and given
+again within every round. A busy tracker is released within A + L. A tracker
+given to a miss is used, passed on or freed before the miss leaves the head of
+its line, which is within A of the gift, and a recall that it starts is
+released within L of that. A tracker given to the walk is used, passed on or
+freed within one pass, and a recall that it starts is released within A + L.
 
 Memory port
 ===========
@@ -1184,8 +1296,8 @@ per visit. The line's recall then goes one of three ways:
 * No recall tracker can be given to the walk, the line's head is being
   released in that cycle, or a request for the line is being allocated in that
   cycle. The pass is refused and the walk issues it again at once. A pass
-  refused for want of a recall tracker takes the walk's claim on the recall
-  trackers (section 16.7).
+  refused for want of a recall tracker takes the walk's ticket in the recall
+  queue (section 10.1).
 
 A pass that finds no way left to take finishes the set. A walk therefore stays
 on a set until every entry that it must recall has been recalled or has a
@@ -1264,55 +1376,24 @@ Each pass takes at most 24 cycles from the result of the previous one: up to
 refused pass is issued again at once.
 
 A walk takes its recall trackers from the pool that serves the victim recalls
-and claims of agent misses (section 9.5), and the walk's claim keeps it from
-being starved there. A walk pass refused for want of a recall tracker takes the
-claim. The claim is held until a walk pass is given a recall tracker, finds no
-way left to take in its set, or finds that the snoop unit cannot take its job.
-While the claim is held and the victims' turn below is not running, one free
-recall tracker is kept for the walk, so a victim recall or claim is given a
-recall tracker only when a second reserved one is free. A pass refused because its
-line's head is released, or a request for its line is allocated, in the cycle
-of its decision keeps the claim.
-
-Victims wait from the refusal of a victim recall or claim for want of a recall
-tracker until a victim recall or claim is given one. The victims' turn begins
-when the walk is given a recall tracker while victims wait. It ends when a
-victim recall or claim is given a recall tracker, or when two of the 8 reserved
-recall trackers have been released since it began. During the turn the claim
-keeps nothing, and the walk is given a recall tracker only when a second
-reserved one is free.
-
-Two lifetimes set the bounds below. L is the longest life of a recall tracker,
-from its allocation on an idle line or its arrival at the head of its line's
-wait list to its release. A recall tracker lives for one snoop round trip to
-the line's holders, plus the time to post a dirty line to the write buffer. A
-is the longest time a transaction spends at the head of its line, from its
-acceptance on an idle line or the release of its predecessor to its own
-release. A recall queued behind a head is therefore released within A + L of
-its allocation, and every recall tracker busy in some cycle is released within
-A + L of that cycle.
+and claims of agent misses, through the recall queue of section 10.1, where its
+ticket waits in age order with theirs and has the same bound. A and L are the
+lifetimes defined there.
 
 The wait of a walk pass runs to a change of WALK_RECALLS.COUNT from the latest
 earlier one of these: the write of WALK_CMD, a change of WALK_PROGRESS.SET and
 a change of WALK_RECALLS.COUNT. It is counted only while the set that
-WALK_PROGRESS.SET names holds a way that the walk must still take. The wait is
+WALK_PROGRESS.SET names holds a way that the walk must still take. With k the
+position of the walk's ticket in the recall queue (section 10.1), the wait is
 at most
 
-  A + L + 50 cycles
+  50 + ceil(k / 8) x (A + L + 24) cycles
 
-which is one pass (24 cycles), the release that the claim keeps (A + L from the
-refusal, also when a victims' turn must end first), one cycle to keep it and
-one more pass. Each pass refused because its line's head is released, or a
-request for its line allocated, in the cycle of its decision adds 24 cycles.
-
-Victim recalls and claims keep a bound against the walk too. The walk holds one
-claim at a time and a claim keeps one recall tracker. While victim recalls or
-claims wait, the walk is given at most one of any two recall trackers that are
-released, because each recall tracker given to the walk starts a victims'
-turn. A walk therefore delays a victim recall or claim by at most one recall
-tracker release for each one that victims are given. Among themselves, victim
-recalls and claims are given recall trackers in the order in which their
-passes reach the decision stage, with no bound for one of many stated.
+which is one pass (24 cycles) to the refusal that starts the ticket's wait, the
+wait, one cycle for the gift and one more pass. A pass that holds the ticket's
+tracker and is refused because the snoop unit cannot take its job passes the
+tracker on and starts a new wait. k is at most 57 plus the number of trackers
+that older tickets pass on during the wait.
 
 A walk's duration is set by the turnover of the recall trackers. A walk that
 visits V sets and recalls or queues R entries issues V + R passes, plus one
@@ -1323,7 +1404,9 @@ the 8 reserved recall trackers to itself ends within
 
 and, with victim recalls and claims competing for the recall trackers, within
 
-  24 V + (A + L + 50) R + A + L + B cycles
+  24 V + (50 + ceil(K / 8) x (A + L + 24)) R + A + L + B cycles
+
+where K is the largest position of the walk's ticket in any of its waits.
 
 A sweep over full sets has V = 2,048 and R up to 24,576.
 

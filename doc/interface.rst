@@ -637,7 +637,8 @@ decision of its pass that parks, passes its tracker on or ends the ticket. In
 those cycles the gift waits and does not pass to a younger ticket.
 
 A tracker given to a ticket is always a reserved tracker, and the next pass of
-the ticket's operation takes it. The ticket uses the tracker, passes it on or
+the ticket's operation takes it. A pass whose ticket holds no tracker is refused
+for want of one. The ticket uses the tracker, passes it on or
 ends by the cycle after the decision of the first pass of its operation that
 enters stage P3 after the gift, which is called one pass below.
 
@@ -683,9 +684,10 @@ Bound
 ~~~~~
 
 A ticket waits from the start of its wait to the cycle in which it is given a
-tracker. The wait starts in the latest of these cycles: the cycle after its
-take, the cycle after it last passed a tracker on, and the cycle after the
-wake-up that last let its operation proceed. The ticket's position k is 1 plus
+tracker. The wait starts in the latest of these cycles: the cycle after the
+decision that took the ticket, the cycle in which the ticket last passed a
+tracker on, and the first cycle after a wait for a claim in which its operation
+can proceed again. The ticket's position k is 1 plus
 the number of tickets older than it in the cycle in which the wait starts, plus
 1 for each tracker that an older ticket passes on during the wait. The ticket
 is given a tracker within k / 8 rounded up rounds of A + L + 24 cycles, that is

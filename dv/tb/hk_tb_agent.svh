@@ -515,11 +515,16 @@ class hk_tb_agent;
     return id >= stream_from ? stream_mode : 0;
   endfunction
 
-  // Fresh lines spread over every set, or all in one set
+  // Fresh lines spread over every set, all in one set, or in one set of a
+  // list chosen by the agent
   function longint cold_line();
     longint index;
     index = cold_next;
     cold_next++;
+    if (cold_sets.size() > 0)
+      return longint'(make_line(
+          tag_t'(index + 4096), set_t'(cold_sets[id%cold_sets.size()]), slice_t'(slice)
+      ));
     if (cold_set >= 0)
       return longint'(make_line(tag_t'(index + 4096), set_t'(cold_set), slice_t'(slice)));
     return longint'(make_line(

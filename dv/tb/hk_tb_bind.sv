@@ -15,6 +15,18 @@ bind hk_dir_pipe hk_tb_commit_mon u_tb_commit_mon (
     .vic_entry(commit.vic_entry)
 );
 
+bind hk_tracker_recall hk_tb_ticket_mon #(
+    .TICKETS(hk_pkg::NUM_TICKET)
+) u_tb_ticket_mon (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .take (tkt_take_m),
+    .give (tkt_give_m),
+    .pass (tkt_pass_m),
+    .leave(tkt_end_m),
+    .stop (tkt_stop_m)
+);
+
 // ---- Cover points --------------------------------------------------------------
 bind hk_top hk_tb_cov_top #(
     .IO_ID_W(IO_ID_W)

@@ -137,6 +137,7 @@ package hk_tb_pkg;
   int stream_mode;
   int stream_from;
   int cold_set;
+  int cold_sets[$];
   bit random_on;
 
   // Memory
@@ -187,6 +188,35 @@ package hk_tb_pkg;
   tb_accept_t accept_log[$];
   tb_commit_t commit_log[$];
 
+  // Waits of the recall queue tickets (one per general tracker, one for the
+  // walk), each from its start to the gift of a recall tracker or to the
+  // cycle it was given up (finish), with its position in the queue and the
+  // cycle in which the ticket next used or passed on the tracker given (used)
+  localparam int TICKET_SLOTS = NUM_GEN_TRK + 1;
+  localparam int TICKET_WAIT_TAKE = 0;
+  localparam int TICKET_WAIT_PASS = 1;
+  localparam int TICKET_WAIT_WAKE = 2;
+
+  typedef struct {
+    int ticket;
+    int kind;
+    int taken;
+    int start;
+    int finish;
+    bit gift;
+    int used;
+    int position;
+  } tb_ticket_wait_t;
+
+  tb_ticket_wait_t ticket_waits[$];
+  int ticket_takes;
+  int ticket_gives;
+  int ticket_passes;
+  int ticket_stops;
+  int ticket_leaves;
+  int ticket_live;
+  int ticket_longest_queue;
+
   // CompData checked against memory: served while memory still held older data
   bit bypass_watch[longint];
   int bypass_served;
@@ -220,11 +250,12 @@ package hk_tb_pkg;
     weight[CORE_ST] = 25;
     cu_from_i       = 0;
     pool.delete();
-    hot_on            = 1'b0;
-    hot_line          = 0;
-    stream_mode       = 0;
-    stream_from       = 0;
-    cold_set          = -1;
+    hot_on      = 1'b0;
+    hot_line    = 0;
+    stream_mode = 0;
+    stream_from = 0;
+    cold_set    = -1;
+    cold_sets.delete();
     random_on         = 1'b0;
     mem_lat           = 50;
     mem_jitter        = 0;

@@ -1833,6 +1833,7 @@ task automatic run_test(string name);
     "coarse_acks_early":  t_coarse_acks_early();
     "coarse_all_acks":    t_coarse_all_acks();
     "wb_coarse_cross":    t_wb_coarse_cross();
+    "victim_storm":       t_victim_storm();
     default:              fail($sformatf("unknown test %s", name));
   endcase
 endtask

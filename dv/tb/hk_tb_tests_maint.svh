@@ -1191,155 +1191,49 @@ task automatic t_maint_overflow();
 endtask
 
 // ---- Walk pass bound ----------------------------------------------------------------------------
-// The specification bounds the wait of a walk pass by A + L + 50 cycles, with
-// L the longest life of a recall tracker and A the longest time a transaction
-// spends at the head of its line. Neither life is visible at the ports, so
-// both are taken from above out of the port traffic and the commits: a
-// transaction from its acceptance, a recall from the commit that moves its
-// entry, each to its last message or to the memory write of its dirty data.
-// A queued walk recall commits in its pass at the head of its line, up to one
-// pass after it got there, which WALK_PASS adds to L. RELEASE_SLACK is taken
-// as the cycles from a tracker's last message to its release.
-localparam int WALK_WAIT_MARGIN = 50;
-localparam int WALK_PASS = 24;
-localparam int RELEASE_SLACK = 4;
+// The wait of a walk pass, from one change of WALK_RECALLS.COUNT to the next
+// while WALK_PROGRESS.SET stays on one set, is at most 50 + k / 8 rounded up
+// rounds of A + L + 24 cycles, with k the position of the walk's ticket. The
+// registers are sampled, so each wait is known only within the sample
+// interval, and the verdict takes its lower end. k is the largest position
+// of a wait of the walk's ticket that overlaps the interval, or 1 without
+// one. An interval in which the walk passed a tracker on holds two waits of
+// its ticket, for which the specification states no single bound, so it is
+// counted and left out.
+localparam int WALK_WAIT_BASE = 50;
 
-bit bound_on;
-int bound_commits;
-int recall_start [longint];
-int recall_snoops[longint];
-int recall_beats [longint];
-bit recall_dirty [longint];
-int post_recall  [longint];
-int post_request [longint];
-int request_start[int];
-int recall_life;
-int head_life;
-int victims_seen;
+int walk_lo [$];
+int walk_hi [$];
+int walk_low[$];
 
-function automatic void note_recall(int life);
-  if (life + RELEASE_SLACK > recall_life) recall_life = life + RELEASE_SLACK;
+function automatic int walk_position(int lo, int hi, output bit passed);
+  int position;
+  position = 1;
+  passed   = 1'b0;
+  foreach (ticket_waits[i]) begin
+    tb_ticket_wait_t w;
+    int              finish;
+    w      = ticket_waits[i];
+    finish = w.finish >= 0 ? w.finish : cycle;
+    if (w.ticket != NUM_GEN_TRK || w.start > hi || finish < lo) continue;
+    if (w.position > position) position = w.position;
+    if (w.kind == TICKET_WAIT_PASS && w.start >= lo) passed = 1'b1;
+  end
+  return position;
 endfunction
-
-function automatic void note_head(int life);
-  if (life + RELEASE_SLACK > head_life) head_life = life + RELEASE_SLACK;
-endfunction
-
-// A new commit on a line ends any memory write still awaited for it, because
-// the write buffer may have replaced that write
-function automatic void line_commit(longint line, int state, int at);
-  if (post_recall.exists(line)) begin
-    note_recall(at - post_recall[line]);
-    post_recall.delete(line);
-  end
-  if (post_request.exists(line)) begin
-    note_head(at - post_request[line]);
-    post_request.delete(line);
-  end
-  if (recall_start.exists(line) && recall_snoops[line] == 0) recall_start.delete(line);
-  if (state == int'(DIR_I)) begin
-    recall_start[line]  = at;
-    recall_snoops[line] = 0;
-    recall_beats[line]  = 0;
-    recall_dirty[line]  = 1'b0;
-  end
-endfunction
-
-function automatic void recall_answer(longint line, bit data);
-  if (!recall_start.exists(line) || recall_snoops[line] == 0) return;
-  if (data) begin
-    recall_dirty[line] = 1'b1;
-    recall_beats[line]++;
-    if (recall_beats[line] % 2 != 0) return;
-  end
-  recall_snoops[line]--;
-  if (recall_snoops[line] != 0) return;
-  if (recall_dirty[line]) post_recall[line] = recall_start[line];
-  else note_recall(cycle - recall_start[line]);
-  recall_start.delete(line);
-endfunction
-
-always @(posedge clk) begin
-  if (rst_n && bound_on) begin
-    flit_hdr_t h;
-    longint    line;
-    int        key;
-
-    // Commits, with the victim that leaves in the same write
-    while (bound_commits < commit_log.size()) begin
-      tb_commit_t c;
-      c = commit_log[bound_commits];
-      bound_commits++;
-      if (c.victim) begin
-        victims_seen++;
-        line_commit(c.victim_line, int'(DIR_I), c.cycle);
-      end
-      line_commit(c.line, c.state, c.cycle);
-    end
-
-    // Home to agents
-    if (lnk_out_valid) begin
-      h    = flit_hdr_t'(lnk_out_hdr);
-      line = longint'(addr_line(h.addr));
-      key  = int'(h.dst) * 256 + int'(h.txn);
-      case (h.opcode)
-        OP_SNP_INV: if (recall_start.exists(line)) recall_snoops[line]++;
-        OP_RETRY: request_start.delete(key);
-        OP_COMP, OP_COMP_DBID, OP_COMP_DATA, OP_ATOMIC_RESULT:
-        if (request_start.exists(key)) note_head(cycle - request_start[key]);
-        default: ;
-      endcase
-    end
-
-    // Agents to home
-    if (lnk_in_valid) begin
-      h    = flit_hdr_t'(lnk_in_hdr);
-      line = longint'(addr_line(h.addr));
-      key  = int'(h.src) * 256 + int'(h.txn);
-      if (lnk_in_ch == CH_REQ) request_start[key] = cycle;
-      case (h.opcode)
-        OP_SNP_RESP: recall_answer(line, 1'b0);
-        OP_SNP_RESP_DATA: recall_answer(line, 1'b1);
-        OP_COMP_ACK: if (request_start.exists(key)) note_head(cycle - request_start[key]);
-        OP_WRITE_DATA:
-        if (request_start.exists(key)) begin
-          note_head(cycle - request_start[key]);
-          if (h.state == ST_M) post_request[line] = request_start[key];
-        end
-        default: ;
-      endcase
-    end
-
-    // A dirty line is in the write buffer by the time its write is issued
-    if (mem_awvalid && mem_awready) begin
-      line = longint'(addr_line(mem_awaddr));
-      if (post_recall.exists(line)) begin
-        note_recall(cycle - post_recall[line]);
-        post_recall.delete(line);
-      end
-      if (post_request.exists(line)) begin
-        note_head(cycle - post_request[line]);
-        post_request.delete(line);
-      end
-    end
-  end
-end
 
 // A sweep while agents stream misses into one full set, which keeps every
 // recall tracker busy with victims, and overload keeps the general trackers
-// full. The wait of a walk pass is taken as the
-// specification defines it, from one change of WALK_RECALLS.COUNT to the next
-// while WALK_PROGRESS.SET stays on one set. The registers are sampled, so the
-// wait is known only within the sample interval, and the verdict takes its
-// lower end.
+// full. Every ticket's wait, the walk's among them, is checked against the
+// recall queue bound as well.
 task automatic t_maint_walk_bound();
   bit     [31:0] status;
   bit     [31:0] count;
   bit     [31:0] set_now;
   bit     [31:0] last_count;
   bit     [31:0] last_set;
-  longint        lines       [WAYS];
-  int            sets        [4];
+  longint        lines          [WAYS];
+  int            sets           [   4];
   int            hot_set;
   int            sample_lo;
   int            sample_hi;
@@ -1348,14 +1242,20 @@ task automatic t_maint_walk_bound();
   int            change_hi;
   int            have_change;
   int            wait_low;
-  int            wait_high;
-  int            worst_low;
-  int            worst_high;
-  int            intervals;
   int            samples;
   int            started;
   int            walk_victims;
+  int            round;
+  int            position;
+  bit            passed;
+  bit            met;
   int            bound;
+  int            worst_low;
+  int            worst_bound;
+  int            worst_position;
+  int            checked;
+  int            skipped;
+  int            late;
   hot_set = 900;
   net_delay_max = 10;
   need("victims");
@@ -1374,21 +1274,15 @@ task automatic t_maint_walk_bound();
   // so recalls have only the reserved trackers, and eight stream fresh
   // ReadShared misses into one full set, which keeps those busy with victims
   pool_large(1024);
-  active_agents = 24;
-  stream_mode   = 1;
-  stream_from   = 16;
-  cold_set      = hot_set;
-  issue_pm      = 300;
-  wd_idle       = 8000;
-  commit_log.delete();
-  accept_log.delete();
-  bound_commits = 0;
-  recall_life   = 0;
-  head_life     = 0;
-  victims_seen  = 0;
-  log_on        = 1'b1;
-  bound_on      = 1'b1;
-  random_on     = 1'b1;
+  active_agents   = 24;
+  stream_mode     = 1;
+  stream_from     = 16;
+  cold_set        = hot_set;
+  issue_pm        = 300;
+  wd_idle         = 8000;
+  weight[CORE_AT] = 0;
+  life_start();
+  random_on = 1'b1;
   repeat (1000) @(negedge clk);
   if (victims_seen == 0) fail("the misses made no victim recall before the sweep");
 
@@ -1401,10 +1295,10 @@ task automatic t_maint_walk_bound();
   change_lo   = 0;
   change_hi   = 0;
   have_change = 0;
-  worst_low   = 0;
-  worst_high  = 0;
-  intervals   = 0;
   samples     = 0;
+  walk_lo.delete();
+  walk_hi.delete();
+  walk_low.delete();
   forever begin
     previous_lo = sample_lo;
     sample_lo   = cycle;
@@ -1416,11 +1310,9 @@ task automatic t_maint_walk_bound();
       // The change fell between the start of the previous sample and the end
       // of this one
       if (have_change && set_now[10:0] == last_set[10:0]) begin
-        wait_low  = previous_lo - change_hi;
-        wait_high = sample_hi - change_lo;
-        intervals++;
-        if (wait_low > worst_low) worst_low = wait_low;
-        if (wait_high > worst_high) worst_high = wait_high;
+        walk_lo.push_back(change_lo);
+        walk_hi.push_back(sample_hi);
+        walk_low.push_back(previous_lo - change_hi);
       end
       change_lo   = previous_lo;
       change_hi   = sample_hi;
@@ -1438,20 +1330,53 @@ task automatic t_maint_walk_bound();
   random_on    = 1'b0;
   walk_finish(1000, status);
   wait_idle();
-  bound_on = 1'b0;
-  log_on   = 1'b0;
+  life_stop();
 
-  bound = head_life + recall_life + WALK_PASS + WALK_WAIT_MARGIN;
-  $display("tb_top: walk bound from the traffic: A %0d, L %0d plus one pass, %0d %s", head_life,
-           recall_life, intervals, "intervals measured");
-  $display("tb_top: worst walk pass wait between %0d and %0d cycles, %0d %s", worst_low,
-           worst_high, walk_victims, "victim recalls in the sweep");
-  $display("TARGET walk_pass_wait %0d %0d %s", worst_low, bound, verdict(worst_low <= bound));
-  if (intervals == 0) fail("no walk pass wait was measured on one set");
+  // Walk pass waits against the bound of their own interval
+  round          = ticket_round();
+  worst_low      = -1;
+  worst_bound    = 0;
+  worst_position = 0;
+  checked        = 0;
+  skipped        = 0;
+  late           = 0;
+  foreach (walk_low[i]) begin
+    position = walk_position(walk_lo[i], walk_hi[i], passed);
+    if (passed) begin
+      skipped++;
+      continue;
+    end
+    checked++;
+    bound = WALK_WAIT_BASE + ticket_bound(position, round);
+    if (walk_low[i] > worst_low) begin
+      worst_low      = walk_low[i];
+      worst_bound    = bound;
+      worst_position = position;
+    end
+    if (walk_low[i] > bound) begin
+      late++;
+      report_case($sformatf(
+                  "cycle %0d, walk pass wait of at least %0d cycles, position %0d, bound %0d",
+                  walk_hi[i],
+                  walk_low[i],
+                  position,
+                  bound
+                  ));
+    end
+  end
+  $display("tb_top: %0d walk pass waits measured, %0d left out for a pass-on, %0d %s", checked,
+           skipped, walk_victims, "victim recalls in the sweep");
+  $display("tb_top: worst walk pass wait at least %0d cycles, position %0d", worst_low,
+           worst_position);
+  met = late == 0 && checked > 0;
+  $display("TARGET walk_pass_wait %0d %0d %s", worst_low, worst_bound, verdict(met));
+  if (checked == 0) fail("no walk pass wait was measured on one set");
   if (walk_victims == 0) fail("no victim recall was made while the sweep ran");
-  if (worst_low > bound)
-    fail($sformatf("a walk pass waited at least %0d cycles, above A + L + %0d = %0d", worst_low,
-                   WALK_WAIT_MARGIN, bound));
+  if (late != 0) fail($sformatf("%0d walk pass waits above the bound", late));
+  if (!walk_ticket_seen()) fail("the walk's ticket was never given a tracker");
+  ticket_verdict("walk_ticket_wait", life_started, 1'b1);
+  ticket_verdict("recall_ticket_wait", life_started, 1'b0);
+  if (ticket_live != 0) fail($sformatf("%0d tickets still in the queue at the end", ticket_live));
   log_faults_end();
   finish_test();
 endtask

@@ -7,6 +7,7 @@ dv/tb/hk_tb_regs_pkg.sv
 dv/tb/hk_tb_mem.sv
 dv/tb/hk_tb_io.sv
 dv/tb/hk_tb_commit_mon.sv
+dv/tb/hk_tb_ticket_mon.sv
 dv/tb/hk_tb_cov_top.sv
 dv/tb/hk_tb_cov_race.sv
 dv/tb/hk_tb_cov_log.sv

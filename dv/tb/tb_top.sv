@@ -310,6 +310,7 @@ module tb_top;
 
   `include "hk_tb_apb.svh"
   `include "hk_tb_tests.svh"
+  `include "hk_tb_tests_recall.svh"
   `include "hk_tb_tests_maint.svh"
   `include "hk_tb_tests_io.svh"
   `include "hk_tb_tests_coarse.svh"

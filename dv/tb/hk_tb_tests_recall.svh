@@ -1,0 +1,457 @@
+// ============================================================================
+// hk_tb_tests_recall.svh  Recall queue bound and victim storm tests
+// ============================================================================
+
+// ---- Lifetimes from the ports ----------------------------------------------------------------
+// The recall queue bound is counted in rounds of A + L + 24 cycles, with L the
+// longest life of a recall tracker and A the longest time a transaction
+// spends at the head of its line. Neither is visible at the ports, so both
+// are taken from above out of the port traffic and the commits, and the
+// verdict is made against the largest values the run showed.
+//
+// A: a request's time at the head starts no earlier than its acceptance and
+// than the last message of the transaction before it on its line, because
+// one line serves one transaction at a time and a transaction is released
+// only after its last message. It ends at its last message (CompAck, Comp,
+// CompDBID, CompData, FwdAck or WriteData), or, when it writes memory, at the
+// memory write of its line or the next commit on the line.
+//
+// L: a recall starts no earlier than one pass and the commit lag before the
+// commit that moves its entry, and than the last message of the transaction
+// before it on the line. It ends at its last snoop answer, or at the memory
+// write of its dirty data or the next commit on the line.
+//
+// RELEASE_SLACK is taken as the cycles from a tracker's last message to its
+// release. Atomics are left out of the traffic of these tests, because an
+// Atomic's memory write cannot be told at the ports from an older write to
+// its line still leaving the write buffer.
+localparam int RECALL_PASS = 24;
+localparam int COMMIT_LAG = 2;
+localparam int RELEASE_SLACK = 4;
+localparam int RECALL_KEY = -1;
+
+bit     life_on;
+int     life_started;
+int     life_commits;
+int     recall_life;
+int     head_life;
+longint recall_life_line;
+longint head_life_line;
+int     recall_life_end;
+int     head_life_end;
+int     victims_seen;
+int     req_start        [int];
+longint req_line         [int];
+int     req_from         [int];
+int     htid_req         [int];
+int     line_end         [longint];
+int     line_end_key     [longint];
+int     recall_from      [longint];
+int     recall_snoops    [longint];
+int     recall_beats     [longint];
+bit     recall_dirty     [longint];
+int     post_recall      [longint];
+int     post_request     [longint];
+
+function automatic void life_clear();
+  commit_log.delete();
+  accept_log.delete();
+  life_commits = 0;
+  recall_life  = 0;
+  head_life    = 0;
+  victims_seen = 0;
+  req_start.delete();
+  req_line.delete();
+  req_from.delete();
+  htid_req.delete();
+  line_end.delete();
+  line_end_key.delete();
+  recall_from.delete();
+  recall_snoops.delete();
+  recall_beats.delete();
+  recall_dirty.delete();
+  post_recall.delete();
+  post_request.delete();
+endfunction
+
+function automatic void note_recall(longint line, int life);
+  if (life + RELEASE_SLACK <= recall_life) return;
+  recall_life      = life + RELEASE_SLACK;
+  recall_life_line = line;
+  recall_life_end  = cycle;
+endfunction
+
+function automatic void note_head(longint line, int life);
+  if (life + RELEASE_SLACK <= head_life) return;
+  head_life      = life + RELEASE_SLACK;
+  head_life_line = line;
+  head_life_end  = cycle;
+endfunction
+
+// The earliest cycle a transaction on the line can have reached the head
+function automatic int head_from(longint line, int key, int from);
+  if (line_end.exists(line) && line_end_key[line] != key && line_end[line] > from)
+    return line_end[line];
+  return from;
+endfunction
+
+function automatic void line_message(longint line, int key, int at);
+  line_end[line]     = at;
+  line_end_key[line] = key;
+endfunction
+
+function automatic void request_message(int key, int at);
+  longint line;
+  if (!req_start.exists(key)) return;
+  line = req_line[key];
+  if (!req_from.exists(key)) req_from[key] = head_from(line, key, req_start[key]);
+  note_head(line, at - req_from[key]);
+  line_message(line, key, at);
+endfunction
+
+// A new commit on a line ends any memory write still awaited for it, because
+// the write buffer may have replaced that write
+function automatic void line_commit(longint line, int state, int at);
+  if (post_recall.exists(line)) begin
+    note_recall(line, at - post_recall[line]);
+    post_recall.delete(line);
+  end
+  if (post_request.exists(line)) begin
+    note_head(line, at - post_request[line]);
+    post_request.delete(line);
+  end
+  if (recall_from.exists(line) && recall_snoops[line] == 0) recall_from.delete(line);
+  if (state == int'(DIR_I)) begin
+    recall_from[line]   = head_from(line, RECALL_KEY, at - RECALL_PASS - COMMIT_LAG);
+    recall_snoops[line] = 0;
+    recall_beats[line]  = 0;
+    recall_dirty[line]  = 1'b0;
+  end
+endfunction
+
+function automatic void recall_answer(longint line, bit data);
+  if (!recall_from.exists(line) || recall_snoops[line] == 0) return;
+  if (data) begin
+    recall_dirty[line] = 1'b1;
+    recall_beats[line]++;
+    if (recall_beats[line] % 2 != 0) return;
+  end
+  recall_snoops[line]--;
+  line_message(line, RECALL_KEY, cycle);
+  if (recall_snoops[line] != 0) return;
+  if (recall_dirty[line]) post_recall[line] = recall_from[line];
+  else note_recall(line, cycle - recall_from[line]);
+  recall_from.delete(line);
+endfunction
+
+function automatic void request_write(int key);
+  if (req_from.exists(key)) post_request[req_line[key]] = req_from[key];
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && life_on) begin
+    flit_hdr_t h;
+    longint    line;
+    int        key;
+
+    // Commits, with the victim that leaves in the same write
+    while (life_commits < commit_log.size()) begin
+      tb_commit_t c;
+      c = commit_log[life_commits];
+      life_commits++;
+      if (c.victim) begin
+        victims_seen++;
+        line_commit(c.victim_line, int'(DIR_I), c.cycle);
+      end
+      line_commit(c.line, c.state, c.cycle);
+    end
+
+    // Home to agents
+    if (lnk_out_valid) begin
+      h    = flit_hdr_t'(lnk_out_hdr);
+      line = longint'(addr_line(h.addr));
+      key  = int'(h.dst) * 256 + int'(h.txn);
+      case (h.opcode)
+        OP_SNP_INV: if (recall_from.exists(line)) recall_snoops[line]++;
+        OP_SNP_FWD_SHARED, OP_SNP_FWD_UNIQUE:
+        htid_req[int'(h.htid)] = int'(h.fwd_id) * 256 + int'(h.fwd_txn);
+        OP_RETRY: begin
+          req_start.delete(key);
+          req_from.delete(key);
+        end
+        OP_COMP, OP_COMP_DBID, OP_COMP_DATA, OP_ATOMIC_RESULT: request_message(key, cycle);
+        default: ;
+      endcase
+    end
+
+    // Agents to home
+    if (lnk_in_valid) begin
+      h    = flit_hdr_t'(lnk_in_hdr);
+      line = longint'(addr_line(h.addr));
+      key  = int'(h.src) * 256 + int'(h.txn);
+      if (lnk_in_ch == CH_REQ) begin
+        req_start[key] = cycle;
+        req_line[key]  = line;
+        req_from.delete(key);
+      end
+      case (h.opcode)
+        OP_SNP_RESP: recall_answer(line, 1'b0);
+        OP_SNP_RESP_DATA: recall_answer(line, 1'b1);
+        OP_COMP_ACK: request_message(key, cycle);
+        OP_WRITE_DATA: begin
+          request_message(key, cycle);
+          if (h.state == ST_M) request_write(key);
+        end
+        OP_FWD_ACK, OP_FWD_ACK_DATA:
+        if (htid_req.exists(int'(h.htid))) begin
+          key = htid_req[int'(h.htid)];
+          request_message(key, cycle);
+          if (h.opcode == OP_FWD_ACK_DATA) request_write(key);
+        end
+        default: ;
+      endcase
+    end
+
+    // A dirty line is in the write buffer by the time its write is issued
+    if (mem_awvalid && mem_awready) begin
+      line = longint'(addr_line(mem_awaddr));
+      if (post_recall.exists(line)) begin
+        note_recall(line, cycle - post_recall[line]);
+        post_recall.delete(line);
+      end
+      if (post_request.exists(line)) begin
+        note_head(line, cycle - post_request[line]);
+        post_request.delete(line);
+      end
+    end
+  end
+end
+
+task automatic life_start();
+  life_clear();
+  life_started = cycle;
+  log_on = 1'b1;
+  life_on = 1'b1;
+endtask
+
+// Dirty data may still sit in the write buffer after the agents are idle
+task automatic life_stop();
+  for (int k = 0; k < 2000 && post_recall.size() + post_request.size() != 0; k++) @(negedge clk);
+  life_on = 1'b0;
+  log_on  = 1'b0;
+  $display("tb_top: recall queue round from the traffic: A %0d, L %0d, round %0d cycles",
+           head_life, recall_life, ticket_round());
+  $display("tb_top: A from line %0h set %0d at cycle %0d, L from line %0h set %0d at cycle %0d",
+           head_life_line, head_life_line >> SLICE_W & (NUM_SETS - 1), head_life_end,
+           recall_life_line, recall_life_line >> SLICE_W & (NUM_SETS - 1), recall_life_end);
+  if (post_recall.size() != 0 || post_request.size() != 0)
+    fail($sformatf(
+         "%0d recall and %0d request memory writes never seen",
+         post_recall.size(),
+         post_request.size()
+         ));
+endtask
+
+// ---- Recall queue bound -------------------------------------------------------------------------
+// A ticket in position k is given a recall tracker within k / 8 rounded up
+// rounds of A + L + 24 cycles from the start of its wait, and a wait given up
+// because the ticket ended or its operation stopped being able to proceed
+// must not have outlasted that bound either. A tracker given to the walk is
+// used or passed on within one pass, and one given to a miss before the miss
+// leaves the head of its line, so within A. Each pulse of the monitor comes in
+// the cycle after the decision that made it, hence the one cycle added.
+function automatic int ticket_round();
+  return head_life + recall_life + RECALL_PASS;
+endfunction
+
+function automatic int ticket_bound(int position, int round);
+  return (position + NUM_RECALL_TRK - 1) / NUM_RECALL_TRK * round;
+endfunction
+
+function automatic string wait_kind(int kind);
+  case (kind)
+    TICKET_WAIT_TAKE: return "take";
+    TICKET_WAIT_PASS: return "pass-on";
+    default:          return "wake-up";
+  endcase
+endfunction
+
+function automatic void report_case(string msg);
+  $display("tb_top: CASE %s seed %0d: %s", test_name, seed, msg);
+endfunction
+
+// Checks every wait that started from the given cycle on, or only the
+// walk's, and prints the worst wait that ended with a gift
+task automatic ticket_verdict(string name, int from, bit walk_only);
+  int round;
+  int checked;
+  int given_up;
+  int late;
+  int slow_use;
+  int worst;
+  int worst_bound;
+  int worst_index;
+  int least_slack;
+  int from_refusal;
+  int use_worst;
+  int length;
+  int bound;
+  int finish;
+  string kind;
+  round        = ticket_round();
+  checked      = 0;
+  given_up     = 0;
+  late         = 0;
+  slow_use     = 0;
+  worst        = -1;
+  worst_bound  = 0;
+  worst_index  = -1;
+  least_slack  = 1 << 30;
+  from_refusal = 0;
+  use_worst    = 0;
+  foreach (ticket_waits[i]) begin
+    tb_ticket_wait_t w;
+    int              limit;
+    w = ticket_waits[i];
+    if (w.start < from) continue;
+    if (walk_only && w.ticket != NUM_GEN_TRK) continue;
+    finish = w.finish >= 0 ? w.finish : cycle;
+    length = finish - w.start;
+    bound  = ticket_bound(w.position, round);
+    if (bound - length < least_slack) least_slack = bound - length;
+    if (w.gift) begin
+      checked++;
+      if (length > worst) begin
+        worst       = length;
+        worst_bound = bound;
+        worst_index = i;
+      end
+      if (finish - w.taken > from_refusal) from_refusal = finish - w.taken;
+    end else begin
+      given_up++;
+    end
+    if (length > bound) begin
+      late++;
+      kind = wait_kind(w.kind);
+      report_case($sformatf(
+                  "cycle %0d, ticket %0d, %s wait from %0d in position %0d, bound %0d, %s %0d",
+                  w.start + bound,
+                  w.ticket,
+                  kind,
+                  w.start,
+                  w.position,
+                  bound,
+                  w.gift ? "given a tracker after" : "no tracker after",
+                  length
+                  ));
+    end
+
+    // Use of the tracker given
+    if (!w.gift) continue;
+    limit = w.ticket == NUM_GEN_TRK ? RECALL_PASS + 1 : head_life + 1;
+    if (w.used < 0) begin
+      slow_use++;
+      report_case($sformatf("ticket %0d never used the tracker given at %0d", w.ticket, finish));
+    end else begin
+      if (w.used - finish > use_worst) use_worst = w.used - finish;
+      if (w.used - finish > limit) begin
+        slow_use++;
+        report_case($sformatf(
+                    "ticket %0d used the tracker given at %0d after %0d cycles, limit %0d",
+                    w.ticket,
+                    finish,
+                    w.used - finish,
+                    limit
+                    ));
+      end
+    end
+  end
+
+  $display("tb_top: tickets %0d taken, %0d trackers given, %0d passed on, %0d stops, %s %0d",
+           ticket_takes, ticket_gives, ticket_passes, ticket_stops, "longest queue",
+           ticket_longest_queue);
+  if (worst_index >= 0) begin
+    kind = wait_kind(ticket_waits[worst_index].kind);
+    $display("tb_top: %0d waits given a tracker, worst %0d cycles (ticket %0d, %s wait, %s %0d)",
+             checked, worst, ticket_waits[worst_index].ticket, kind, "position",
+             ticket_waits[worst_index].position);
+  end
+  $display("tb_top: %0d waits given up, least slack %0d cycles, %0d late", given_up, least_slack,
+           late);
+  $display("tb_top: worst from a first refusal to a tracker %0d cycles, worst use %0d cycles",
+           from_refusal, use_worst);
+  $display("TARGET %s %0d %0d %s", name, worst, worst_bound, verdict(late == 0 && checked > 0));
+  if (checked == 0) fail("no ticket was given a recall tracker");
+  if (late != 0) fail($sformatf("%0d ticket waits past the recall queue bound", late));
+  if (slow_use != 0) fail($sformatf("%0d trackers given to tickets were used late", slow_use));
+endtask
+
+// ---- Victim storm ------------------------------------------------------------------------------
+// Sixteen agents keep the general trackers full and credit grants owed, so
+// recalls mostly have the reserved trackers, and a third of their requests
+// go to twelve hot lines of one set, which keeps every way of that set held.
+// Four agents stream fresh misses into that set, so it is claimed in every
+// way as well, and twelve stream misses into three other full sets, which
+// keeps the recall trackers busy with victims. A sweep runs through it all.
+localparam int STORM_CYCLES = 20000;
+localparam int STORM_HOT_SET = 700;
+localparam int STORM_HOT_TAG = 1 << 20;
+
+task automatic t_victim_storm();
+  bit [31:0] status;
+  int        started;
+  int        sweep_victims;
+  net_delay_max   = 12;
+  weight[CORE_AT] = 0;
+  need("victims");
+  start();
+
+  pool_large(1024);
+  for (int copy = 0; copy < 40; copy++)
+    for (int way = 0; way < WAYS; way++)
+      pool.push_back(mk_line(STORM_HOT_TAG + way, STORM_HOT_SET));
+  cold_sets.delete();
+  cold_sets.push_back(STORM_HOT_SET);
+  cold_sets.push_back(1201);
+  cold_sets.push_back(1302);
+  cold_sets.push_back(1403);
+  active_agents = 32;
+  stream_mode   = 1;
+  stream_from   = 16;
+  issue_pm      = 300;
+  wd_idle       = 8000;
+  life_start();
+  random_on = 1'b1;
+  repeat (2000) @(negedge clk);
+  if (victims_seen == 0) fail("the misses made no victim recall before the sweep");
+
+  walk_start(WALK_CMD_SWEEP, 0, 0);
+  started       = cycle;
+  sweep_victims = victims_seen;
+  repeat (STORM_CYCLES) @(negedge clk);
+  apb_read(R_WALK_STATUS, status);
+  if (!status[0]) fail($sformatf("the sweep ended before the storm, status %08h", status));
+  sweep_victims = victims_seen - sweep_victims;
+  random_on     = 1'b0;
+  walk_finish(400000, status);
+  wait_idle();
+  life_stop();
+
+  $display("tb_top: victim_storm: %0d victim recalls during the sweep, sweep %0d cycles",
+           sweep_victims, cycle - started);
+  ticket_verdict("recall_ticket_wait", life_started, 1'b0);
+  if (sweep_victims == 0) fail("no victim recall was made while the sweep ran");
+  if (ticket_stops == 0) fail("no ticket holder waited for a claim in a fully claimed set");
+  if (ticket_passes == 0) fail("no ticket holder passed its tracker on");
+  if (!walk_ticket_seen()) fail("the walk's ticket was never given a tracker");
+  if (ticket_live != 0) fail($sformatf("%0d tickets still in the queue at the end", ticket_live));
+  log_faults_end();
+  finish_test();
+endtask
+
+function automatic bit walk_ticket_seen();
+  foreach (ticket_waits[i])
+  if (ticket_waits[i].ticket == NUM_GEN_TRK && ticket_waits[i].gift && ticket_waits[i].start >= life_started)
+    return 1'b1;
+  return 1'b0;
+endfunction

@@ -1,0 +1,214 @@
+// ============================================================================
+// hk_tb_ticket_mon.sv  Recall queue ticket monitor
+// ============================================================================
+
+module hk_tb_ticket_mon
+  import hk_pkg::*;
+  import hk_tb_pkg::*;
+#(
+    parameter int TICKETS = TICKET_SLOTS
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [TICKETS-1:0] take,
+    input logic [TICKETS-1:0] give,
+    input logic [TICKETS-1:0] pass,
+    input logic [TICKETS-1:0] leave,
+    input logic [TICKETS-1:0] stop
+);
+
+  localparam int WALK = TICKETS - 1;
+
+  // ---- Queue state -------------------------------------------------------------
+  // order is the age of a ticket, held marks a ticket with a recall tracker,
+  // and wait_index names its open wait in the log, or -1
+  bit                   live        [TICKETS];
+  bit                   held        [TICKETS];
+  longint               order       [TICKETS];
+  int                   taken       [TICKETS];
+  int                   wait_index  [TICKETS];
+  int                   gift_index  [TICKETS];
+  logic   [TICKETS-1:0] stop_before;
+  longint               next_order;
+
+  initial begin
+    if (TICKETS != TICKET_SLOTS)
+      $fatal(1, "ticket monitor: %0d tickets, the testbench expects %0d", TICKETS, TICKET_SLOTS);
+  end
+
+  function automatic void clear();
+    foreach (live[i]) begin
+      live[i]       = 1'b0;
+      held[i]       = 1'b0;
+      wait_index[i] = -1;
+      gift_index[i] = -1;
+    end
+    stop_before          = '0;
+    next_order           = 0;
+    ticket_takes         = 0;
+    ticket_gives         = 0;
+    ticket_passes        = 0;
+    ticket_stops         = 0;
+    ticket_leaves        = 0;
+    ticket_live          = 0;
+    ticket_longest_queue = 0;
+  endfunction
+
+  function automatic void fault(string msg);
+    tb_error($sformatf("ticket monitor: %s", msg));
+  endfunction
+
+  function automatic bit older(int i, int j);
+    return live[i] && order[i] < order[j];
+  endfunction
+
+  // ---- Waits -------------------------------------------------------------------
+  // A wait starts in the take cycle, the pass-on cycle or the first cycle in
+  // which the operation can proceed again. Its position counts the tickets
+  // older than it then, and grows by one for each tracker an older ticket
+  // passes on before the wait ends.
+  function automatic void open_wait(int i, int kind);
+    tb_ticket_wait_t w;
+    if (wait_index[i] >= 0) return;
+    w.ticket   = i;
+    w.kind     = kind;
+    w.taken    = taken[i];
+    w.start    = cycle;
+    w.finish   = -1;
+    w.gift     = 1'b0;
+    w.used     = -1;
+    w.position = 1;
+    for (int k = 0; k < TICKETS; k++) if (k != i && older(k, i)) w.position++;
+    wait_index[i] = ticket_waits.size();
+    ticket_waits.push_back(w);
+  endfunction
+
+  function automatic void close_wait(int i, bit gift);
+    if (wait_index[i] < 0) return;
+    ticket_waits[wait_index[i]].finish = cycle;
+    ticket_waits[wait_index[i]].gift   = gift;
+    if (gift) gift_index[i] = wait_index[i];
+    wait_index[i] = -1;
+  endfunction
+
+  function automatic void note_use(int i);
+    if (gift_index[i] < 0) return;
+    ticket_waits[gift_index[i]].used = cycle;
+    gift_index[i] = -1;
+  endfunction
+
+  // ---- Events ------------------------------------------------------------------
+  function automatic void start(int i);
+    if (live[i]) fault($sformatf("ticket %0d taken while in the queue", i));
+    live[i]       = 1'b1;
+    held[i]       = 1'b0;
+    order[i]      = next_order;
+    taken[i]      = cycle;
+    wait_index[i] = -1;
+    gift_index[i] = -1;
+    next_order++;
+    ticket_takes++;
+    if (!stop[i]) open_wait(i, TICKET_WAIT_TAKE);
+  endfunction
+
+  function automatic void assign_tracker(int i);
+    if (!live[i]) begin
+      fault($sformatf("recall tracker given to ticket %0d, which is not in the queue", i));
+      return;
+    end
+    if (held[i]) fault($sformatf("second recall tracker given to ticket %0d", i));
+    if (stop[i]) fault($sformatf("recall tracker given to ticket %0d, which cannot proceed", i));
+    if (wait_index[i] < 0) fault($sformatf("recall tracker given to ticket %0d outside a wait", i));
+    close_wait(i, 1'b1);
+    held[i] = 1'b1;
+    ticket_gives++;
+  endfunction
+
+  function automatic void pass_tracker(int i);
+    if (!held[i]) fault($sformatf("ticket %0d passed on a recall tracker it did not have", i));
+    note_use(i);
+    held[i] = 1'b0;
+    ticket_passes++;
+    for (int k = 0; k < TICKETS; k++)
+    if (wait_index[k] >= 0 && older(i, k)) ticket_waits[wait_index[k]].position++;
+    open_wait(i, TICKET_WAIT_PASS);
+  endfunction
+
+  function automatic void finish(int i);
+    if (!live[i]) begin
+      fault($sformatf("ticket %0d ended without a ticket", i));
+      return;
+    end
+    note_use(i);
+    close_wait(i, 1'b0);
+    live[i] = 1'b0;
+    held[i] = 1'b0;
+    ticket_leaves++;
+  endfunction
+
+  // A free reserved tracker goes to the oldest ticket that holds none and can
+  // proceed, and when that ticket cannot take it yet the gift waits. A ticket
+  // that passes a tracker on in this cycle holds none.
+  function automatic void check_gift();
+    if ($countones(give) > 1)
+      fault($sformatf("%0d recall trackers given in one cycle", $countones(give)));
+    for (int j = 0; j < TICKETS; j++) begin
+      if (!give[j]) continue;
+      for (int i = 0; i < TICKETS; i++) begin
+        if (i == j || !older(i, j)) continue;
+        if ((!held[i] && !stop[i]) || pass[i])
+          fault($sformatf("recall tracker given to ticket %0d ahead of older ticket %0d", j, i));
+      end
+    end
+  endfunction
+
+  function automatic void count_queue();
+    int count;
+    count = 0;
+    foreach (live[i]) if (live[i]) count++;
+    ticket_live = count;
+    if (count > ticket_longest_queue) ticket_longest_queue = count;
+  endfunction
+
+  // ---- Sampling ----------------------------------------------------------------
+  // Each pulse belongs to the cycle that just ended. Take, pass and end come
+  // from the one decision of the cycle before, so at most one is set.
+  always @(posedge clk) begin
+    int events;
+    if (!rst_n) begin
+      clear();
+    end else begin
+      events = $countones(take) + $countones(pass) + $countones(leave);
+      if (events > 1) fault("more than one take, pass-on or end in one cycle");
+      if (stop[WALK]) fault("the walk's ticket is marked as unable to proceed");
+
+      for (int i = 0; i < TICKETS; i++) if (take[i]) start(i);
+
+      // Wake-ups, then gifts, pass-ons and ends
+      for (int i = 0; i < TICKETS; i++) begin
+        if (live[i] && stop_before[i] && !stop[i] && !held[i]) open_wait(i, TICKET_WAIT_WAKE);
+      end
+      check_gift();
+      for (int i = 0; i < TICKETS; i++) begin
+        if (give[i] && pass[i] && held[i]) begin
+          pass_tracker(i);
+          assign_tracker(i);
+        end else begin
+          if (give[i]) assign_tracker(i);
+          if (pass[i]) pass_tracker(i);
+        end
+      end
+      for (int i = 0; i < TICKETS; i++) if (leave[i] && !take[i]) finish(i);
+
+      // A wait in which the operation stops being able to proceed is given up
+      for (int i = 0; i < TICKETS; i++) begin
+        if (!live[i] || !stop[i]) continue;
+        close_wait(i, 1'b0);
+        if (!stop_before[i]) ticket_stops++;
+      end
+      stop_before = stop;
+      count_queue();
+    end
+  end
+
+endmodule

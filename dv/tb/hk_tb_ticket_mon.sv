@@ -146,16 +146,18 @@ module hk_tb_ticket_mon
     ticket_leaves++;
   endfunction
 
-  // A free reserved tracker goes to the oldest ticket that holds none and can
-  // proceed, and when that ticket cannot take it yet the gift waits. A ticket
-  // that passes a tracker on in this cycle holds none.
+  // A free reserved tracker goes to the oldest ticket that holds none, can
+  // proceed and does not end in this cycle, and when that ticket cannot take
+  // it yet the gift waits. A ticket that passes a tracker on in this cycle
+  // holds none.
   function automatic void check_gift();
     if ($countones(give) > 1)
       fault($sformatf("%0d recall trackers given in one cycle", $countones(give)));
     for (int j = 0; j < TICKETS; j++) begin
       if (!give[j]) continue;
+      if (leave[j]) fault($sformatf("recall tracker given to ticket %0d as it ends", j));
       for (int i = 0; i < TICKETS; i++) begin
-        if (i == j || !older(i, j)) continue;
+        if (i == j || !older(i, j) || leave[i]) continue;
         if ((!held[i] && !stop[i]) || pass[i])
           fault($sformatf("recall tracker given to ticket %0d ahead of older ticket %0d", j, i));
       end

@@ -100,8 +100,10 @@ module hk_tb_reset_chk
     tb_errors++;
   end
 
+  // The registers hold their reset values from edge 1 of the deassertion, also
+  // after a reset of a single low edge
   a_rlast_quiet :
-  assert property (@(posedge clk) rst_cycle >= 0 && !r_seen && !io_rvalid |-> !io_rlast)
+  assert property (@(posedge clk) rst_cycle >= 1 && !r_seen && !io_rvalid |-> !io_rlast)
   else begin
     $error("cycle %0d: RLAST high before the first R beat after reset", cycle);
     tb_errors++;

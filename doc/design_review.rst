@@ -149,3 +149,46 @@ reviewer. The fix is part of the walk and of the tracker's recall allocation.
         heads a line, the walk was also refused
         because that head had not looked up
    ===  ==============================================  ==========  =================================================  ==============================
+
+The walk's claim and the victims' turn of row 21 were later replaced by the
+recall queue of row 22, in which the walk takes a ticket like a victim recall
+or a claim. The assertions named in row 21 went with them, and
+``top/maint_walk_bound`` now checks the walk pass against the queue's bound.
+
+Review of the closure changes
+=============================
+
+A reviewer who had no part in the plan read the requirements and the plan with
+three changes about to be made: recall trackers given in age order through a
+recall queue, a reset registered at the block edge and copied per unit, and
+port outputs with no combinational path from an input port. The four faults
+below were shown, and each fix is in the plan and in the design. The reviewer
+found the 7-cycle latency, the I/O throughput under the new ready rule and the
+one-cycle tracker assignment within budget.
+
+.. table:: Review of the closure changes
+
+   ===  ==============================================  ==========  =================================================  ==============================
+   No.  Failing case                                    Severity    Fix                                                Covered by
+   ===  ==============================================  ==========  =================================================  ==============================
+   22   Nine misses in one set hold tickets, eight are  Starvation  A ticket holder whose pass cannot use its tracker  top/victim_storm,
+        given trackers, the first takes the last free   (bound      passes it on at once and keeps its place; the      top64/victim_storm,
+        way and the other seven hold their trackers     missed)     bound is stated per round of A + L + 24 cycles     top/maint_walk_bound,
+        while they wait for a claim in their set, so a                                                                 top64/maint_walk_bound
+        victim recall in another set waits about
+        2A + L per round
+   23   With fixed latencies each freed I/O slot is     Starvation  The last free slot is offered from the previous    top/io_turns,
+        first offered in a cycle that belongs to the                cycle's registered valids, to the waiting          top64/io_turns, assertions of
+        same channel, so after 16 completions every                 channel, or to the one not served last when both   the I/O checker
+        slot holds a write and reads never get one                  wait, switching only on a handshake
+   24   The mesh returns outbound credits from the      Deadlock    Every credit return from the first cycle after     top/reset_credits,
+        first cycle after rst_n rises while the egress              rst_n rises is counted                             top64/reset_credits
+        counters are still in the registered reset, so
+        those returns are dropped and nothing more
+        leaves on a channel with two credits
+   25   With the reset registered, RVALID and AWVALID   Protocol    Every ready and valid output is gated with the     top/reset_live,
+        stay high and a registered PREADY can complete  violation,  block-edge reset register, so it is low from the   top64/reset_live,
+        an APB write for two cycles after rst_n is      lost APB    first cycle after rst_n is sampled low; the        top/reset_mid, top64/reset_mid
+        sampled low                                     write       specification names the one cycle in which a
+                                                                    transfer can still complete and be lost
+   ===  ==============================================  ==========  =================================================  ==============================

@@ -293,6 +293,32 @@ module hk_tracker_recall_fv
   p_order :
   assert property (@(posedge clk)
     !rst_n || !waiting || int'(pos) > POS_MAX || int'(gifts) < int'(pos));
+
+  // Strengthening invariants: the pulses track the queue, the older tickets
+  // are the queue's own, and each older ticket without a tracker still owes
+  // a place.
+  int        owed;
+  tkt_mask_t watch_row;
+
+  always_comb begin
+    watch_row = '0;
+    for (int t = 0; t < NUM_TICKET; t++) if (tkt_t'(t) == watch) watch_row = u_recall.older[t];
+    owed = 0;
+    for (int j = 0; j < NUM_TICKET; j++) begin
+      if (older[j] && held[j] && !u_recall.tkt_asg[j]) owed++;
+    end
+  end
+
+  a_held :
+  assert property (@(posedge clk) !rst_n || held == u_recall.tkt_v);
+  a_older :
+  assert property (@(posedge clk)
+    !rst_n || !waiting || (older & held) == (watch_row & u_recall.tkt_v));
+  a_waiting :
+  assert property (@(posedge clk) !rst_n || !waiting || (held[watch] && !u_recall.tkt_asg[watch]));
+  a_owed :
+  assert property (@(posedge clk)
+    !rst_n || !waiting || int'(pos) > POS_MAX || int'(gifts) + owed < int'(pos));
 `endif
 
 `ifdef FV_QUEUE_PROMPT

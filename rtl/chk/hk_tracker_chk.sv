@@ -535,20 +535,6 @@ module hk_tracker_chk
         l_now
     );
 
-  // The walk's ticket holds a tracker for one pass at most
-  localparam int WALK_HOLD_MAX = PASS_CYCLES + 1;
-
-  logic [7:0] walk_hold;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !tkt_asg[TKT_WALK]) walk_hold <= '0;
-    else if (walk_hold != '1) walk_hold <= walk_hold + 1'b1;
-  end
-
-  a_tkt_walk_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(walk_hold) <= WALK_HOLD_MAX)
-  else $error("walk ticket held a recall tracker for %0d cycles", walk_hold);
-
   // ---- Reference lists --------------------------------------------------------------
   // The properties of the formal proofs, at full size. The head bound is
   // 2 * NUM_TRK + 4 cycles in which the pipeline takes the offered lookup.

@@ -45,6 +45,7 @@ class hk_tb_agent;
   int       next_txn;
   tb_cmd_t  cmd_q             [$];
   longint   evict_q           [$];
+  int       snoop_cycle       [longint];
 
   // ---- Statistics ----------------------------------------------------------------
   int       done;
@@ -61,6 +62,7 @@ class hk_tb_agent;
 
   function void reset();
     cache.delete();
+    snoop_cycle.delete();
     reqs.delete();
     line_txn.delete();
     retry_q.delete();
@@ -188,9 +190,16 @@ class hk_tb_agent;
     if (model_on) model_add(hkm_store(cycle, id, line, cache[line].data));
   endfunction
 
+  // The model applies the stores of a cycle before its deliveries, so a core
+  // does not store to a line in the cycle in which its agent answered a snoop
+  // for that line (a SnpCopy keeps E or M).
+  function bit snooped_now(longint line);
+    return snoop_cycle.exists(line) && snoop_cycle[line] == cycle;
+  endfunction
+
   function bit can_store(longint line);
     return cache.exists(line) && !cache[line].dropping && !line_txn.exists(line) &&
-        (cache[line].st == ST_E || cache[line].st == ST_M);
+        (cache[line].st == ST_E || cache[line].st == ST_M) && !snooped_now(line);
   endfunction
 
   function void finish(int txn);
@@ -370,6 +379,7 @@ class hk_tb_agent;
     bit         poison;
     tb_flit_t   r;
     tb_flit_t   fwd;
+    snoop_cycle[line] = cycle;
     st           = state_of(line);
     value        = cache.exists(line) ? cache[line].data : '0;
     poison       = cache.exists(line) ? cache[line].poison : 1'b0;
@@ -576,7 +586,7 @@ class hk_tb_agent;
     c = cmd_q[0];
     if (c.store) begin
       if (!can_store(c.line)) begin
-        if (line_txn.exists(c.line)) return;
+        if (line_txn.exists(c.line) || snooped_now(c.line)) return;
         tb_error($sformatf(
                  "agent %0d: store to line %0h held %s", id, c.line, state_of(c.line).name()));
         void'(cmd_q.pop_front());

@@ -84,9 +84,8 @@ task automatic t_reset_live();
       apb_penable = 1'b1;
     end
     if (!io_rvalid || !mem_awvalid) fail("RVALID or memory AWVALID dropped before its handshake");
-    $display("tb_top: reset %0d with RVALID, memory AWVALID and an APB %s %s live, %0d low edges",
-             pass, write ? "write" : "read", lead == 0 ? "setup phase" : "access phase",
-             edges[pass%3]);
+    $display("tb_top: reset %0d with RVALID, memory AWVALID and an APB %0s %0s phase live, %0d low edges",
+             pass, write ? "write" : "read", lead == 0 ? "setup" : "access", edges[pass%3]);
 
     // rst_n falls in cycle -1 of the assertion; the access is held through the reset
     random_on = 1'b0;

@@ -45,7 +45,10 @@ def metric(metrics, key, path):
 # ---- Signoff report ------------------------------------------------------------
 def parse_signoff(path):
     text = read_text(path)
-    figures = {}
+    text, _, clock_text = text.partition("\nclock ")
+    if not clock_text:
+        raise ReportError(f"{path} has no clock tree section")
+    figures = {"clock": parse_clock("clock " + clock_text, path)}
     for name in ("signal_nets", "unrouted_nets"):
         match = re.search(rf"^{name} (\d+)$", text, re.MULTILINE)
         if not match:
@@ -78,6 +81,40 @@ def parse_signoff(path):
                 raise ReportError(f"{path} has no path {check} {corner}")
     figures["paths"] = paths
     return figures
+
+
+# ---- Clock tree --------------------------------------------------------------------
+# Each corner's section holds the latency report of clk. Its rising edge
+# reaches every register, so the rise block gives the insertion delay (the
+# latency from the earliest to the latest register) and the skew.
+NUMBER = r"(-?\d+(?:\.\d+)?)"
+
+
+def parse_clock(text, path):
+    trees = {}
+    for section in re.split(r"^(?=clock \w+$)", text, flags=re.MULTILINE):
+        title = re.match(r"clock (\w+)$", section, re.MULTILINE)
+        if not title:
+            continue
+        corner = title.group(1)
+        rise = re.search(r"^rise -> rise$(.*?)(?:^fall -> fall$|\Z)", section,
+                         re.MULTILINE | re.DOTALL)
+        if not rise:
+            raise ReportError(f"{path}: no rise edge of clk under clock {corner}")
+        latency = re.search(rf"^\s*{NUMBER}\s+{NUMBER}\s+latency$", rise.group(1),
+                            re.MULTILINE)
+        skew = re.search(rf"^\s*{NUMBER}\s+skew$", rise.group(1), re.MULTILINE)
+        if not latency or not skew:
+            raise ReportError(f"{path}: unparsed latency or skew under clock {corner}")
+        trees[corner] = {
+            "earliest": float(latency.group(1)),
+            "latest": float(latency.group(2)),
+            "skew": float(skew.group(1)),
+        }
+    for corner in CORNERS:
+        if corner not in trees:
+            raise ReportError(f"{path} has no clock tree of corner {corner}")
+    return trees
 
 
 # ---- Router DRC ------------------------------------------------------------------
@@ -127,6 +164,12 @@ def main():
                 f"{check:5} slack {corner}     {path['slack']:8.1f} ps  "
                 f"{path['start']} -> {path['end']}"
             )
+    for corner in CORNERS:
+        tree = signoff["clock"][corner]
+        lines.append(
+            f"clock tree {corner}        insertion {tree['earliest']:.1f} to "
+            f"{tree['latest']:.1f} ps, skew {tree['skew']:.1f} ps"
+        )
     lines.append(f"standard cells       {int(cells)}")
     lines.append(f"cell area            {cell_area:.0f} um2")
     lines.append(f"macros               {int(macros)}")

@@ -1,5 +1,5 @@
 # ============================================================================
-# pnr_signoff.tcl  Routed nets, slack and worst paths per corner
+# pnr_signoff.tcl  Routed nets, slack and clock tree per corner
 # ============================================================================
 
 set report $::env(REPORTS_DIR)/6_signoff.rpt
@@ -35,3 +35,18 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay $delay -scenes $corner -fields {fanout} -digits 1 >> $report
   }
 }
+
+# ---- Clock tree per corner -----------------------------------------------------
+# Each corner is timed in its own mode (pnr_modes.tcl), and the latency report
+# sees the mode of commands alone.
+foreach corner $::env(CORNERS) {
+  if {[llength [get_modes [string tolower $corner]]] == 0} {
+    error "no timing mode of corner $corner"
+  }
+  set_mode [string tolower $corner]
+  set file [open $report a]
+  puts $file "clock $corner"
+  close $file
+  report_clock_latency -clock clk -scenes $corner -digits 1 >> $report
+}
+set_mode [string tolower [lindex $::env(CORNERS) 0]]

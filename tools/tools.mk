@@ -48,15 +48,26 @@ SYNTH_RUN = $(GATESYN) tools/synth.tcl $(1) $(foreach d,$(2),-define $(d)) \
 # netlist and constraints are placed as the flow's synthesis results, and -o
 # keeps make from rebuilding them with the flow's own synthesis.
 # tools/pnr_align.tcl runs as the hook before every step that times.
+# PNR_CHECKPOINT gives each build a checkpoint folder of its own, from which
+# laypnr goes on within a stopped step where its build keeps checkpoints. The
+# flow's make keeps the results of the finished steps in any case.
 PNR_RESULTS = $(abspath $(1))/results/asap7/hk_top/$(2)
 PNR_ALIGN   = $(abspath tools/pnr_align.tcl)
 PNR_HOOKS   = $(foreach step,FLOORPLAN GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS \
                 GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT,PRE_$(step)_TCL=$(PNR_ALIGN))
-PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+PNR_RUN = PNR_CHECKPOINT=$(abspath $(1))/checkpoint \
+          $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
           WORK_HOME=$(abspath $(1)) FLOW_VARIANT=$(2) \
           HK_NETLIST=$(abspath $(3)) HK_SYN_DIR=$(abspath syn) \
           OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) $(PNR_HOOKS) \
           -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+# Tells in the log whether this laypnr keeps checkpoints at all ($(1) the
+# working folder); a plain build refuses -checkpoint.
+PNR_CHECKPOINT_NOTE = { if $(LAYPNR) -checkpoint $(abspath $(1))/checkpoint_probe -exit /dev/null >/dev/null 2>&1; \
+          then echo "checkpoints kept in $(abspath $(1))/checkpoint"; \
+          else echo "checkpoints: this laypnr build keeps none, so a stopped run goes on from its last finished step"; fi; \
+          rm -rf $(abspath $(1))/checkpoint_probe; }
 
 # ---- Equivalence -----------------------------------------------------------------
 # $(1) working folder, $(2) netlist, $(3) synthesis stages, $(4) variant macros

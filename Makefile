@@ -19,7 +19,8 @@ include tools/tools.mk
 
 PHONY_VARIANTS = $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS)) \
                  $(addprefix synth-,$(VARIANTS)) $(addprefix pnr-,$(VARIANTS)) \
-                 $(addprefix equiv-,$(VARIANTS)) $(addprefix gl-,$(VARIANTS))
+                 $(addprefix equiv-,$(VARIANTS)) $(addprefix gl-,$(VARIANTS)) \
+                 $(addprefix gl-routed-reset-,$(VARIANTS)) $(addprefix gl-routed-smoke-,$(VARIANTS))
 
 SBY ?= sby
 
@@ -158,12 +159,22 @@ pnr: $(addprefix pnr-,$(VARIANTS))
 $(BUILD)/synth/%/hk_top.v:
 	$(MAKE) synth-$*
 
+# A run that was stopped goes on from its last finished step, unless the
+# netlist or the layout settings changed since, when it starts afresh.
+PNR_INPUTS = syn/hk_top.sdc syn/config.mk syn/pnr_modes.tcl tools/pnr_align.tcl
+
 $(addprefix pnr-,$(VARIANTS)): pnr-%: $(BUILD)/synth/%/hk_top.v
+	mkdir -p $(BUILD)/pnr/$*
+	cat $< $(PNR_INPUTS) | sha256sum > $(BUILD)/pnr/$*/inputs.new
+	cmp -s $(BUILD)/pnr/$*/inputs.new $(BUILD)/pnr/$*/inputs.sha256 || \
+	  rm -rf $(addprefix $(BUILD)/pnr/$*/,results logs reports objects checkpoint summary.txt)
+	mv $(BUILD)/pnr/$*/inputs.new $(BUILD)/pnr/$*/inputs.sha256
 	mkdir -p $(call PNR_RESULTS,$(BUILD)/pnr/$*,$*)
-	cp $(BUILD)/synth/$*/hk_top.v $(call PNR_RESULTS,$(BUILD)/pnr/$*,$*)/1_2_yosys.v
+	cp $< $(call PNR_RESULTS,$(BUILD)/pnr/$*,$*)/1_2_yosys.v
 	cp syn/hk_top.sdc $(call PNR_RESULTS,$(BUILD)/pnr/$*,$*)/1_2_yosys.sdc
-	$(call PNR_RUN,$(BUILD)/pnr/$*,$*,$(BUILD)/synth/$*/hk_top.v) finish \
-	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -n 30 $(BUILD)/pnr/$*/flow.log; exit 1; }
+	$(call PNR_CHECKPOINT_NOTE,$(BUILD)/pnr/$*) > $(BUILD)/pnr/$*/flow.log
+	$(call PNR_RUN,$(BUILD)/pnr/$*,$*,$<) finish \
+	  >> $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -n 30 $(BUILD)/pnr/$*/flow.log; exit 1; }
 	python3 syn/pnr_report.py --work $(BUILD)/pnr/$* --build $* \
 	  --out $(BUILD)/pnr/$*/summary.txt
 
@@ -173,18 +184,20 @@ equiv: $(addprefix equiv-,$(VARIANTS))
 $(addprefix equiv-,$(VARIANTS)): equiv-%:
 	$(call EQ_RUN,$(BUILD)/equiv/$*,$(call PNR_RESULTS,$(BUILD)/pnr/$*,$*)/6_final.v,$(BUILD)/synth/$*/stages,$(DEFINES_$*))
 
-# ---- Synthesized netlist in simulation ---------------------------------------------
+# ---- Netlists in simulation ----------------------------------------------------------
 # gl-reset-*: from unknown state, every control output is known once reset ends.
 # gl-smoke-*: the smoke test against the reference model, with the netlist run
 # beside the RTL and compared with it at every output (dv/gl/hk_gl_shadow.sv).
+# Both run on the synthesized netlist, and as gl-routed-reset-* and
+# gl-routed-smoke-* on the routed one that make pnr leaves.
 TB_LIST_fm32 = dv/tb/tb_top.f
 TB_LIST_lp64 = dv/tb/tb_top64.f
 
 gl: $(addprefix gl-,$(VARIANTS))
 
-.PRECIOUS: $(BUILD)/synth/%/hk_top.v $(BUILD)/gl/%/hk_gl_top.v
+.PRECIOUS: $(BUILD)/synth/%/hk_top.v $(BUILD)/gl/%/hk_gl_top.v $(BUILD)/gl/%/routed/hk_gl_top.v
 
-$(addprefix gl-,$(VARIANTS)): gl-%: gl-reset-% gl-smoke-%
+$(addprefix gl-,$(VARIANTS)): gl-%: gl-reset-% gl-smoke-% gl-routed-reset-% gl-routed-smoke-%
 
 $(BUILD)/gl/%/hk_gl_top.v: $(BUILD)/synth/%/hk_top.v
 	mkdir -p $(dir $@)
@@ -203,6 +216,36 @@ gl-smoke-%: $(BUILD)/gl/%/hk_gl_top.v
 	  { tail -n 30 $(BUILD)/gl/$*/smoke.log; exit 1; }
 	grep -E "^(GL_COMPARE|TEST)" $(BUILD)/gl/$*/smoke.log
 	grep -q "^TEST PASSED" $(BUILD)/gl/$*/smoke.log
+
+# $(1) is the build. The routed netlist is never made here, because a layout
+# takes hours.
+define GL_ROUTED_RULES
+$(call PNR_RESULTS,$(BUILD)/pnr/$(1),$(1))/6_final.v:
+	@echo "no routed netlist of $(1): run make pnr-$(1) first"; exit 1
+
+$(BUILD)/gl/$(1)/routed/hk_top.v: $(call PNR_RESULTS,$(BUILD)/pnr/$(1),$(1))/6_final.v
+	mkdir -p $$(dir $$@)
+	cp $$< $$@
+
+$(BUILD)/gl/$(1)/routed/hk_gl_top.v: $(BUILD)/gl/$(1)/routed/hk_top.v
+	sed 's/^module hk_top\b/module hk_gl_top/' $$< > $$@
+
+gl-routed-reset-$(1): $(BUILD)/gl/$(1)/routed/hk_top.v
+	printf '%s\n' $(foreach d,$(DEFINES_$(1)),+define+$(d)) +incdir+dv/tb rtl/hk_pkg.sv $(RAM_MODELS) > $(BUILD)/gl/$(1)/routed/reset.f
+	$(call GL_SIM,$(BUILD)/gl/$(1)/routed/reset.f,$$< dv/gl/tb_gl_reset.sv,tb_gl_reset,) > $(BUILD)/gl/$(1)/routed/reset.log 2>&1 || \
+	  { tail -n 30 $(BUILD)/gl/$(1)/routed/reset.log; exit 1; }
+	grep -E "^(ERROR|DATA_X|TEST)" $(BUILD)/gl/$(1)/routed/reset.log
+	grep -q "^TEST PASSED" $(BUILD)/gl/$(1)/routed/reset.log
+
+gl-routed-smoke-$(1): $(BUILD)/gl/$(1)/routed/hk_gl_top.v
+	$(call GL_SIM,$(TB_LIST_$(1)),$$< dv/gl/hk_gl_shadow.sv dv/gl/hk_gl_bind.sv \
+	  $(shell cat dv/tb/tb_top.c.f),tb_top,+test=smoke +seed=1) > $(BUILD)/gl/$(1)/routed/smoke.log 2>&1 || \
+	  { tail -n 30 $(BUILD)/gl/$(1)/routed/smoke.log; exit 1; }
+	grep -E "^(GL_COMPARE|TEST)" $(BUILD)/gl/$(1)/routed/smoke.log
+	grep -q "^TEST PASSED" $(BUILD)/gl/$(1)/routed/smoke.log
+endef
+
+$(foreach v,$(VARIANTS),$(eval $(call GL_ROUTED_RULES,$(v))))
 
 clean:
 	rm -rf $(BUILD)

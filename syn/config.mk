@@ -16,8 +16,14 @@ export SDC_FILE            = $(HK_SYN_DIR)/hk_top.sdc
 # ---- Corners -----------------------------------------------------------------
 # The slow corner drives every step; the fast corner is timed beside it, so
 # hold repair sees both. The macros have a single Liberty view, used at both.
+# CORNERS is left unset on purpose: the flow then reads the slow corner alone,
+# and pnr_modes.tcl, sourced before every step that times, gives each corner
+# of HK_CORNERS a timing mode of its own, so that the port clock can follow
+# the tree of each corner. Two scenes in one mode would share one port clock
+# latency, and scenes added beside the flow's own more than double the
+# memory of timing.
 export CORNER       = WC
-export CORNERS      = WC BC
+export HK_CORNERS   = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 

@@ -27,7 +27,7 @@ close $file
 
 # ---- Worst path per corner -----------------------------------------------------
 # The slack of each check is the one of the worst path printed below its title.
-foreach corner $::env(CORNERS) {
+foreach corner $::env(HK_CORNERS) {
   foreach {check delay} {setup max hold min} {
     set file [open $report a]
     puts $file "path $check $corner"
@@ -39,7 +39,7 @@ foreach corner $::env(CORNERS) {
 # ---- Clock tree per corner -----------------------------------------------------
 # Each corner is timed in its own mode (pnr_modes.tcl), and the latency report
 # sees the mode of commands alone.
-foreach corner $::env(CORNERS) {
+foreach corner $::env(HK_CORNERS) {
   if {[llength [get_modes [string tolower $corner]]] == 0} {
     error "no timing mode of corner $corner"
   }
@@ -49,4 +49,4 @@ foreach corner $::env(CORNERS) {
   close $file
   report_clock_latency -clock clk -scenes $corner -digits 1 >> $report
 }
-set_mode [string tolower [lindex $::env(CORNERS) 0]]
+set_mode [string tolower [lindex $::env(HK_CORNERS) 0]]

@@ -33,7 +33,12 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Each macro has its 525 pins on one long side. With 2 um halos the macros
+# stood side by side 2 um apart, and a channel that must carry a side's
+# nets out had a few tracks for thousands of them, so global routing failed.
+# A 10 um halo left and right keeps channels of 20 um between macros.
+export MACRO_PLACE_HALO = 10 4
 
 # ---- Floorplan ---------------------------------------------------------------
 # The 37 macros take about 70 percent of the synthesized area. A core of 2.5

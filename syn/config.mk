@@ -49,6 +49,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
+# ---- Repair --------------------------------------------------------------------
+# Hold is repaired on estimated wires before detailed routing and not again
+# after it. Routed wires moved a register-to-register hold check at BC by
+# 6.5 ps below zero, so hold repair aims 20 ps above it.
+export HOLD_SLACK_MARGIN = 20
+
 # ---- Sign-off figures --------------------------------------------------------
 export POST_FINAL_REPORT_TCL = $(HK_SYN_DIR)/pnr_signoff.tcl
 

@@ -50,6 +50,15 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
 # ---- Repair --------------------------------------------------------------------
+# The platform bars every xp cell, the hold buffers HB1xp67 to HB4xp67 among
+# them, so hold was padded with BUFx2 and BUFx4 at about 13 ps each at BC.
+# Some 70,000 register paths need padding there, and repair stopped at its
+# buffer limit before hold was met. The list below is the platform's with the
+# hold buffers let through; override keeps the platform from resetting it.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp33_ASAP7* *xp5_ASAP7* *xp25_ASAP7* \
+                                 *xp2_ASAP7* *xp75_ASAP7* INVxp67_ASAP7* NAND2xp67_ASAP7* \
+                                 NOR2xp67_ASAP7* AOI31xp67_ASAP7* OAI31xp67_ASAP7* SDF* ICG*
+
 # Hold is repaired on estimated wires before detailed routing and not again
 # after it. Routed wires moved a register-to-register hold check at BC by
 # 6.5 ps below zero, so hold repair aims 20 ps above it.

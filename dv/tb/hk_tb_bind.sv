@@ -2,9 +2,12 @@
 // hk_tb_bind.sv  Testbench monitors bound into the design
 // ============================================================================
 
+// The monitors in the units take their enable from the unit's checker enable
+// (rtl/chk/hk_bind.sv), which waits for the unit's first reset.
+
 bind hk_dir_pipe hk_tb_commit_mon u_tb_commit_mon (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (u_arm.armed),
     .valid    (commit.valid),
     .tid      (commit.tid),
     .line     (commit.line),
@@ -13,6 +16,22 @@ bind hk_dir_pipe hk_tb_commit_mon u_tb_commit_mon (
     .vic_tid  (commit.vic_tid),
     .vic_line (commit.vic_line),
     .vic_entry(commit.vic_entry)
+);
+
+// ---- Port checkers --------------------------------------------------------------
+bind hk_top hk_tb_reset_chk u_tb_reset_chk (.*);
+bind hk_top hk_tb_io_turn_chk u_tb_io_turn_chk (.*);
+
+bind hk_tracker_recall hk_tb_ticket_mon #(
+    .TICKETS(hk_pkg::NUM_TICKET)
+) u_tb_ticket_mon (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .take (tkt_take_m),
+    .give (tkt_give_m),
+    .pass (tkt_pass_m),
+    .leave(tkt_end_m),
+    .stop (tkt_stop_m)
 );
 
 // ---- Cover points --------------------------------------------------------------
@@ -24,7 +43,7 @@ bind hk_top hk_tb_cov_top #(
 
 bind hk_race hk_tb_cov_race u_tb_cov_race (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (u_arm.armed),
     .dec_valid     (decide.valid),
     .dec_op        (decide.op),
     .dec_hit       (decide.hit),
@@ -65,7 +84,7 @@ bind hk_race hk_tb_cov_race u_tb_cov_race (
 
 bind hk_tracker hk_tb_cov_trk u_tb_cov_trk (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (u_arm.armed),
     .req_valid(req.valid),
     .req_hdr  (req.hdr),
     .n_valid  (lookup.n_valid),
@@ -82,14 +101,14 @@ bind hk_maint hk_tb_cov_log #(
     .SOURCES(NUM_SRC)
 ) u_tb_cov_log (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (u_arm.armed),
     .rpt_valid(rpt_valid),
     .rpt_rec  (rpt_rec)
 );
 
 bind hk_retry hk_tb_cov_retry u_tb_cov_retry (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .rst_n     (u_arm.armed),
     .req_valid (ctl.req_valid),
     .req_credit(ctl.req_credit),
     .gen_free  (ctl.gen_free),

@@ -2,6 +2,8 @@
 // hk_tb_tests_recall.svh  Recall queue bound and victim storm tests
 // ============================================================================
 
+import hk_tb_regs_pkg::*;
+
 // ---- Lifetimes from the ports ----------------------------------------------------------------
 // The recall queue bound is counted in rounds of A + L + 24 cycles, with L the
 // longest life of a recall tracker and A the longest time a transaction

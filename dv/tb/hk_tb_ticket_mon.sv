@@ -28,6 +28,8 @@ module hk_tb_ticket_mon
   int                   taken       [TICKETS];
   int                   wait_index  [TICKETS];
   int                   gift_index  [TICKETS];
+  int                   last_event  [TICKETS];
+  string                last_kind   [TICKETS];
   logic   [TICKETS-1:0] stop_before;
   longint               next_order;
 
@@ -56,6 +58,23 @@ module hk_tb_ticket_mon
 
   function automatic void fault(string msg);
     tb_error($sformatf("ticket monitor: %s", msg));
+  endfunction
+
+  function automatic void mark(int i, string kind);
+    last_event[i] = cycle;
+    last_kind[i]  = kind;
+  endfunction
+
+  function automatic string state(int i);
+    return $sformatf(
+        "ticket %0d (taken %0d, last %s at %0d, %s%s)",
+        i,
+        taken[i],
+        last_kind[i],
+        last_event[i],
+        held[i] ? "holds a tracker" : "holds none",
+        stop[i] ? ", stopped" : ""
+    );
   endfunction
 
   function automatic bit older(int i, int j);
@@ -108,6 +127,7 @@ module hk_tb_ticket_mon
     gift_index[i] = -1;
     next_order++;
     ticket_takes++;
+    mark(i, "take");
     if (!stop[i]) open_wait(i, TICKET_WAIT_TAKE);
   endfunction
 
@@ -122,6 +142,7 @@ module hk_tb_ticket_mon
     close_wait(i, 1'b1);
     held[i] = 1'b1;
     ticket_gives++;
+    mark(i, "gift");
   endfunction
 
   function automatic void pass_tracker(int i);
@@ -129,6 +150,7 @@ module hk_tb_ticket_mon
     note_use(i);
     held[i] = 1'b0;
     ticket_passes++;
+    mark(i, "pass-on");
     for (int k = 0; k < TICKETS; k++)
     if (wait_index[k] >= 0 && older(i, k)) ticket_waits[wait_index[k]].position++;
     open_wait(i, TICKET_WAIT_PASS);
@@ -151,6 +173,8 @@ module hk_tb_ticket_mon
   // it yet the gift waits. A ticket that passes a tracker on in this cycle
   // holds none.
   function automatic void check_gift();
+    string younger;
+    string elder;
     if ($countones(give) > 1)
       fault($sformatf("%0d recall trackers given in one cycle", $countones(give)));
     for (int j = 0; j < TICKETS; j++) begin
@@ -158,8 +182,16 @@ module hk_tb_ticket_mon
       if (leave[j]) fault($sformatf("recall tracker given to ticket %0d as it ends", j));
       for (int i = 0; i < TICKETS; i++) begin
         if (i == j || !older(i, j) || leave[i]) continue;
-        if ((!held[i] && !stop[i]) || pass[i])
-          fault($sformatf("recall tracker given to ticket %0d ahead of older ticket %0d", j, i));
+        if ((!held[i] && !stop[i]) || pass[i]) begin
+          younger = state(j);
+          elder   = state(i);
+          fault($sformatf(
+                "recall tracker given to %s ahead of older %s%s",
+                younger,
+                elder,
+                pass[i] ? " passing its tracker on" : ""
+                ));
+        end
       end
     end
   endfunction
@@ -188,6 +220,7 @@ module hk_tb_ticket_mon
 
       // Wake-ups, then gifts, pass-ons and ends
       for (int i = 0; i < TICKETS; i++) begin
+        if (live[i] && stop_before[i] && !stop[i]) mark(i, "wake-up");
         if (live[i] && stop_before[i] && !stop[i] && !held[i]) open_wait(i, TICKET_WAIT_WAKE);
       end
       check_gift();
@@ -206,7 +239,9 @@ module hk_tb_ticket_mon
       for (int i = 0; i < TICKETS; i++) begin
         if (!live[i] || !stop[i]) continue;
         close_wait(i, 1'b0);
-        if (!stop_before[i]) ticket_stops++;
+        if (stop_before[i]) continue;
+        ticket_stops++;
+        mark(i, "stop");
       end
       stop_before = stop;
       count_queue();

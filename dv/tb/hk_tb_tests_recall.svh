@@ -387,40 +387,101 @@ task automatic ticket_verdict(string name, int from, bit walk_only);
 endtask
 
 // ---- Victim storm ------------------------------------------------------------------------------
-// Sixteen agents keep the general trackers full and credit grants owed, so
-// recalls mostly have the reserved trackers, and a third of their requests
-// go to twelve hot lines of one set, which keeps every way of that set held.
-// Four agents stream fresh misses into that set, so it is claimed in every
-// way as well, and twelve stream misses into three other full sets, which
+// Eight agents keep the general trackers full and credit grants owed while
+// the pool is set, and twelve stream fresh misses into three full sets, which
 // keeps the recall trackers busy with victims. A sweep runs through it all.
-localparam int STORM_CYCLES = 20000;
-localparam int STORM_HOT_SET = 700;
-localparam int STORM_HOT_TAG = 1 << 20;
+// A set can only be claimed in every way with general trackers among the
+// claims' recall trackers, so each round first holds every way of a hot set
+// with a ReadUnique whose CompAck is parked and, with few requests
+// outstanding and no credit grant owed, claims eleven of them. Four more
+// misses then meet the overload, take tickets and are given trackers, and all
+// but the first find every usable way held and claimed.
+localparam int STORM_OVERLOAD = 8;
+localparam int STORM_STREAM = 12;
+localparam int STORM_HOLDER = STORM_OVERLOAD + STORM_STREAM;
+localparam int STORM_ROUNDS = 3;
+localparam int STORM_PARK = 1500;
+localparam int STORM_TAIL = 6000;
+localparam int STORM_CLAIMS = WAYS - 1;
+localparam int STORM_LATE_MISSES = 4;
+localparam int STORM_TAG = 1 << 20;
+localparam int STORM_QUIET_OUT = 1;
+
+int storm_sets[3] = '{1201, 1302, 1403};
+
+task automatic storm_round(int round, int hot_set);
+  longint held   [WAYS];
+  bit     parked [WAYS];
+  longint miss;
+  int     count;
+  int     tag;
+  int     stops;
+  int     waited;
+  tag   = STORM_TAG + round * 64;
+  stops = ticket_stops;
+
+  // Few requests outstanding and no overload
+  pool.delete();
+  agent_max_out = STORM_QUIET_OUT;
+  repeat (400) @(negedge clk);
+
+  // Every way of the hot set held, each head waiting for a parked CompAck.
+  // The least network delay keeps each CompAck in the network for a cycle at
+  // least, where it is taken out.
+  foreach (held[i]) begin
+    held[i]   = mk_line(tag + i, hot_set);
+    parked[i] = 1'b0;
+    send_cmd(STORM_HOLDER + i, OP_READ_UNIQUE, held[i]);
+  end
+  count  = 0;
+  waited = 0;
+  while (count < WAYS) begin
+    @(negedge clk);
+    foreach (held[i]) begin
+      if (parked[i] || park_flits(OP_COMP_ACK, STORM_HOLDER + i) == 0) continue;
+      parked[i] = 1'b1;
+      count++;
+    end
+    if (++waited > 4000) fail($sformatf("round %0d: %0d of the CompAcks parked", round, count));
+  end
+
+  // Eleven claims, then misses that take tickets under overload
+  for (int k = 0; k < STORM_CLAIMS; k++)
+    send_cmd(STORM_HOLDER + k, OP_READ_SHARED, mk_line(tag + WAYS + k, hot_set));
+  repeat (400) @(negedge clk);
+  agent_max_out = MAX_AGENT_REQ;
+  pool_large(1024);
+  repeat (300) @(negedge clk);
+  for (int k = 0; k < STORM_LATE_MISSES; k++) begin
+    miss = mk_line(tag + WAYS + STORM_CLAIMS + k, hot_set);
+    send_cmd(STORM_HOLDER + STORM_CLAIMS - k, OP_READ_SHARED, miss);
+  end
+  repeat (STORM_PARK) @(negedge clk);
+  unpark_all();
+  repeat (500) @(negedge clk);
+  $display("tb_top: victim_storm round %0d on set %0d: %0d stops of ticket holders", round,
+           hot_set, ticket_stops - stops);
+endtask
 
 task automatic t_victim_storm();
   bit [31:0] status;
   int        started;
   int        sweep_victims;
+  net_delay_min   = 2;
   net_delay_max   = 12;
   weight[CORE_AT] = 0;
   need("victims");
   start();
 
-  pool_large(1024);
-  for (int copy = 0; copy < 40; copy++)
-    for (int way = 0; way < WAYS; way++)
-      pool.push_back(mk_line(STORM_HOT_TAG + way, STORM_HOT_SET));
   cold_sets.delete();
-  cold_sets.push_back(STORM_HOT_SET);
-  cold_sets.push_back(1201);
-  cold_sets.push_back(1302);
-  cold_sets.push_back(1403);
-  active_agents = 32;
+  foreach (storm_sets[i]) cold_sets.push_back(storm_sets[i]);
+  active_agents = STORM_HOLDER;
   stream_mode   = 1;
-  stream_from   = 16;
+  stream_from   = STORM_OVERLOAD;
   issue_pm      = 300;
   wd_idle       = 8000;
   life_start();
+  pool_large(1024);
   random_on = 1'b1;
   repeat (2000) @(negedge clk);
   if (victims_seen == 0) fail("the misses made no victim recall before the sweep");
@@ -428,7 +489,8 @@ task automatic t_victim_storm();
   walk_start(WALK_CMD_SWEEP, 0, 0);
   started       = cycle;
   sweep_victims = victims_seen;
-  repeat (STORM_CYCLES) @(negedge clk);
+  for (int round = 0; round < STORM_ROUNDS; round++) storm_round(round, 700 + round * 61);
+  repeat (STORM_TAIL) @(negedge clk);
   apb_read(R_WALK_STATUS, status);
   if (!status[0]) fail($sformatf("the sweep ended before the storm, status %08h", status));
   sweep_victims = victims_seen - sweep_victims;

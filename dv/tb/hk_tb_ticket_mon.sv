@@ -170,8 +170,9 @@ module hk_tb_ticket_mon
 
   // A free reserved tracker goes to the oldest ticket that holds none, can
   // proceed and does not end in this cycle, and when that ticket cannot take
-  // it yet the gift waits. A ticket that passes a tracker on in this cycle
-  // holds none.
+  // it yet the gift waits. A ticket that passes its tracker on in this cycle
+  // is taken to hold it still, because the tracker it frees can be the one
+  // given.
   function automatic void check_gift();
     string younger;
     string elder;
@@ -182,15 +183,10 @@ module hk_tb_ticket_mon
       if (leave[j]) fault($sformatf("recall tracker given to ticket %0d as it ends", j));
       for (int i = 0; i < TICKETS; i++) begin
         if (i == j || !older(i, j) || leave[i]) continue;
-        if ((!held[i] && !stop[i]) || pass[i]) begin
+        if (!held[i] && !stop[i]) begin
           younger = state(j);
           elder   = state(i);
-          fault($sformatf(
-                "recall tracker given to %s ahead of older %s%s",
-                younger,
-                elder,
-                pass[i] ? " passing its tracker on" : ""
-                ));
+          fault($sformatf("recall tracker given to %s ahead of older %s", younger, elder));
         end
       end
     end
@@ -235,9 +231,11 @@ module hk_tb_ticket_mon
       end
       for (int i = 0; i < TICKETS; i++) if (leave[i] && !take[i]) finish(i);
 
-      // A wait in which the operation stops being able to proceed is given up
+      // A wait in which the operation stops being able to proceed is given up,
+      // and a ticket that cannot use its tracker passes it on at once
       for (int i = 0; i < TICKETS; i++) begin
         if (!live[i] || !stop[i]) continue;
+        if (held[i]) fault($sformatf("ticket %0d holds a recall tracker it cannot use", i));
         close_wait(i, 1'b0);
         if (stop_before[i]) continue;
         ticket_stops++;

@@ -161,7 +161,9 @@ $(BUILD)/synth/%/hk_top.v:
 	$(MAKE) synth-$*
 
 # A run that was stopped goes on from its last finished step, unless the
-# netlist or the layout settings changed since, when it starts afresh.
+# netlist or the layout settings changed since, when it starts afresh. The
+# log of a stopped step is removed, because the flow takes the final
+# report's log as the mark that the report was made.
 PNR_INPUTS = syn/hk_top.sdc syn/config.mk syn/pnr_modes.tcl tools/pnr_align.tcl
 
 $(addprefix pnr-,$(VARIANTS)): pnr-%: $(BUILD)/synth/%/hk_top.v
@@ -170,6 +172,8 @@ $(addprefix pnr-,$(VARIANTS)): pnr-%: $(BUILD)/synth/%/hk_top.v
 	cmp -s $(BUILD)/pnr/$*/inputs.new $(BUILD)/pnr/$*/inputs.sha256 || \
 	  rm -rf $(addprefix $(BUILD)/pnr/$*/,results logs reports objects checkpoint summary.txt)
 	mv $(BUILD)/pnr/$*/inputs.new $(BUILD)/pnr/$*/inputs.sha256
+	grep -lE "Command (terminated by signal|exited with non-zero status)" \
+	  $(BUILD)/pnr/$*/logs/asap7/hk_top/$*/*.log 2>/dev/null | xargs -r rm -f
 	mkdir -p $(call PNR_RESULTS,$(BUILD)/pnr/$*,$*)
 	cp $< $(call PNR_RESULTS,$(BUILD)/pnr/$*,$*)/1_2_yosys.v
 	cp syn/hk_top.sdc $(call PNR_RESULTS,$(BUILD)/pnr/$*,$*)/1_2_yosys.sdc

@@ -169,7 +169,9 @@ module hk_tracker_recall_fv
   m_pass_due :
   assume property (@(posedge clk)
     overdue == '0 || (q_valid && (q_req || q_walk) && overdue[q_tkt]));
-`endif  m_decide :
+`endif
+
+  m_decide :
   assume property (@(posedge clk)
     u_recall.s5_v ? ((!fit || need) && (!port || (need && !fit))
                      && (!park || (!need && !fit && !port)))

@@ -71,7 +71,7 @@ operation in flight. The units keep running until edge 2 and are then reset,
 so neither its effect nor its response survives. An APB write that completes
 at edge 0, for example, changes its register only until edge 2.
 ``io_rlast`` and ``irq`` come from reset registers and are low from cycle 2
-of the assertion.
+of the assertion, ``io_rlast`` until the first R beat is presented.
 
 The table below gives the cycle of the deassertion from which each port works
 again.
@@ -94,8 +94,8 @@ again.
    I/O slave           AWREADY and ARREADY are first high in cycle 257, so the
                        first AR or AW is accepted at edge 258
    APB                 PREADY and PSLVERR are low in cycle 0. An access whose
-                       setup phase is in cycle 0 or later completes normally
-                       (section 16.1), during the initialization as well
+                       setup phase is in cycle 0 or later completes normally,
+                       during the initialization as well
    ==================  =========================================================
 
 The filter holds no usable state after a reset. The agents, the memory and
@@ -236,8 +236,9 @@ Channels and credits
 --------------------
 
 Each direction carries one flit per cycle. A flit has a header and a 256-bit
-data field and travels on one of the channels below. Each channel has its own
-credits, so a full channel never blocks another.
+data field and travels on one of four channels. Each channel has its own
+credits, so a full channel never blocks another. The table below gives the
+channel codes.
 
 .. table:: Channel codes
 
@@ -297,7 +298,7 @@ use is zero.
 A physical address is 48 bits and a line is 64 bytes. The line address is
 ``addr[47:6]``. Its bits 3:0 (``addr[9:6]``) select the slice, the next 11 bits
 (``addr[20:10]``) the filter set, and the remaining 27 bits form the tag. Every
-message about a line carries the line's address; only Atomic uses
+message about a line carries the line's address. Only Atomic uses
 ``addr[5:3]``, which selects a 64-bit word.
 
 A data message is two flits, beat 0 (bytes 0 to 31 of the line) and beat 1.
@@ -573,16 +574,17 @@ Victims and full sets
 
 A way whose line is held by any tracker is never chosen as a victim, including
 a line whose operation a tracker has taken but that has not looked up yet. When
-the choice would hit such a line, the operation is repeated. When every usable way of a
-set is held, the miss claims one held way (an S entry before an E entry), a
-recall is queued on that way's line directly behind its active transaction,
-and the miss waits. When the recall reaches the head, its pass moves the way's
-entry, if the way still holds that line, into the recall tracker and installs
-the waiting request's line. A claimed way stays reserved for its miss even if
-the active transaction empties it. Only one miss can claim a way. A miss that
-finds every usable way held and claimed waits and looks up again, oldest first,
-when a claim in its set resolves. A miss therefore waits for at most one
-transaction on another line, plus the claims ahead of it in that set.
+the choice would hit such a line, the operation is repeated. When every usable
+way of a set is held, the miss claims one held way (an S entry before an E
+entry), a recall is queued on that way's line directly behind its active
+transaction, and the miss waits. When the recall reaches the head, its pass
+moves the way's entry, if the way still holds that line, into the recall
+tracker and installs the waiting request's line. A claimed way stays reserved
+for its miss even if the active transaction empties it. Only one miss can claim
+a way. A miss that finds every usable way held and claimed waits and looks up
+again, oldest first, when a claim in its set resolves. A miss therefore waits
+for at most one transaction on another line, plus the claims ahead of it in
+that set.
 
 A victim recall and a claim each need a recall tracker, which the miss is given
 in age order through the recall queue (section 10.1).
@@ -746,11 +748,11 @@ Memory port
 ===========
 
 A read is issued with the lookup of every ReadShared, ReadUnique, Atomic, I/O
-read and partial I/O write, whether the operation is new or leaves a wait
-list, and by a CleanUnique that is served as ReadUnique. When the home forwards, or when its data will not be
-used, the read is dropped and its data discarded on arrival, so the tracker may
-be released before the read returns. Memory data never overwrites dirty data
-that an agent has sent for the same transaction.
+read and partial I/O write, whether the operation is new or leaves a wait list,
+and by a CleanUnique that is served as ReadUnique. When the home forwards, or
+when its data will not be used, the read is dropped and its data discarded on
+arrival, so the tracker may be released before the read returns. Memory data
+never overwrites dirty data that an agent has sent for the same transaction.
 
 The write buffer holds 16 lines until their write responses. Memory bursts are
 two beats. Up to 32 reads and 16 writes are outstanding, each on its own ID,
@@ -1015,8 +1017,8 @@ Writes
 ------
 
 The W beats of a write are collected by the I/O unit. Each beat writes the
-bytes whose WSTRB bit is set and that lie within its transfer's byte lanes;
-other strobes are ignored. Later beats of a FIXED burst overwrite earlier
+bytes whose WSTRB bit is set and that lie within its transfer's byte lanes.
+Other strobes are ignored. Later beats of a FIXED burst overwrite earlier
 ones. A write whose written bytes cover all 64 bytes of the line is a
 full-line write. Any other write, including one with no strobe set, is a
 partial write.
@@ -1096,18 +1098,18 @@ Flow control and limits
 The I/O unit holds 16 operation slots. An operation takes a slot when AR or AW
 accepts it and frees it with its last R beat or its B handshake. A slot is in
 use from the cycle after that acceptance up to and including the cycle of that
-last beat or handshake. AWREADY and ARREADY are low while every slot is in use,
-and both are low during reset and filter initialization.
+last beat or handshake. AWREADY and ARREADY are low while every slot is in use.
+Section 2 gives their values during reset and filter initialization.
 
 Outside reset, ARREADY and AWREADY in a cycle depend only on the number of slots
 free in that cycle and on the address channels in the cycle before, never on
 ARVALID or AWVALID in the same cycle. A channel *waits* in a cycle when its
 valid was high in the cycle before without a handshake, so by the AXI4 rules
-its valid is still high. The *turn* names the channel that was not served
-last: it passes to the other channel in each cycle with an address handshake
-on exactly one channel, is kept in a cycle with handshakes on both, and is AR
-after reset. The table below gives both readies in a cycle outside reset and
-filter initialization.
+its valid is still high. The *turn* in a cycle names the channel that was not
+served last. After a cycle with an address handshake on one channel alone, the
+turn is the other channel. After a cycle with handshakes on both channels or on
+neither, the turn is unchanged. The turn is AR after reset. The table below
+gives both readies in a cycle outside reset and filter initialization.
 
 .. table:: Address readies
 
@@ -1155,15 +1157,11 @@ its own.
 Reset
 -----
 
-AWREADY, WREADY, ARREADY, BVALID and RVALID are low from cycle 0 of a reset's
-assertion until the filter initialization ends (section 2). A transfer whose
-handshake is in cycle -1 of the assertion, the cycle in which ``rst_n`` is
-first low, is the last to complete, and it is lost with its operation. RLAST
-is low from cycle 2 of the assertion until the first R beat is presented. An
-operation in flight when reset is asserted is lost without a response, so the
-I/O master must be reset with the block, like the agents and the memory.
-AWREADY and ARREADY are first high in cycle 257 of the deassertion, so the
-first AR or AW is accepted at edge 258.
+Section 2 gives the cycles of a reset's assertion and deassertion in which the
+I/O port works, and requires the I/O master to be reset with the block. An
+operation in flight when reset is asserted ends without a response. No
+operation is accepted before edge 258 of the deassertion, so WREADY, BVALID
+and RVALID stay low until then.
 
 Maintenance port
 ================
@@ -1178,41 +1176,39 @@ APB access
 ----------
 
 The port is an APB slave with a 12-bit byte address and 32-bit data.
-Registers are word aligned. The table below gives the timing and response of
-each kind of access.
+Registers are word aligned. The table below gives the response of each kind
+of access.
 
 .. table:: APB responses
 
-   ===============================================  ===========  =======  ===========================
-   Access                                           Wait states  PSLVERR  Effect
-   ===============================================  ===========  =======  ===========================
-   Read of a mapped register                        1            0        PRDATA holds the register
-   Read of a write-only register                    1            0        PRDATA is 0
-   Read of an unmapped address                      1            1        PRDATA is 0
-   Write to an RW, W1C or write-only register       1            0        As the register table gives
-   Write to a read-only register                    1            1        None
-   Write to an unmapped address                     1            1        None
-   Write to WALK_CMD while WALK_STATUS.BUSY is set  1            1        None
-   Write to WALK_CMD with both RANGE and SWEEP set  1            1        None
-   ===============================================  ===========  =======  ===========================
+   ===============================================  =======  ===========================
+   Access                                           PSLVERR  Effect
+   ===============================================  =======  ===========================
+   Read of a mapped register                        0        PRDATA holds the register
+   Read of a write-only register                    0        PRDATA is 0
+   Read of an unmapped address                      1        PRDATA is 0
+   Write to an RW, W1C or write-only register       0        As the register table gives
+   Write to a read-only register                    1        None
+   Write to an unmapped address                     1        None
+   Write to WALK_CMD while WALK_STATUS.BUSY is set  1        None
+   Write to WALK_CMD with both RANGE and SWEEP set  1        None
+   ===============================================  =======  ===========================
 
-Every access takes exactly one wait state. PREADY is low in the first cycle of
-the access phase and high in the second, which ends the access, and PSLVERR and
-PRDATA are valid with it. PREADY, PSLVERR and PRDATA are driven from registers
-loaded at the end of the first access cycle, so outside reset they depend on no
-input in the cycle in which they are driven. A read returns the value that the
-register held in the first cycle of its access phase. The response of a write,
-including the refusal of a WALK_CMD write while BUSY is set, is decided in the
-first cycle of its access phase, and the write takes effect at the clock edge
-that ends the access, so the next access sees it.
+Every access takes exactly one wait state, whatever its response. PREADY is low
+in the first cycle of the access phase and high in the second, which ends the
+access, and PSLVERR and PRDATA are valid with it. PREADY, PSLVERR and PRDATA
+are driven from registers loaded at the end of the first access cycle, so
+outside reset they depend on no input in the cycle in which they are driven. A
+read returns the value that the register held in the first cycle of its access
+phase. The response of a write, including the refusal of a WALK_CMD write while
+BUSY is set, is decided in the first cycle of its access phase, and the write
+takes effect at the clock edge that ends the access, so the next access sees
+it.
 
 An address is unmapped when it is not in the register table or when
 ``apb_paddr[1:0]`` is not zero. Reads have no side effect. Bits that the table
-does not list read as 0, and writes to them are ignored. ``apb_pready`` and
-``apb_pslverr`` are low from cycle 0 of a reset's assertion to cycle 0 of its
-deassertion (section 2). An access that completes at edge 0 of the assertion
-is lost. An access whose setup phase is in cycle 0 of the deassertion or later
-completes normally, and the port works during the filter initialization.
+does not list read as 0, and writes to them are ignored. Section 2 gives the
+cycles of a reset's assertion and deassertion in which the port works.
 
 Register map
 ------------
@@ -1350,6 +1346,14 @@ same bit of ERR_ENABLE are both set, from one cycle after that state is
 reached, and it falls one cycle after software clears the status bit or the
 enable.
 
+A write to ERR_STATUS, ERR_CLEAR or ERR_POP takes effect at the edge that ends
+its access (section 16.1), and a report can reach the log in the last cycle of
+that access. The report then sets its status bit even when the write clears
+that bit. A counter or ERR_QUEUE.OVERFLOW that the write clears ends at 0,
+without the report or the dropped record of that cycle. A record that moves
+from its holding register in that cycle is dropped when the queue is full at
+the start of the cycle, even if the write is to ERR_POP.
+
 Range clean and sweep
 ---------------------
 
@@ -1432,7 +1436,9 @@ sweep may be kept, never cleared early.
 
 A fence takes its stamp when a pass first finds the error, so an upset that
 happened before the FLUSH_DONE write but was found after it also stays fenced.
-To clear every fence, software runs a sweep, flushes the agents, writes
+A pass that finds the error in the last cycle of the FLUSH_DONE access stamps
+the number from before the write, so the next sweep with CLEAR clears that
+fence. To clear every fence, software runs a sweep, flushes the agents, writes
 FLUSH_DONE and then runs a sweep with CLEAR.
 
 ECC scrub

@@ -11,14 +11,14 @@ Design Review
 Method
 ======
 
-The plan was reviewed before design work by reviewers who had no part in it and
-read only the requirements and the plan. They worked concrete cases through it
+The plan was reviewed before design work, independently of its writing and from
+the requirements and the plan alone. Concrete cases were worked through it
 (operations that meet on the same state, full queues, errors and resets in
-mid-operation), recomputed its budgets, and reported only faults they could
-show with a failing case. A second review of the plan, done by reading only,
-added six cases. Each case below is given with its severity, the fix or the
-reason for none, and the test or run that covers it. Test names are those of
-``dv/tests.list`` (``top/NAME`` runs the top-level testbench with
+mid-operation), its budgets were recomputed, and only faults that could be
+shown with a failing case were reported. A second review of the plan, done by
+reading only, added six cases. Each case below is given with its severity, the
+fix or the reason for none, and the test or run that covers it. Test names are
+those of ``dv/tests.list`` (``top/NAME`` runs the top-level testbench with
 ``+test=NAME``) and of the protocol models (``make model``).
 
 First review
@@ -39,7 +39,7 @@ The table below lists the faults of the first review.
    3    WriteBack from the owner classed as a           Data loss   Only ReadShared, ReadUnique and CleanUnique from   top/wb_owner,
         protocol error                                              the recorded owner are errors                      top/req_errors
    4    Evict leaves a usable copy while its Comp is    Coherence   A core cannot use a line once its agent sends      top/evict_comp,
-        in flight                                                   Evict or WriteBack; invariants are over usable     protocol model
+        in flight                                                   Evict or WriteBack. Invariants are over usable     protocol model
                                                                     copies
    5    Line released before its memory write is        Stale read  A transaction that writes memory releases its      top/release_write
         visible                                                     line only after the write is in the write buffer
@@ -59,8 +59,8 @@ The table below lists the faults of the first review.
         throughput                                      miss        printed
    13   Write path for dirty streams                    Target      Write buffer data in two beat banks                top/dirty_stream
                                                         miss
-   14   Fairness test never retries on FM32, and LP64   Target      The test fills the trackers with other traffic;    top/fairness
-        cannot reach 32                                 miss        the LP64 miss is listed
+   14   Fairness test never retries on FM32, and LP64   Target      The test fills the trackers with other traffic.    top/fairness
+        cannot reach 32                                 miss        The LP64 miss is listed
    15   Recall trackers limit warm misses               Throughput  A recall may use a free general tracker when all   top/stream
                                                                     8 are busy and no grant is owed
    ===  ==============================================  ==========  =================================================  ==============================
@@ -80,10 +80,10 @@ the plan.
         dirty WriteBack finds no entry and is dropped               unrecorded requester is written to memory
    2    A line lost to a filter error is later served   Corruption  Misses in a fenced set return CompData I,          top/fenced_set, top/dir_ecc
         as good stale data after one poisoned miss                  poisoned and uncacheable, and commit nothing
-   3    Dirty data from an agent clears poison          Corruption  Every data message carries poison; dirty data      top/dirty_poison
+   3    Dirty data from an agent clears poison          Corruption  Every data message carries poison. Dirty data      top/dirty_poison
                                                                     replaces the line's poison with its own
-   4    Two misses claim the same busy way              Hang or     One claim per way, kept even if the way empties;   top/set_full, unit tracker/claim,
-                                                        coherence   other misses claim another way or wait             pipeline model
+   4    Two misses claim the same busy way              Hang or     One claim per way, kept even if the way empties.   top/set_full, unit tracker/claim,
+                                                        coherence   Other misses claim another way or wait             pipeline model
    5    Grants rotate by requester, so a retried        Fairness    One grant-queue entry per Retry, depth set by an   top/grant_order, top/fairness,
         request waits behind 93 completions                         8-request limit per agent                          unit tracker
    6    A stalled I/O read channel takes every          Unbounded   I/O holds at most 16 general trackers, with AR     top/io_rready_stall
@@ -105,20 +105,20 @@ below, and each fix is part of that work.
    ===  ==============================================  ==========  =================================================  ==============================
    16   An LP64 invalidation of a coarse entry can      Coherence   The LP64 ack count holds 0 to 64. Only             top64/coarse_all_acks (Atomic
         need 64 acks, which a counter sized for 63                  ReadUnique and CleanUnique leave out the           and victim recall),
-        loads as 0                                                  requester; Atomics, I/O writes, victim recalls     top64/io_coarse_write (I/O
+        loads as 0                                                  requester. Atomics, I/O writes, victim recalls     top64/io_coarse_write (I/O
                                                                     and walk recalls snoop every agent of every        writes),
                                                                     set group                                          top64/maint_coarse_walk
                                                                                                                        (range clean and sweep)
    17   I/O reads, I/O writes and range cleans in a     Stale data  An I/O read or write that misses in such a set     top/maint_range_fenced,
         set with a fenced way treat memory as           or lost     gets SLVERR, changes nothing and writes no         top/io_fenced
-        current                                         write       memory; range and sweep status report that a
+        current                                         write       memory. Range and sweep status report that a
                                                                     fenced way was met, and it is logged
    18   A maintenance walk cannot finish a full set     Incomplete  The walk stays on a set until every entry to       top/maint_sweep_full,
         in one pass, and a held line replays its        clean or    recall is recalled or has a recall queued          top/maint_range_hot,
-        recall forever                                  unbounded   behind its line's head; done waits for every       top/maint_walk_bound and
+        recall forever                                  unbounded   behind its line's head. Done waits for every       top/maint_walk_bound and
                                                         walk        queued recall and its memory write. The wait of    top64/maint_walk_bound
-                                                                    a refused pass is bounded by the claim of row 21   (bound of row 21)
-   19   A double-bit upset after the flush write and    Coherence   Fences carry a sequence number; the flush          top/maint_fence_flush
+                                                                    a refused pass is bounded by the queue of row 22   (bound of row 22)
+   19   A double-bit upset after the flush write and    Coherence   Fences carry a sequence number. The flush          top/maint_fence_flush
         before the sweep reaches its set is cleared                 write captures it, and the sweep clears only
         by that sweep                                               ways fenced before it
    20   LP64: WriteBack from a coarse sharer clears     Coherence   In coarse mode a WriteBack or Evict from a         top64/wb_coarse_cross
@@ -130,8 +130,8 @@ Walk against victim recalls
 ===========================
 
 Once the walk was built, its use of the recall trackers was worked through by
-hand on the case in the table below. The case was not given to a separate
-reviewer. The fix is part of the walk and of the tracker's recall allocation.
+hand on the case in the table below. The case was not reviewed independently.
+The fix is part of the walk and of the tracker's recall allocation.
 
 .. table:: Walk against victim recalls
 
@@ -140,10 +140,10 @@ reviewer. The fix is part of the walk and of the tracker's recall allocation.
    ===  ==============================================  ==========  =================================================  ==============================
    21   A walk reaches a set whose twelve ways are all  Unbounded   A pass refused for want of a recall tracker takes  top/maint_walk_bound,
         held and claimed, with all eight recall         walk        the walk's claim, which keeps the next free        assertions a_claim_idle,
-        trackers busy (eight of the claims). Each                   recall tracker for the walk; each tracker given    a_walk_granted and
-        tracker released first goes through the                     to the walk starts a victims' turn; a walk recall  a_victim_turn
+        trackers busy (eight of the claims). Each                   recall tracker for the walk. Each tracker given    a_walk_granted and
+        tracker released first goes through the                     to the walk starts a victims' turn. A walk recall  a_victim_turn
         install of its claim, then to the victim                    queues behind its line's head whether or not the
-        recall of a miss in another set that reaches                head has looked up; a refused pass is issued
+        recall of a miss in another set that reaches                head has looked up. A refused pass is issued
         its decision first, and the walk's pass is                  again at once. A walk pass waits at most
         refused again. When a claim's install pass                  A + L + 50 cycles
         heads a line, the walk was also refused
@@ -158,13 +158,13 @@ or a claim. The assertions named in row 21 went with them, and
 Review of the closure changes
 =============================
 
-A reviewer who had no part in the plan read the requirements and the plan with
-three changes about to be made: recall trackers given in age order through a
-recall queue, a reset registered at the block edge and copied per unit, and
-port outputs with no combinational path from an input port. The four faults
-below were shown, and each fix is in the plan and in the design. The reviewer
-found the 7-cycle latency, the I/O throughput under the new ready rule and the
-one-cycle tracker assignment within budget.
+The requirements and the plan were reviewed independently, with three changes
+about to be made: recall trackers given in age order through a recall queue, a
+reset registered at the block edge and copied per unit, and port outputs with
+no combinational path from an input port. The four faults below were shown, and
+each fix is in the plan and in the design. The review found the 7-cycle
+latency, the I/O throughput under the new ready rule and the one-cycle tracker
+assignment within budget.
 
 .. table:: Review of the closure changes
 
@@ -172,7 +172,7 @@ one-cycle tracker assignment within budget.
    No.  Failing case                                    Severity    Fix                                                Covered by
    ===  ==============================================  ==========  =================================================  ==============================
    22   Nine misses in one set hold tickets, eight are  Starvation  A ticket holder whose pass cannot use its tracker  top/victim_storm,
-        given trackers, the first takes the last free   (bound      passes it on at once and keeps its place; the      top64/victim_storm,
+        given trackers, the first takes the last free   (bound      passes it on at once and keeps its place. The      top64/victim_storm,
         way and the other seven hold their trackers     missed)     bound is stated per round of A + L + 24 cycles     top/maint_walk_bound,
         while they wait for a claim in their set, so a                                                                 top64/maint_walk_bound
         victim recall in another set waits about
@@ -188,7 +188,7 @@ one-cycle tracker assignment within budget.
         leaves on a channel with two credits
    25   With the reset registered, RVALID and AWVALID   Protocol    Every ready and valid output is gated with the     top/reset_live,
         stay high and a registered PREADY can complete  violation,  block-edge reset register, so it is low from the   top64/reset_live,
-        an APB write for two cycles after rst_n is      lost APB    first cycle after rst_n is sampled low; the        top/reset_mid, top64/reset_mid
+        an APB write for two cycles after rst_n is      lost APB    first cycle after rst_n is sampled low. The        top/reset_mid, top64/reset_mid
         sampled low                                     write       specification names the one cycle in which a
                                                                     transfer can still complete and be lost
    ===  ==============================================  ==========  =================================================  ==============================

@@ -1,5 +1,9 @@
+.. ============================================================================
+.. models.rst  Murphi models of the protocol and the pipeline
+.. ============================================================================
+
 ===============================
-Hokitika-HN protocol models
+Hokitika-HN Protocol Models
 ===============================
 
 1 Design
@@ -10,10 +14,10 @@ checked with rumur. ``model/hk_protocol.m`` models the protocol at message
 level, with the home, the agents and the network. ``model/hk_pipe.m`` models the
 directory pipeline cycle by cycle, with the filter row, the trackers and their
 wait lists. Both models check ownership, data, order and deadlock at the
-smallest sizes at which requests collide. Their method follows the reference
-document *Directory coherence protocol assignment (Murphi)*. Invariants are
-checked in every reachable state, with messages still in flight, and not only
-when the network is empty.
+smallest sizes at which requests collide. Their method follows the Murphi
+assignment *Homework 1: Design a cache coherence protocol*, sections
+"Specification" and "The assignment". Invariants are checked in every reachable
+state, with messages still in flight, and not only when the network is empty.
 
 A message that a state does not expect stops the check with an error, and so
 does a read of a field that the model has left undefined. Idle fields are
@@ -275,13 +279,12 @@ sets of the bank appear only as cycles in which P1 takes nothing, which also
 stands for the cycle a new request that hit the CAM spends in P2 before it is
 dropped. The refusal in P5 is free, so the delay of an allocation pulse and a
 busy snoop unit are covered but not their timing. Two pending claims in two
-ways need four general and two recall trackers, and a miss that finds both
-ways claimed needs a fifth line and a fifth general tracker. The two-way model
-with four general and two recall trackers, run by hand outside ``make model``,
-had 303,008 states and took 350 s, past the time limit. The limit of one claim
-per way is therefore checked only as an invariant, and parking is checked with
-one way and three lines, where a miss cannot pass over an empty claimed way.
-The
+ways need four general and two recall trackers, and a miss that finds both ways
+claimed needs a fifth line and a fifth general tracker. The two-way model with
+four general and two recall trackers, run by hand outside ``make model``, had
+303,008 states and took 350 s, past the time limit. The limit of one claim per
+way is therefore checked only as an invariant, and parking is checked with one
+way and three lines, where a miss cannot pass over an empty claimed way. The
 ``liveness`` property asks only that the pipeline can drain. A run without the
 busy-way mask passes it and only loses the claim covers, so the model does not
 show that a miss in a full set stops replaying.
@@ -336,7 +339,7 @@ The variants are listed in the table below.
 5 Results
 =========
 
-Every check of ``make model`` passes. The table below gives the figures of one
+Every check of ``make model`` passes. The reduced figures come from one
 complete ``make model`` run, made with rumur v2025.02.02 on one core per run,
 with symmetry reduction over agents, lines and values (ways, lines and
 trackers for the pipeline). The times include the liveness check. Other jobs
@@ -350,6 +353,8 @@ five-minute budget. protocol_lp_two without reduction takes about fifty
 minutes and was not rerun for this release. The protocol model has not
 changed since its last unreduced run, which counted 8,367,464 states. The
 unreduced two-way pipeline was stopped after 38 minutes without a result.
+
+The table below gives the figures of both targets for each variant.
 
 .. list-table::
    :header-rows: 1

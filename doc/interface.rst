@@ -1364,7 +1364,9 @@ Only the lines homed in this slice are affected. WALK_STATUS.BUSY is set from
 the write until the walk ends, when DONE is set. A command clears DONE,
 FENCE_MET, CLEARED and WALK_RECALLS. CLEAR is ignored without SWEEP, and a
 write with neither RANGE nor SWEEP has no effect. A range whose end is below
-its start visits no set and ends at once.
+its start visits no set and ends at once. The walk takes WALK_START and
+WALK_END when its command is written, so a later write to them changes only
+the next walk.
 
 A walk visits its sets one at a time. A range that holds fewer than 2,048
 lines of this slice visits only the set of each of those lines
@@ -1450,7 +1452,10 @@ NEXT_SET, wrapping from 2,047 to 0 and counting a round. A scrub pass reads the
 set, writes the row back with every single-bit error corrected, and fences
 every way with an uncorrectable error, reporting both as for any pass. It
 changes no valid entry. A scrub pass that waits for its slot delays the next
-one, and clearing ENABLE stops the passes without resetting NEXT_SET.
+one, and clearing ENABLE stops the passes without resetting NEXT_SET. A write
+to SCRUB_INTERVAL applies to the interval in progress, which ends at once when
+the cycles it has counted already reach the new value. Clearing ENABLE drops a
+pass that has not taken its slot, and setting it starts a new interval.
 
 Pipeline slots and duration
 ---------------------------

@@ -138,8 +138,8 @@ The fix is part of the walk and of the tracker's recall allocation.
    ===  ==============================================  ==========  =================================================  ==============================
    No.  Failing case                                    Severity    Fix                                                Covered by
    ===  ==============================================  ==========  =================================================  ==============================
-   21   A walk reaches a set whose twelve ways are all  Unbounded   A pass refused for want of a recall tracker takes  top/maint_walk_bound
-        held and claimed, with all eight recall         walk        the walk's claim, which keeps the next free
+   21   A walk reaches a set whose twelve ways are all  Unbounded   A pass refused for want of a recall tracker takes  top/maint_walk_bound,
+        held and claimed, with all eight recall         walk        the walk's claim, which keeps the next free        assertion a_walk_granted
         trackers busy (eight of the claims). Each                   recall tracker for the walk. Each tracker given
         tracker released first goes through the                     to the walk starts a victims' turn. A walk recall
         install of its claim, then to the victim                    queues behind its line's head whether or not the
@@ -152,9 +152,10 @@ The fix is part of the walk and of the tracker's recall allocation.
 
 The walk's claim and the victims' turn of row 21 were later replaced by the
 recall queue of row 22, in which the walk takes a ticket like a victim recall
-or a claim. The assertions that first covered row 21 (``a_claim_idle``,
-``a_walk_granted`` and ``a_victim_turn``) went with them, and
-``top/maint_walk_bound`` now checks the walk pass against the queue's bound.
+or a claim. The assertions ``a_claim_idle`` and ``a_victim_turn`` went with
+them. ``a_walk_granted`` remains as a loose limit on the wait of a refused walk
+pass, and ``top/maint_walk_bound`` now checks that wait against the queue's
+bound.
 
 Review of the closure changes
 =============================

@@ -39,6 +39,7 @@ module hk_tb_ticket_mon
   end
 
   function automatic void clear();
+    /*verilator unroll_disable*/
     foreach (live[i]) begin
       live[i]       = 1'b0;
       held[i]       = 1'b0;
@@ -97,6 +98,7 @@ module hk_tb_ticket_mon
     w.gift     = 1'b0;
     w.used     = -1;
     w.position = 1;
+    /*verilator unroll_disable*/
     for (int k = 0; k < TICKETS; k++) if (k != i && older(k, i)) w.position++;
     wait_index[i] = ticket_waits.size();
     ticket_waits.push_back(w);
@@ -151,6 +153,7 @@ module hk_tb_ticket_mon
     held[i] = 1'b0;
     ticket_passes++;
     mark(i, "pass-on");
+    /*verilator unroll_disable*/
     for (int k = 0; k < TICKETS; k++)
     if (wait_index[k] >= 0 && older(i, k)) ticket_waits[wait_index[k]].position++;
     open_wait(i, TICKET_WAIT_PASS);
@@ -178,9 +181,11 @@ module hk_tb_ticket_mon
     string elder;
     if ($countones(give) > 1)
       fault($sformatf("%0d recall trackers given in one cycle", $countones(give)));
+    /*verilator unroll_disable*/
     for (int j = 0; j < TICKETS; j++) begin
       if (!give[j]) continue;
       if (leave[j]) fault($sformatf("recall tracker given to ticket %0d as it ends", j));
+      /*verilator unroll_disable*/
       for (int i = 0; i < TICKETS; i++) begin
         if (i == j || !older(i, j) || leave[i]) continue;
         if (!held[i] && !stop[i]) begin
@@ -195,6 +200,7 @@ module hk_tb_ticket_mon
   function automatic void count_queue();
     int count;
     count = 0;
+    /*verilator unroll_disable*/
     foreach (live[i]) if (live[i]) count++;
     ticket_live = count;
     if (count > ticket_longest_queue) ticket_longest_queue = count;
@@ -212,14 +218,17 @@ module hk_tb_ticket_mon
       if (events > 1) fault("more than one take, pass-on or end in one cycle");
       if (stop[WALK]) fault("the walk's ticket is marked as unable to proceed");
 
+      /*verilator unroll_disable*/
       for (int i = 0; i < TICKETS; i++) if (take[i]) start(i);
 
       // Wake-ups, then gifts, pass-ons and ends
+      /*verilator unroll_disable*/
       for (int i = 0; i < TICKETS; i++) begin
         if (live[i] && stop_before[i] && !stop[i]) mark(i, "wake-up");
         if (live[i] && stop_before[i] && !stop[i] && !held[i]) open_wait(i, TICKET_WAIT_WAKE);
       end
       check_gift();
+      /*verilator unroll_disable*/
       for (int i = 0; i < TICKETS; i++) begin
         if (give[i] && pass[i] && held[i]) begin
           pass_tracker(i);
@@ -229,10 +238,12 @@ module hk_tb_ticket_mon
           if (pass[i]) pass_tracker(i);
         end
       end
+      /*verilator unroll_disable*/
       for (int i = 0; i < TICKETS; i++) if (leave[i] && !take[i]) finish(i);
 
       // A wait in which the operation stops being able to proceed is given up,
       // and a ticket that cannot use its tracker passes it on at once
+      /*verilator unroll_disable*/
       for (int i = 0; i < TICKETS; i++) begin
         if (!live[i] || !stop[i]) continue;
         if (held[i]) fault($sformatf("ticket %0d holds a recall tracker it cannot use", i));

@@ -60,9 +60,10 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* *xp33_ASAP7* *xp5_ASAP7* *xp25_ASA
                                  NOR2xp67_ASAP7* AOI31xp67_ASAP7* OAI31xp67_ASAP7* SDF* ICG*
 
 # Hold is repaired on estimated wires before detailed routing and not again
-# after it. Routed wires moved a register-to-register hold check at BC by
-# 6.5 ps below zero, so hold repair aims 20 ps above it.
-export HOLD_SLACK_MARGIN = 20
+# after it. Routed wires moved hold checks at BC by up to 24 ps: with repair
+# aiming 20 ps above zero, the FM32 layout ended at -4.3 ps from slice_id to
+# the P2 operation register. Hold repair aims 40 ps above zero.
+export HOLD_SLACK_MARGIN = 40
 
 # ---- Sign-off figures --------------------------------------------------------
 export POST_FINAL_REPORT_TCL = $(HK_SYN_DIR)/pnr_signoff.tcl

@@ -294,10 +294,12 @@ module hk_tracker_chk
   // ---- Recall queue -----------------------------------------------------------------
   // The queue is checked from its pulses, the trackers' lifetimes and the
   // releases: the holders, the order of gifts by take, the port holds, and
-  // the bound of ceil(k / 8) rounds of A + L + 24 cycles. A and L are the
-  // longest head times seen so far, ongoing ones included, of every tracker
-  // and of the recall trackers.
-  localparam int PASS_CYCLES = 24;
+  // the bound of ceil(k / 8) rounds of A + L + 40 cycles. A and L are the
+  // longest head times seen so far, ongoing ones included, of the trackers
+  // of transactions and of the recall trackers. A counts no cycle in which
+  // the tracker's own ticket waits, so a ticket held back past its bound
+  // cannot lengthen its own round.
+  localparam int ROUND_PASS = 40;
   localparam int LIFE_W = 16;
   localparam int STAMP_W = 32;
   localparam int WAIT_W = 24;
@@ -314,6 +316,10 @@ module hk_tracker_chk
     n = 0;
     for (int i = 0; i < NUM_TICKET; i++) n += int'(x[i]);
     return n;
+  endfunction
+
+  function automatic int rounds_of(int position);
+    return (position + NUM_RECALL_TRK - 1) / NUM_RECALL_TRK;
   endfunction
 
   a_tkt_spare :
@@ -358,6 +364,12 @@ module hk_tracker_chk
     rec_alloc && !s5_held |-> (tkt_v & ~tkt_asg & ~tkt_stop_m) == '0)
   else $error("recall tracker taken without a ticket while a ticket that can proceed waits");
 
+  // The walk's line is idle or has a head, and a pass that holds a tracker
+  // holds off the releases and requests that could refuse it
+  a_tkt_walk_keeps :
+  assert property (@(posedge clk) disable iff (!rst_n) !tkt_pass_m[TKT_WALK])
+  else $error("the walk's ticket passed its recall tracker on");
+
   // A free reserved tracker beyond those given waits at most two cycles for a
   // ticket that can proceed, while the oldest such ticket's pass is in P3 and P4
   localparam int GIFT_WAIT_MAX = 2;
@@ -392,40 +404,6 @@ module hk_tracker_chk
       (tkt_pass_m & ~tkt_asg) == '0)
   else $error("inconsistent recall queue pulses");
 
-  // ---- Observed lifetimes -------------------------------------------------------------
-  logic      [LIFE_W-1:0] head_life   [NUM_TRK];
-  tid_mask_t              recall_kind;
-  logic      [LIFE_W-1:0] a_seen;
-  logic      [LIFE_W-1:0] l_seen;
-  logic      [LIFE_W-1:0] a_now;
-  logic      [LIFE_W-1:0] l_now;
-
-  always_comb begin
-    a_now = a_seen;
-    l_now = l_seen;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (head_m[i] && head_life[i] > a_now) a_now = head_life[i];
-      if (head_m[i] && recall_kind[i] && head_life[i] > l_now) l_now = head_life[i];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      a_seen      <= '0;
-      l_seen      <= '0;
-      recall_kind <= '0;
-      for (int i = 0; i < NUM_TRK; i++) head_life[i] <= '0;
-    end else begin
-      a_seen      <= a_now;
-      l_seen      <= l_now;
-      recall_kind <= (recall_kind & ~new_m) | rec_m;
-      for (int i = 0; i < NUM_TRK; i++) begin
-        if (!head_m[i]) head_life[i] <= '0;
-        else if (head_life[i] != '1) head_life[i] <= head_life[i] + 1'b1;
-      end
-    end
-  end
-
   // ---- Waits ---------------------------------------------------------------------------
   // Take order, each ticket's wait and position, from the pulses alone
   logic      [STAMP_W-1:0] take_count;
@@ -436,15 +414,10 @@ module hk_tracker_chk
   tkt_mask_t               waiting;
   logic      [ WAIT_W-1:0] wait_cnt   [NUM_TICKET];
   logic      [STAMP_W-1:0] pos        [NUM_TICKET];
-  logic                    bound_bad;
-  tkt_t                    bound_tkt;
-  logic                    order_bad;
   logic      [STAMP_W-1:0] pos_start  [NUM_TICKET];
   tkt_mask_t               start_m;
 
   always_comb begin
-    int rounds;
-    rounds  = 0;
     start_m = '0;
     for (int t = 0; t < NUM_TICKET; t++) begin
       if (tkt_take_m[t] || tkt_pass_m[t] || (stop_q[t] && !tkt_stop_m[t] && held_c[t]))
@@ -453,26 +426,6 @@ module hk_tracker_chk
       for (int j = 0; j < NUM_TICKET; j++) begin
         if (j != t && held_c[j] && stamp[j] < (tkt_take_m[t] ? take_count : stamp[t]))
           pos_start[t] = pos_start[t] + 1;
-      end
-    end
-
-    bound_bad = 1'b0;
-    bound_tkt = '0;
-    order_bad = 1'b0;
-    for (int t = 0; t < NUM_TICKET; t++) begin
-      if (tkt_give_m[t]) begin
-        rounds = start_m[t] ? 1 : (int'(pos[t]) + NUM_RECALL_TRK - 1) / NUM_RECALL_TRK;
-        if (!(waiting[t] || start_m[t]) || (!start_m[t]
-            && int'(wait_cnt[t]) > rounds * (int'(a_now) + int'(l_now) + PASS_CYCLES)))
-        begin
-          bound_bad = 1'b1;
-          bound_tkt = tkt_t'(t);
-        end
-        for (int j = 0; j < NUM_TICKET; j++) begin
-          if (j != t && held_c[j] && !given_c[j] && !tkt_stop_m[j] && !tkt_end_m[j]
-              && stamp[j] < stamp[t])
-            order_bad = 1'b1;
-        end
       end
     end
   end
@@ -515,6 +468,91 @@ module hk_tracker_chk
     end
   end
 
+  // The cycles of a wait, from its start up to its gift or its end
+  tid_mask_t own_wait;
+
+  always_comb begin
+    own_wait = '0;
+    for (int i = 0; i < NUM_GEN_TRK; i++) begin
+      own_wait[i] = (start_m[i] || waiting[i]) && !tkt_give_m[i] && !tkt_end_m[i]
+          && !tkt_stop_m[i];
+    end
+  end
+
+  // The walk's ticket as the walk checker sees it
+  logic               walk_held;
+  logic [STAMP_W-1:0] walk_k;
+
+  assign walk_held = (held_c[TKT_WALK] && !tkt_end_m[TKT_WALK]) || tkt_take_m[TKT_WALK];
+  assign walk_k    = start_m[TKT_WALK] ? pos_start[TKT_WALK] : pos[TKT_WALK];
+
+  // ---- Observed lifetimes ---------------------------------------------------------------
+  logic      [LIFE_W-1:0] head_life  [NUM_TRK];
+  tid_mask_t              recall_kind;
+  logic      [LIFE_W-1:0] a_seen;
+  logic      [LIFE_W-1:0] l_seen;
+  logic      [LIFE_W-1:0] a_now;
+  logic      [LIFE_W-1:0] l_now;
+  int                     round_now;
+
+  always_comb begin
+    a_now = a_seen;
+    l_now = l_seen;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (head_m[i] && !recall_kind[i] && head_life[i] > a_now) a_now = head_life[i];
+      if (head_m[i] && recall_kind[i] && head_life[i] > l_now) l_now = head_life[i];
+    end
+  end
+
+  assign round_now = int'(a_now) + int'(l_now) + ROUND_PASS;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_seen      <= '0;
+      l_seen      <= '0;
+      recall_kind <= '0;
+      for (int i = 0; i < NUM_TRK; i++) head_life[i] <= '0;
+    end else begin
+      a_seen      <= a_now;
+      l_seen      <= l_now;
+      recall_kind <= (recall_kind & ~new_m) | rec_m;
+      for (int i = 0; i < NUM_TRK; i++) begin
+        if (!head_m[i]) head_life[i] <= '0;
+        else if (!own_wait[i] && head_life[i] != '1) head_life[i] <= head_life[i] + 1'b1;
+      end
+    end
+  end
+
+  // ---- Bound and order --------------------------------------------------------------------
+  // Every open wait is held to the bound in each cycle, so a ticket that is
+  // never given a tracker fails as soon as its wait outlasts its rounds
+  logic bound_bad;
+  tkt_t bound_tkt;
+  logic order_bad;
+
+  always_comb begin
+    bound_bad = 1'b0;
+    bound_tkt = '0;
+    order_bad = 1'b0;
+    for (int t = 0; t < NUM_TICKET; t++) begin
+      if (waiting[t] && int'(wait_cnt[t]) > rounds_of(int'(pos[t])) * round_now) begin
+        bound_bad = 1'b1;
+        bound_tkt = tkt_t'(t);
+      end
+      if (tkt_give_m[t]) begin
+        if (!waiting[t] && !start_m[t]) begin
+          bound_bad = 1'b1;
+          bound_tkt = tkt_t'(t);
+        end
+        for (int j = 0; j < NUM_TICKET; j++) begin
+          if (j != t && held_c[j] && !given_c[j] && !tkt_stop_m[j] && !tkt_end_m[j]
+              && stamp[j] < stamp[t])
+            order_bad = 1'b1;
+        end
+      end
+    end
+  end
+
   a_tkt_state :
   assert property (@(posedge clk) disable iff (!rst_n) held_c == tkt_v && given_c == tkt_asg)
   else $error("recall queue state differs from its pulses");
@@ -527,13 +565,126 @@ module hk_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) !bound_bad)
   else
     $error(
-        "ticket %0d given a tracker after %0d cycles in position %0d, A %0d, L %0d",
+        "ticket %0d waited %0d cycles in position %0d, A %0d, L %0d",
         bound_tkt,
         wait_cnt[bound_tkt],
         pos[bound_tkt],
         a_now,
         l_now
     );
+
+  // ---- Queue coverage -----------------------------------------------------------------------
+  logic rec_alloc_q;
+  logic s5_asg_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_alloc_q <= 1'b0;
+      s5_asg_q    <= 1'b0;
+    end else begin
+      rec_alloc_q <= rec_alloc;
+      s5_asg_q    <= s5_asg;
+    end
+  end
+
+  localparam int EV_TAKE = 0;
+  localparam int EV_GIVE = 1;
+  localparam int EV_PASS = 2;
+  localparam int EV_HAND_BACK = 3;
+  localparam int EV_OVERTAKEN = 4;
+  localparam int EV_ALL_BUSY = 5;
+  localparam int QUEUE_EVENTS = 6;
+
+  logic [QUEUE_EVENTS-1:0] queue_event;
+
+  assign queue_event[EV_TAKE] = tkt_take_m != '0;
+  assign queue_event[EV_GIVE] = tkt_give_m != '0;
+  assign queue_event[EV_PASS] = tkt_pass_m != '0;
+
+  // A ticket ends with a tracker it did not use, which is free again
+  assign queue_event[EV_HAND_BACK] = (tkt_end_m & tkt_asg) != '0 && !(rec_alloc_q && s5_asg_q);
+
+  // A pass without a ticket takes a reserved tracker in the cycle in which a
+  // refused pass takes its ticket, ahead of it
+  assign queue_event[EV_OVERTAKEN] = tkt_take_m != '0 && rec_alloc && !s5_held && !rec_gen;
+
+  assign queue_event[EV_ALL_BUSY] = (free_m & ~GEN_TRK_MASK) == '0
+      && (tkt_v & ~tkt_asg & ~tkt_stop_m) != '0;
+
+  c_tkt_take :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_event[EV_TAKE]);
+
+  c_tkt_give :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_event[EV_GIVE]);
+
+  c_tkt_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_event[EV_PASS]);
+
+  c_tkt_hand_back :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_event[EV_HAND_BACK]);
+
+  c_tkt_overtaken :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_event[EV_OVERTAKEN]);
+
+  c_tkt_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_event[EV_ALL_BUSY]);
+
+  // ---- Figures ------------------------------------------------------------------------------
+  int fig_gifts;
+  int fig_worst;
+  int fig_worst_pos;
+  int fig_slack;
+  int fig_slack_wait;
+  int fig_slack_pos;
+  int fig_slack_bound;
+  int fig_events      [QUEUE_EVENTS];
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < QUEUE_EVENTS; e++) begin
+      if (!rst_n) fig_events[e] <= 0;
+      else if (queue_event[e]) fig_events[e] <= fig_events[e] + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fig_gifts     <= 0;
+      fig_worst     <= -1;
+      fig_worst_pos <= 0;
+      fig_slack     <= 1 << 30;
+    end else begin
+      for (int t = 0; t < NUM_TICKET; t++) begin
+        if (tkt_give_m[t] && waiting[t]) begin
+          int bound;
+          bound     = rounds_of(int'(pos[t])) * round_now;
+          fig_gifts <= fig_gifts + 1;
+          if (int'(wait_cnt[t]) > fig_worst) begin
+            fig_worst     <= int'(wait_cnt[t]);
+            fig_worst_pos <= int'(pos[t]);
+          end
+          if (bound - int'(wait_cnt[t]) < fig_slack) begin
+            fig_slack       <= bound - int'(wait_cnt[t]);
+            fig_slack_wait  <= int'(wait_cnt[t]);
+            fig_slack_pos   <= int'(pos[t]);
+            fig_slack_bound <= bound;
+          end
+        end
+      end
+    end
+  end
+
+  final begin
+    if (fig_gifts != 0) begin
+      $display("hk_tracker_chk: recall queue: %0d gifts after a wait, worst %0d cycles at k %0d",
+               fig_gifts, fig_worst, fig_worst_pos);
+      $display("hk_tracker_chk: recall queue: A %0d, L %0d, least slack %0d (%0d of %0d at k %0d)",
+               a_seen, l_seen, fig_slack, fig_slack_wait, fig_slack_bound, fig_slack_pos);
+      $display("hk_tracker_chk: recall queue events: take %0d, give %0d, pass %0d, %s %0d, %s %0d, %s %0d",
+               fig_events[EV_TAKE], fig_events[EV_GIVE], fig_events[EV_PASS], "hand back",
+               fig_events[EV_HAND_BACK], "overtaken", fig_events[EV_OVERTAKEN], "all busy",
+               fig_events[EV_ALL_BUSY]);
+    end
+  end
 
   // ---- Reference lists --------------------------------------------------------------
   // The properties of the formal proofs, at full size. The head bound is

@@ -259,21 +259,26 @@ bind hk_io hk_io_chk #(
 
 bind hk_maint hk_maint_chk u_chk (
     .*,
-    .rst_n      (u_arm.armed && hk_top.apb_on),
-    .pass_valid (walk.valid),
-    .pass_take  (walk_take),
-    .walk_busy  (walk_status[0]),
-    .walk_done  (walk_status[1]),
-    .walk_offer (u_walk.state == u_walk.WS_OFFER || scrub_valid),
-    .walk_result(u_walk.state == u_walk.WS_RESULT),
-    .walk_idle  (u_walk.state == u_walk.WS_IDLE),
-    .walk_drain (u_walk.state == u_walk.WS_DRAIN),
-    .res_q      (u_walk.res_q),
-    .res_kind_q (u_walk.res_kind_q),
-    .walk_trk   (u_walk.walk_trk),
-    .drain_wait (u_walk.drain_wait),
-    .wb_pending (drain.pending),
-    .skip       (u_walk.skip)
+    .rst_n       (u_arm.armed && hk_top.apb_on),
+    .pass_valid  (walk.valid),
+    .pass_take   (walk_take),
+    .walk_busy   (walk_status[0]),
+    .walk_done   (walk_status[1]),
+    .walk_offer  (u_walk.state == u_walk.WS_OFFER || scrub_valid),
+    .walk_result (u_walk.state == u_walk.WS_RESULT),
+    .walk_passing(u_walk.state == u_walk.WS_OFFER || u_walk.state == u_walk.WS_RESULT),
+    .walk_idle   (u_walk.state == u_walk.WS_IDLE),
+    .walk_drain  (u_walk.state == u_walk.WS_DRAIN),
+    .res_q       (u_walk.res_q),
+    .res_kind_q  (u_walk.res_kind_q),
+    .walk_trk    (u_walk.walk_trk),
+    .drain_wait  (u_walk.drain_wait),
+    .wb_pending  (drain.pending),
+    .skip        (u_walk.skip),
+    .life_a      (hk_top.u_tracker.u_chk.a_now),
+    .life_l      (hk_top.u_tracker.u_chk.l_now),
+    .walk_held   (hk_top.u_tracker.u_chk.walk_held),
+    .walk_k      (hk_top.u_tracker.u_chk.walk_k)
 );
 
 bind hk_top hk_top_chk u_chk (

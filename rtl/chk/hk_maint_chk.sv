@@ -4,9 +4,7 @@
 
 module hk_maint_chk
   import hk_pkg::*;
-#(
-    parameter int WALK_WAIT_MAX = 4096
-) (
+(
     input logic                            clk,
     input logic                            rst_n,
     input logic                            psel,
@@ -23,6 +21,7 @@ module hk_maint_chk
     input logic                            walk_done,
     input logic                            walk_offer,
     input logic                            walk_result,
+    input logic                            walk_passing,
     input logic                            walk_idle,
     input logic                            walk_drain,
     input logic                            res_q,
@@ -33,7 +32,13 @@ module hk_maint_chk
     input way_mask_t                       skip,
     input logic      [NUM_ERR_CLASSES-1:0] err_status,
     input logic      [NUM_ERR_CLASSES-1:0] err_enable,
-    input logic      [               31:0] err_queue
+    input logic      [               31:0] err_queue,
+
+    // Recall queue figures of the tracker checker
+    input logic      [               15:0] life_a,
+    input logic      [               15:0] life_l,
+    input logic                            walk_held,
+    input logic      [               31:0] walk_k
 );
 
   logic unused_queue;
@@ -111,21 +116,86 @@ module hk_maint_chk
   assert property (@(posedge clk) disable iff (!rst_n) walk_drain |-> (drain_wait & ~wb_pending) == '0)
   else $error("walk waits for a write buffer entry that holds no write");
 
-  // A refused walk pass is taken within A + L + 50 cycles. WALK_WAIT_MAX is set
-  // well above that sum for the network and memory delays of the testbench.
-  localparam int WAIT_W = $clog2(WALK_WAIT_MAX + 2);
+  // ---- Walk pass wait -------------------------------------------------------
+  // A wait runs from one result that is not a refusal to the next, on one
+  // set. After a refusal it is held to 81 + ceil(k / 8) x (A + L + 40)
+  // cycles, k being the largest position of the walk's ticket in it, and
+  // without one to a single pass. The walk's ticket never passes its tracker
+  // on, which the tracker checker asserts, so the wait holds one ticket wait.
+  localparam int WALK_PASS_MAX = 40;
+  localparam int WALK_WAIT_BASE = 2 * WALK_PASS_MAX + 1;
+  localparam int ROUND_PASS = 40;
+  localparam int WAIT_W = 24;
 
   logic [WAIT_W-1:0] walk_wait;
+  logic              walk_refused;
+  logic [      31:0] walk_k_max;
+  logic [      31:0] walk_k_now;
+  logic              walk_end;
+  int                walk_bound;
+
+  assign walk_end   = res_q && res_kind_q != WR_REFUSED;
+  assign walk_k_now = walk_held && walk_k > walk_k_max ? walk_k : walk_k_max;
+  assign walk_bound = !walk_refused ? WALK_PASS_MAX
+      : WALK_WAIT_BASE + (int'(walk_k_now) + NUM_RECALL_TRK - 1) / NUM_RECALL_TRK
+      * (int'(life_a) + int'(life_l) + ROUND_PASS);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || (res_q && res_kind_q != WR_REFUSED)) walk_wait <= '0;
-    else if ((res_q || walk_wait != '0) && walk_wait <= WAIT_W'(WALK_WAIT_MAX))
-      walk_wait <= walk_wait + 1'b1;
+    if (!rst_n || !walk_passing || walk_end) begin
+      walk_wait    <= '0;
+      walk_refused <= 1'b0;
+      walk_k_max   <= 32'd1;
+    end else begin
+      if (walk_wait != '1) walk_wait <= walk_wait + 1'b1;
+      if (res_q) walk_refused <= 1'b1;
+      walk_k_max <= walk_k_now;
+    end
   end
 
   a_walk_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_wait <= WAIT_W'(WALK_WAIT_MAX))
-  else $error("refused walk pass not taken within %0d cycles", WALK_WAIT_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(walk_wait) <= walk_bound)
+  else
+    $error(
+        "walk pass waited %0d cycles, bound %0d with k %0d, A %0d, L %0d",
+        walk_wait,
+        walk_bound,
+        walk_k_now,
+        life_a,
+        life_l
+    );
+
+  // ---- Walk figures ---------------------------------------------------------
+  int fig_waits;
+  int fig_worst;
+  int fig_worst_bound;
+  int fig_slack;
+  int fig_pass_worst;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fig_waits      <= 0;
+      fig_worst      <= -1;
+      fig_slack      <= 1 << 30;
+      fig_pass_worst <= 0;
+    end else if (walk_passing && walk_end) begin
+      if (!walk_refused && int'(walk_wait) > fig_pass_worst) fig_pass_worst <= int'(walk_wait);
+      if (walk_refused) begin
+        fig_waits <= fig_waits + 1;
+        if (int'(walk_wait) > fig_worst) begin
+          fig_worst       <= int'(walk_wait);
+          fig_worst_bound <= walk_bound;
+        end
+        if (walk_bound - int'(walk_wait) < fig_slack) fig_slack <= walk_bound - int'(walk_wait);
+      end
+    end
+  end
+
+  final begin
+    if (fig_waits != 0 || fig_pass_worst != 0)
+      $display("hk_maint_chk: walk: longest pass %0d, %0d waits after a refusal, %s %0d of %0d, %s %0d",
+               fig_pass_worst, fig_waits, "worst", fig_worst, fig_worst_bound, "least slack",
+               fig_slack);
+  end
 
   a_walk_skip :
   assert property (@(posedge clk) disable iff (!rst_n) walk_idle |-> skip == '0 || walk_done)

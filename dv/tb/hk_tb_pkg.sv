@@ -216,6 +216,7 @@ package hk_tb_pkg;
   } tb_ticket_wait_t;
 
   tb_ticket_wait_t ticket_waits[$];
+  int ticket_wait_list[TICKET_SLOTS][$];
   int ticket_takes;
   int ticket_gives;
   int ticket_passes;

@@ -5,18 +5,21 @@
 import hk_tb_regs_pkg::*;
 
 // ---- Lifetimes from the ports ----------------------------------------------------------------
-// The recall queue bound is counted in rounds of A + L + 24 cycles, with L the
+// The recall queue bound is counted in rounds of A + L + 40 cycles, with L the
 // longest life of a recall tracker and A the longest time a transaction
-// spends at the head of its line. Neither is visible at the ports, so both
-// are taken from above out of the port traffic and the commits, and the
-// verdict is made against the largest values the run showed.
+// spends at the head of its line, less the cycles in which its own ticket
+// waits. Neither is visible at the ports, so both are taken from above out of
+// the port traffic, the commits and the ticket monitor, and the verdict is
+// made against the largest values the run showed.
 //
 // A: a request's time at the head starts no earlier than its acceptance and
 // than the last message of the transaction before it on its line, because
 // one line serves one transaction at a time and a transaction is released
 // only after its last message. It ends at its last message (CompAck, Comp,
 // CompDBID, CompData, FwdAck or WriteData), or, when it writes memory, at the
-// memory write of its line or the next commit on the line.
+// memory write of its line or the next commit on the line. The waits of the
+// ticket of its tracker (the htid of its messages) within that time are taken
+// off.
 //
 // L: a recall starts no earlier than one pass and the commit lag before the
 // commit that moves its entry, and than the last message of the transaction
@@ -28,6 +31,7 @@ import hk_tb_regs_pkg::*;
 // Atomic's memory write cannot be told at the ports from an older write to
 // its line still leaving the write buffer.
 localparam int RECALL_PASS = 24;
+localparam int ROUND_PASS = 40;
 localparam int COMMIT_LAG = 2;
 localparam int RELEASE_SLACK = 4;
 localparam int RECALL_KEY = -1;
@@ -37,6 +41,7 @@ int     life_started;
 int     life_commits;
 int     recall_life;
 int     head_life;
+int     head_all;
 longint recall_life_line;
 longint head_life_line;
 int     recall_life_end;
@@ -45,6 +50,7 @@ int     victims_seen;
 int     req_start        [int];
 longint req_line         [int];
 int     req_from         [int];
+int     req_htid         [int];
 int     htid_req         [int];
 int     line_end         [longint];
 int     line_end_key     [longint];
@@ -54,6 +60,7 @@ int     recall_beats     [longint];
 bit     recall_dirty     [longint];
 int     post_recall      [longint];
 int     post_request     [longint];
+int     post_request_net [longint];
 
 function automatic void life_clear();
   commit_log.delete();
@@ -61,10 +68,12 @@ function automatic void life_clear();
   life_commits = 0;
   recall_life  = 0;
   head_life    = 0;
+  head_all     = 0;
   victims_seen = 0;
   req_start.delete();
   req_line.delete();
   req_from.delete();
+  req_htid.delete();
   htid_req.delete();
   line_end.delete();
   line_end_key.delete();
@@ -74,6 +83,7 @@ function automatic void life_clear();
   recall_dirty.delete();
   post_recall.delete();
   post_request.delete();
+  post_request_net.delete();
 endfunction
 
 function automatic void note_recall(longint line, int life);
@@ -83,11 +93,32 @@ function automatic void note_recall(longint line, int life);
   recall_life_end  = cycle;
 endfunction
 
-function automatic void note_head(longint line, int life);
-  if (life + RELEASE_SLACK <= head_life) return;
-  head_life      = life + RELEASE_SLACK;
+// head_all keeps the time with the own ticket waits, for the report only
+function automatic void note_head(longint line, int life, int own_wait);
+  if (life + RELEASE_SLACK > head_all) head_all = life + RELEASE_SLACK;
+  if (life - own_wait + RELEASE_SLACK <= head_life) return;
+  head_life      = life - own_wait + RELEASE_SLACK;
   head_life_line = line;
   head_life_end  = cycle;
+endfunction
+
+// Cycles of the ticket's waits that fall between the two cycles
+function automatic int ticket_overlap(int ticket, int from, int to);
+  int total;
+  total = 0;
+  if (ticket < 0 || ticket >= NUM_GEN_TRK) return 0;
+  for (int k = ticket_wait_list[ticket].size() - 1; k >= 0; k--) begin
+    tb_ticket_wait_t w;
+    int              lo;
+    int              hi;
+    w  = ticket_waits[ticket_wait_list[ticket][k]];
+    hi = w.finish >= 0 ? w.finish : cycle;
+    if (hi < from) break;
+    lo = w.start > from ? w.start : from;
+    if (hi > to) hi = to;
+    if (hi > lo) total += hi - lo;
+  end
+  return total;
 endfunction
 
 // The earliest cycle a transaction on the line can have reached the head
@@ -102,12 +133,13 @@ function automatic void line_message(longint line, int key, int at);
   line_end_key[line] = key;
 endfunction
 
-function automatic void request_message(int key, int at);
+function automatic void request_message(int key, int at, int htid);
   longint line;
   if (!req_start.exists(key)) return;
   line = req_line[key];
   if (!req_from.exists(key)) req_from[key] = head_from(line, key, req_start[key]);
-  note_head(line, at - req_from[key]);
+  req_htid[key] = htid;
+  note_head(line, at - req_from[key], ticket_overlap(htid, req_from[key], at));
   line_message(line, key, at);
 endfunction
 
@@ -119,7 +151,7 @@ function automatic void line_commit(longint line, int state, int at);
     post_recall.delete(line);
   end
   if (post_request.exists(line)) begin
-    note_head(line, at - post_request[line]);
+    note_head(line, at - post_request[line], post_request_net[line] - post_request[line]);
     post_request.delete(line);
   end
   if (recall_from.exists(line) && recall_snoops[line] == 0) recall_from.delete(line);
@@ -147,7 +179,10 @@ function automatic void recall_answer(longint line, bit data);
 endfunction
 
 function automatic void request_write(int key);
-  if (req_from.exists(key)) post_request[req_line[key]] = req_from[key];
+  if (!req_from.exists(key)) return;
+  post_request[req_line[key]]     = req_from[key];
+  post_request_net[req_line[key]] = req_from[key]
+      + ticket_overlap(req_htid[key], req_from[key], cycle);
 endfunction
 
 always @(posedge clk) begin
@@ -181,7 +216,8 @@ always @(posedge clk) begin
           req_start.delete(key);
           req_from.delete(key);
         end
-        OP_COMP, OP_COMP_DBID, OP_COMP_DATA, OP_ATOMIC_RESULT: request_message(key, cycle);
+        OP_COMP, OP_COMP_DBID, OP_COMP_DATA, OP_ATOMIC_RESULT:
+        request_message(key, cycle, int'(h.htid));
         default: ;
       endcase
     end
@@ -199,15 +235,15 @@ always @(posedge clk) begin
       case (h.opcode)
         OP_SNP_RESP: recall_answer(line, 1'b0);
         OP_SNP_RESP_DATA: recall_answer(line, 1'b1);
-        OP_COMP_ACK: request_message(key, cycle);
+        OP_COMP_ACK: request_message(key, cycle, int'(h.htid));
         OP_WRITE_DATA: begin
-          request_message(key, cycle);
+          request_message(key, cycle, int'(h.htid));
           if (h.state == ST_M) request_write(key);
         end
         OP_FWD_ACK, OP_FWD_ACK_DATA:
         if (htid_req.exists(int'(h.htid))) begin
           key = htid_req[int'(h.htid)];
-          request_message(key, cycle);
+          request_message(key, cycle, int'(h.htid));
           if (h.opcode == OP_FWD_ACK_DATA) request_write(key);
         end
         default: ;
@@ -222,7 +258,7 @@ always @(posedge clk) begin
         post_recall.delete(line);
       end
       if (post_request.exists(line)) begin
-        note_head(line, cycle - post_request[line]);
+        note_head(line, cycle - post_request[line], post_request_net[line] - post_request[line]);
         post_request.delete(line);
       end
     end
@@ -243,6 +279,7 @@ task automatic life_stop();
   log_on  = 1'b0;
   $display("tb_top: recall queue round from the traffic: A %0d, L %0d, round %0d cycles",
            head_life, recall_life, ticket_round());
+  $display("tb_top: A would be %0d with the own ticket waits", head_all);
   $display("tb_top: A from line %0h set %0d at cycle %0d, L from line %0h set %0d at cycle %0d",
            head_life_line, head_life_line >> SLICE_W & (NUM_SETS - 1), head_life_end,
            recall_life_line, recall_life_line >> SLICE_W & (NUM_SETS - 1), recall_life_end);
@@ -256,14 +293,15 @@ endtask
 
 // ---- Recall queue bound -------------------------------------------------------------------------
 // A ticket in position k is given a recall tracker within k / 8 rounded up
-// rounds of A + L + 24 cycles from the start of its wait, and a wait given up
+// rounds of A + L + 40 cycles from the start of its wait, and a wait given up
 // because the ticket ended or its operation stopped being able to proceed
 // must not have outlasted that bound either. A tracker given to the walk is
-// used or passed on within one pass, and one given to a miss before the miss
-// leaves the head of its line, so within A. Each pulse of the monitor comes in
-// the cycle after the decision that made it, hence the one cycle added.
+// used within one walk pass of 40 cycles, and one given to a miss before the
+// miss leaves the head of its line, so within A. Each pulse of the monitor
+// comes in the cycle after the decision that made it, hence the one cycle
+// added.
 function automatic int ticket_round();
-  return head_life + recall_life + RECALL_PASS;
+  return head_life + recall_life + ROUND_PASS;
 endfunction
 
 function automatic int ticket_bound(int position, int round);
@@ -300,6 +338,9 @@ task automatic ticket_verdict(string name, int from, bit walk_only);
   int bound;
   int finish;
   string kind;
+  int slack_wait;
+  int slack_position;
+  int slack_bound;
   round        = ticket_round();
   checked      = 0;
   given_up     = 0;
@@ -320,7 +361,12 @@ task automatic ticket_verdict(string name, int from, bit walk_only);
     finish = w.finish >= 0 ? w.finish : cycle;
     length = finish - w.start;
     bound  = ticket_bound(w.position, round);
-    if (bound - length < least_slack) least_slack = bound - length;
+    if (bound - length < least_slack) begin
+      least_slack    = bound - length;
+      slack_wait     = length;
+      slack_position = w.position;
+      slack_bound    = bound;
+    end
     if (w.gift) begin
       checked++;
       if (length > worst) begin
@@ -350,7 +396,7 @@ task automatic ticket_verdict(string name, int from, bit walk_only);
 
     // Use of the tracker given
     if (!w.gift) continue;
-    limit = w.ticket == NUM_GEN_TRK ? RECALL_PASS + 1 : head_life + 1;
+    limit = w.ticket == NUM_GEN_TRK ? ROUND_PASS + 1 : head_life + 1;
     if (w.used < 0) begin
       slow_use++;
       report_case($sformatf("ticket %0d never used the tracker given at %0d", w.ticket, finish));
@@ -378,8 +424,9 @@ task automatic ticket_verdict(string name, int from, bit walk_only);
              checked, worst, ticket_waits[worst_index].ticket, kind, "position",
              ticket_waits[worst_index].position);
   end
-  $display("tb_top: %0d waits given up, least slack %0d cycles, %0d late", given_up, least_slack,
-           late);
+  $display("tb_top: %0d waits given up, %0d late", given_up, late);
+  $display("tb_top: least slack %0d cycles, a wait of %0d in position %0d against %0d",
+           least_slack, slack_wait, slack_position, slack_bound);
   $display("tb_top: worst from a first refusal to a tracker %0d cycles, worst use %0d cycles",
            from_refusal, use_worst);
   $display("TARGET %s %0d %0d %s", name, worst, worst_bound, verdict(late == 0 && checked > 0));

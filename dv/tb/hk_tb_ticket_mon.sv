@@ -101,6 +101,7 @@ module hk_tb_ticket_mon
     /*verilator unroll_disable*/
     for (int k = 0; k < TICKETS; k++) if (k != i && older(k, i)) w.position++;
     wait_index[i] = ticket_waits.size();
+    ticket_wait_list[i].push_back(ticket_waits.size());
     ticket_waits.push_back(w);
   endfunction
 

@@ -1195,24 +1195,23 @@ endtask
 
 // ---- Walk pass bound ----------------------------------------------------------------------------
 // The wait of a walk pass, from one change of WALK_RECALLS.COUNT to the next
-// while WALK_PROGRESS.SET stays on one set, is at most 50 + k / 8 rounded up
-// rounds of A + L + 24 cycles, with k the position of the walk's ticket. The
+// while WALK_PROGRESS.SET stays on one set, is at most 81 + k / 8 rounded up
+// rounds of A + L + 40 cycles, with k the position of the walk's ticket. The
 // registers are sampled, so each wait is known only within the sample
 // interval, and the verdict takes its lower end. k is the largest position
 // of a wait of the walk's ticket that overlaps the interval, or 1 without
-// one. An interval in which the walk passed a tracker on holds two waits of
-// its ticket, for which the specification states no single bound, so it is
-// counted and left out.
-localparam int WALK_WAIT_BASE = 50;
+// one. The scrub runs at its shortest interval through the sweep, so walk
+// and scrub passes take turns for the pipeline slot.
+localparam int WALK_WAIT_BASE = 81;
+localparam int WALK_SCRUB_INTERVAL = 4;
 
 int walk_lo [$];
 int walk_hi [$];
 int walk_low[$];
 
-function automatic int walk_position(int lo, int hi, output bit passed);
+function automatic int walk_position(int lo, int hi);
   int position;
   position = 1;
-  passed   = 1'b0;
   foreach (ticket_waits[i]) begin
     tb_ticket_wait_t w;
     int              finish;
@@ -1220,7 +1219,6 @@ function automatic int walk_position(int lo, int hi, output bit passed);
     finish = w.finish >= 0 ? w.finish : cycle;
     if (w.ticket != NUM_GEN_TRK || w.start > hi || finish < lo) continue;
     if (w.position > position) position = w.position;
-    if (w.kind == TICKET_WAIT_PASS && w.start >= lo) passed = 1'b1;
   end
   return position;
 endfunction
@@ -1250,15 +1248,14 @@ task automatic t_maint_walk_bound();
   int            walk_victims;
   int            round;
   int            position;
-  bit            passed;
   bit            met;
   int            bound;
   int            worst_low;
   int            worst_bound;
   int            worst_position;
   int            checked;
-  int            skipped;
   int            late;
+  int            least_slack;
   hot_set = 900;
   net_delay_max = 10;
   need("victims");
@@ -1289,6 +1286,8 @@ task automatic t_maint_walk_bound();
   repeat (1000) @(negedge clk);
   if (victims_seen == 0) fail("the misses made no victim recall before the sweep");
 
+  apb_write(R_SCRUB_INTERVAL, WALK_SCRUB_INTERVAL);
+  apb_write(R_SCRUB_CTRL, 32'h1);
   walk_start(WALK_CMD_SWEEP, 0, 0);
   started      = cycle;
   walk_victims = victims_seen;
@@ -1331,6 +1330,7 @@ task automatic t_maint_walk_bound();
   end
   walk_victims = victims_seen - walk_victims;
   random_on    = 1'b0;
+  apb_write(R_SCRUB_CTRL, 32'h0);
   walk_finish(1000, status);
   wait_idle();
   life_stop();
@@ -1338,19 +1338,16 @@ task automatic t_maint_walk_bound();
   // Walk pass waits against the bound of their own interval
   round          = ticket_round();
   worst_low      = -1;
+  least_slack    = 1 << 30;
   worst_bound    = 0;
   worst_position = 0;
   checked        = 0;
-  skipped        = 0;
   late           = 0;
   foreach (walk_low[i]) begin
-    position = walk_position(walk_lo[i], walk_hi[i], passed);
-    if (passed) begin
-      skipped++;
-      continue;
-    end
+    position = walk_position(walk_lo[i], walk_hi[i]);
     checked++;
     bound = WALK_WAIT_BASE + ticket_bound(position, round);
+    if (bound - walk_low[i] < least_slack) least_slack = bound - walk_low[i];
     if (walk_low[i] > worst_low) begin
       worst_low      = walk_low[i];
       worst_bound    = bound;
@@ -1367,10 +1364,10 @@ task automatic t_maint_walk_bound();
                   ));
     end
   end
-  $display("tb_top: %0d walk pass waits measured, %0d left out for a pass-on, %0d %s", checked,
-           skipped, walk_victims, "victim recalls in the sweep");
-  $display("tb_top: worst walk pass wait at least %0d cycles, position %0d", worst_low,
-           worst_position);
+  $display("tb_top: %0d walk pass waits measured, %0d victim recalls in the sweep", checked,
+           walk_victims);
+  $display("tb_top: worst walk pass wait at least %0d cycles, position %0d, least slack %0d",
+           worst_low, worst_position, least_slack);
   met = late == 0 && checked > 0;
   $display("TARGET walk_pass_wait %0d %0d %s", worst_low, worst_bound, verdict(met));
   if (checked == 0) fail("no walk pass wait was measured on one set");

@@ -654,9 +654,13 @@ its arrival at the head of its line's wait list to its release. A recall
 tracker lives for one snoop round trip to the line's holders, plus the time to
 post a dirty line to the write buffer. A is the longest time a transaction
 spends at the head of its line, from its acceptance on an idle line or the
-release of its predecessor to its own release. A recall queued behind a head is
-therefore released within A + L of its allocation, and every recall tracker
-busy in some cycle is released within A + L of that cycle.
+release of its predecessor to its own release, less every cycle in which the
+ticket of its own general tracker waits (as the bound below defines a wait). A
+therefore does not grow with the waits that the bound limits. A recall queued
+behind a head is released within A + L of its allocation, and every recall
+tracker busy in some cycle is released within A + L of that cycle, because the
+head that a claim or a walk recall queues behind holds its line in the filter,
+so it hits and never waits on a ticket.
 
 Gifts
 ~~~~~
@@ -698,10 +702,9 @@ take in its set). A tracker held for a ticket that ends unused is free again.
 A ticket that holds a tracker passes it on in the cycle after the decision of a
 pass that does not use it, and keeps its place in the queue. This happens when
 the miss parks because every usable way of its set is held and claimed, when
-the snoop unit cannot take the pass's snoop job, when the victim line is held
-by a tracker that the busy-way mask did not show, and when the claimed line has
-no transaction at its head. The ticket is given a tracker again, in its place,
-when it can proceed.
+the victim line is held by a tracker that the busy-way mask did not show, and
+when the claimed line has no transaction at its head. The ticket is given a
+tracker again, in its place, when it can proceed.
 
 Request port
 ~~~~~~~~~~~~
@@ -727,22 +730,23 @@ tracker on, and the first cycle after a wait for a claim in which its operation
 can proceed again. The ticket's position k is 1 plus
 the number of tickets older than it in the cycle in which the wait starts, plus
 1 for each tracker that an older ticket passes on during the wait. The ticket
-is given a tracker within k / 8 rounded up rounds of A + L + 24 cycles, that is
+is given a tracker within k / 8 rounded up rounds of A + L + 40 cycles, that is
 within
 
-  ceil(k / 8) x (A + L + 24) cycles
+  ceil(k / 8) x (A + L + 40) cycles
 
-of the start of its wait, where 24 cycles is one pass. The bound holds for
-victim recalls, claims and the walk alike. A wait in which the ticket's
-operation stops being able to proceed ends without a gift, and a new wait
-starts when the operation can proceed again.
+of the start of its wait, where 40 cycles is the longest walk pass (section
+16.7). The bound holds for victim recalls, claims and the walk alike. A wait in
+which the ticket's operation stops being able to proceed ends without a gift,
+and a new wait starts when the operation can proceed again.
 
 The bound holds because each of the 8 reserved trackers is free and given
 again within every round. A busy tracker is released within A + L. A tracker
 given to a miss is used, passed on or freed before the miss leaves the head of
-its line, which is within A of the gift, and a recall that it starts is
-released within L of that. A tracker given to the walk is used, passed on or
-freed within one pass, and a recall that it starts is released within A + L.
+its line. The miss's ticket does not wait while it holds the tracker, so this
+happens within A of the gift, and a recall that the tracker starts is released
+within L of that. A tracker given to the walk is used or freed within one walk
+pass, and a recall that it starts is released within A + L.
 
 Memory port
 ===========
@@ -1468,9 +1472,11 @@ offer a request in every cycle, maintenance therefore takes at most one slot
 in 16, and a ready maintenance pass gets a slot within 16 cycles of its set
 leaving the pipeline.
 
-Each pass takes at most 24 cycles from the result of the previous one: up to
-16 for its slot, six through the pipeline and two to return its result. A
-refused pass is issued again at once.
+Each walk pass takes at most 40 cycles from the result of the previous one: up
+to 16 for the slot of a scrub pass that takes its turn first, up to 16 for its
+own slot, six through the pipeline and two to return its result. While no scrub
+pass is ready the first term is zero, but the bounds below use 40 cycles
+throughout. A refused pass is issued again at once.
 
 A walk takes its recall trackers from the pool that serves the victim recalls
 and claims of agent misses, through the recall queue of section 10.1, where its
@@ -1484,24 +1490,26 @@ WALK_PROGRESS.SET names holds a way that the walk must still take. With k the
 position of the walk's ticket in the recall queue (section 10.1), the wait is
 at most
 
-  50 + ceil(k / 8) x (A + L + 24) cycles
+  81 + ceil(k / 8) x (A + L + 40) cycles
 
-which is one pass (24 cycles) to the refusal that starts the ticket's wait, the
-wait, one cycle for the gift and one more pass. A pass that holds the ticket's
-tracker and is refused because the snoop unit cannot take its job passes the
-tracker on and starts a new wait. k is at most 57 plus the number of trackers
-that older tickets pass on during the wait.
+which is one walk pass (40 cycles) to the refusal that starts the ticket's
+wait, the wait, one cycle for the gift and one more walk pass (40 cycles). A
+pass that holds the walk's tracker holds the request port and the releases, so
+it finds its line idle or with a head to queue behind, and it uses the tracker
+or ends the ticket. The walk's ticket therefore never passes a tracker on, and
+each wait of a walk pass holds at most one wait of the ticket. k is at most 57
+plus the number of trackers that older tickets pass on during the wait.
 
 A walk's duration is set by the turnover of the recall trackers. A walk that
 visits V sets and recalls or queues R entries issues V + R passes, plus one
 for each refusal. With B the longest write response time, a walk that leaves
 the 8 reserved recall trackers to itself ends within
 
-  24 (V + R) + L (R / 8 + 1) + A + B cycles
+  40 (V + R) + L (R / 8 + 1) + A + B cycles
 
 and, with victim recalls and claims competing for the recall trackers, within
 
-  24 V + (50 + ceil(K / 8) x (A + L + 24)) R + A + L + B cycles
+  40 V + (81 + ceil(K / 8) x (A + L + 40)) R + A + L + B cycles
 
 where K is the largest position of the walk's ticket in any of its waits.
 

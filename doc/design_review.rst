@@ -153,9 +153,10 @@ The fix is part of the walk and of the tracker's recall allocation.
 The walk's claim and the victims' turn of row 21 were later replaced by the
 recall queue of row 22, in which the walk takes a ticket like a victim recall
 or a claim. The assertions ``a_claim_idle`` and ``a_victim_turn`` went with
-them. ``a_walk_granted`` remains as a loose limit on the wait of a refused walk
-pass, and ``top/maint_walk_bound`` now checks that wait against the queue's
-bound.
+them. ``a_walk_granted`` now holds the wait of a refused walk pass to the bound
+of section 16.7 of the specification, with A, L and the ticket's position as
+the tracker checker measures them, and ``top/maint_walk_bound`` checks the same
+wait from the registers.
 
 Review of the closure changes
 =============================
@@ -175,7 +176,7 @@ assignment within budget.
    ===  ==============================================  ==========  =================================================  ==============================
    22   Nine misses in one set hold tickets, eight are  Starvation  A ticket holder whose pass cannot use its tracker  top/victim_storm,
         given trackers, the first takes the last free   (bound      passes it on at once and keeps its place. The      top64/victim_storm,
-        way and the other seven hold their trackers     missed)     bound is stated per round of A + L + 24 cycles     top/maint_walk_bound,
+        way and the other seven hold their trackers     missed)     bound is stated per round of A + L + 40 cycles     top/maint_walk_bound,
         while they wait for a claim in their set, so a                                                                 top64/maint_walk_bound
         victim recall in another set waits about
         2A + L per round

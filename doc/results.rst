@@ -789,18 +789,16 @@ a weakness found by review, with its reason.
         LP64 count (section 4.1) comes from other tests, because the LP64 backlog runs never
         had the ReadUnique at the head when the write took the port.
    13   ``top/maint_walk_bound`` takes A and L of the walk pass bound from above out of the
-        port traffic and the commits: a transaction from its acceptance, a recall from its
-        commit, each to its last message or the memory write of its dirty data, plus 4
-        cycles to the release and one pass for a queued walk recall. A then includes the
-        time requests wait in their line's wait list and for a claim in the full set, so the
-        bound is loose: seeds 1 and 2 give bounds of 1,872 and 1,504 cycles against worst
-        waits of at most 168 and 224 (measured on the walk before its claim). The registers
-        are sampled about every six cycles and the verdict takes the lower end of each wait.
-        The 24 cycles that the specification adds for a pass refused because its line's head
-        was released, or a request for its line allocated, in the cycle of its decision
-        cannot be seen at the ports and are not allowed for. The test checks that victim
-        recalls go on during the sweep and that every request completes, but not the share
-        of released recall trackers that the specification gives victims.
+        port traffic, the commits and the ticket monitor: a transaction from its acceptance,
+        a recall from its commit, each to its last message or the memory write of its dirty
+        data, plus 4 cycles to the release, and the waits of the transaction's own ticket
+        are taken off A. A still includes the time requests wait for a claim in the full
+        set, so the bound is loose: seeds 1 and 2 give A of 880 and 806 cycles and walk pass
+        bounds of 2,107 and 1,959 against worst waits of at least 188 and 204 cycles. The
+        registers are sampled about every six cycles and the verdict takes the lower end of
+        each wait. The scrub runs through the sweep, but the agents leave pipeline slots
+        free, so no walk pass took longer than 24 cycles and the 40-cycle walk pass of the
+        specification (section 16.7) is not reached by any test.
    14   The pipeline model checks only that the pipeline can drain. A copy without the busy-
         way mask fails only on the claim covers it no longer reaches, so the model does not
         show that a miss in a full set stops replaying. Review row 6 rests on
@@ -846,4 +844,9 @@ a weakness found by review, with its reason.
         hk_race_pick and hk_race_queue (the copy in hk_race_pick carries mutant row 44, so
         it stays in its file), and ``sharers_ok`` in ``dv/formal/hk_dir_entry_fv.sv`` and
         ``rtl/chk/hk_dir_pipe_chk.sv``.
+   23   ``top/victim_storm`` and ``top64/victim_storm`` fail on their listed seeds 1 and 2
+        with "no ticket holder waited for a claim in a fully claimed set": in none of the
+        three rounds does a late miss that holds a ticket find its set fully claimed, so
+        the pass-on of a parked ticket holder is not reached there. Seed 3 reaches it in one
+        round on each build. The recall queue bound is met on all three seeds.
    ===  ====================================================================================

@@ -1200,10 +1200,10 @@ endtask
 // registers are sampled, so each wait is known only within the sample
 // interval, and the verdict takes its lower end. k is the largest position
 // of a wait of the walk's ticket that overlaps the interval, or 1 without
-// one. The scrub runs at its shortest interval through the sweep, so walk
-// and scrub passes take turns for the pipeline slot.
+// one. The scrub runs at its shortest interval (16 cycles) through the
+// sweep, so walk and scrub passes take turns for the pipeline slot.
 localparam int WALK_WAIT_BASE = 81;
-localparam int WALK_SCRUB_INTERVAL = 4;
+localparam int WALK_SCRUB_INTERVAL = 16;
 
 int walk_lo [$];
 int walk_hi [$];
@@ -1233,6 +1233,8 @@ task automatic t_maint_walk_bound();
   bit     [31:0] set_now;
   bit     [31:0] last_count;
   bit     [31:0] last_set;
+  bit     [31:0] scrub_before;
+  bit     [31:0] scrub_after;
   longint        lines          [WAYS];
   int            sets           [   4];
   int            hot_set;
@@ -1286,6 +1288,7 @@ task automatic t_maint_walk_bound();
   repeat (1000) @(negedge clk);
   if (victims_seen == 0) fail("the misses made no victim recall before the sweep");
 
+  apb_read(R_SCRUB_STATUS, scrub_before);
   apb_write(R_SCRUB_INTERVAL, WALK_SCRUB_INTERVAL);
   apb_write(R_SCRUB_CTRL, 32'h1);
   walk_start(WALK_CMD_SWEEP, 0, 0);
@@ -1331,6 +1334,7 @@ task automatic t_maint_walk_bound();
   walk_victims = victims_seen - walk_victims;
   random_on    = 1'b0;
   apb_write(R_SCRUB_CTRL, 32'h0);
+  apb_read(R_SCRUB_STATUS, scrub_after);
   walk_finish(1000, status);
   wait_idle();
   life_stop();
@@ -1366,12 +1370,15 @@ task automatic t_maint_walk_bound();
   end
   $display("tb_top: %0d walk pass waits measured, %0d victim recalls in the sweep", checked,
            walk_victims);
+  $display("tb_top: scrub status %08h before the sweep, %08h after it", scrub_before,
+           scrub_after);
   $display("tb_top: worst walk pass wait at least %0d cycles, position %0d, least slack %0d",
            worst_low, worst_position, least_slack);
   met = late == 0 && checked > 0;
   $display("TARGET walk_pass_wait %0d %0d %s", worst_low, worst_bound, verdict(met));
   if (checked == 0) fail("no walk pass wait was measured on one set");
   if (walk_victims == 0) fail("no victim recall was made while the sweep ran");
+  if (scrub_after == scrub_before) fail("the scrub made no pass during the sweep");
   if (late != 0) fail($sformatf("%0d walk pass waits above the bound", late));
   if (!walk_ticket_seen()) fail("the walk's ticket was never given a tracker");
   ticket_verdict("walk_ticket_wait", life_started, 1'b1);

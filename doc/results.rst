@@ -793,12 +793,12 @@ a weakness found by review, with its reason.
         a recall from its commit, each to its last message or the memory write of its dirty
         data, plus 4 cycles to the release, and the waits of the transaction's own ticket
         are taken off A. A still includes the time requests wait for a claim in the full
-        set, so the bound is loose: seeds 1 and 2 give A of 880 and 806 cycles and walk pass
-        bounds of 2,107 and 1,959 against worst waits of at least 188 and 204 cycles. The
+        set, so the bound is loose: seeds 1 and 2 give A of 741 and 1,092 cycles and walk
+        pass bounds of 977 and 1,318 against worst waits of at least 156 and 172 cycles. The
         registers are sampled about every six cycles and the verdict takes the lower end of
         each wait. The scrub runs through the sweep, but the agents leave pipeline slots
-        free, so no walk pass took longer than 24 cycles and the 40-cycle walk pass of the
-        specification (section 16.7) is not reached by any test.
+        free, so the longest walk pass seen by ``a_walk_granted`` was 25 cycles and the
+        40-cycle walk pass of the specification (section 16.7) is not reached by any test.
    14   The pipeline model checks only that the pipeline can drain. A copy without the busy-
         way mask fails only on the claim covers it no longer reaches, so the model does not
         show that a miss in a full set stops replaying. Review row 6 rests on

@@ -6,68 +6,81 @@
 // Each checker runs once its unit has been reset and while the unit is out of
 // reset.
 bind hk_ingress hk_chk_arm u_arm (
-    .clk  (clk),
-    .rst_n(rst_n)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .port_on(1'b1)
 );
 
 bind hk_snoop hk_chk_arm u_arm (
-    .clk  (clk),
-    .rst_n(rst_n)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .port_on(1'b1)
 );
 
 bind hk_egress hk_chk_arm u_arm (
-    .clk  (clk),
-    .rst_n(rst_n)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .port_on(1'b1)
 );
 
 bind hk_mem hk_chk_arm u_arm (
-    .clk  (clk),
-    .rst_n(rst_n)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .port_on(1'b1)
 );
 
 bind hk_dbuf hk_chk_arm u_arm (
-    .clk  (clk),
-    .rst_n(rst_n)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .port_on(1'b1)
 );
 
 bind hk_atomic hk_chk_arm u_arm (
-    .clk  (clk),
-    .rst_n(rst_n)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .port_on(1'b1)
 );
 
 bind hk_dir_pipe hk_chk_arm u_arm (
-    .clk  (clk),
-    .rst_n(rst_n)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .port_on(1'b1)
 );
 
 bind hk_tracker hk_chk_arm u_arm (
-    .clk  (clk),
-    .rst_n(rst_n)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .port_on(1'b1)
 );
 
 bind hk_retry hk_chk_arm u_arm (
-    .clk  (clk),
-    .rst_n(rst_n)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .port_on(1'b1)
 );
 
 bind hk_race hk_chk_arm u_arm (
-    .clk  (clk),
-    .rst_n(rst_n)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .port_on(1'b1)
 );
 
 bind hk_race_effect hk_chk_arm u_arm (
-    .clk  (clk),
-    .rst_n(rst_n)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .port_on(1'b1)
 );
 
 bind hk_io hk_chk_arm u_arm (
-    .clk  (clk),
-    .rst_n(rst_n)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .port_on(hk_top.io_on)
 );
 
 bind hk_maint hk_chk_arm u_arm (
-    .clk  (clk),
-    .rst_n(rst_n)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .port_on(hk_top.apb_on)
 );
 
 // ---- Checkers ------------------------------------------------------------------
@@ -253,13 +266,13 @@ bind hk_io hk_io_chk #(
     .IO_ID_W(IO_ID_W)
 ) u_chk (
     .*,
-    .rst_n     (u_arm.armed && hk_top.io_on),
+    .rst_n     (u_arm.port_armed),
     .w_last_exp(u_wr.w_last)
 );
 
 bind hk_maint hk_maint_chk u_chk (
     .*,
-    .rst_n      (u_arm.armed && hk_top.apb_on),
+    .rst_n      (u_arm.port_armed),
     .pass_valid (walk.valid),
     .pass_take  (walk_take),
     .walk_busy  (walk_status[0]),

@@ -92,30 +92,44 @@ module hk_top_chk
 
   // ---- No transfer into a unit in reset -------------------------------------------------
   // The gates and unit resets are undefined before rst_n is first sampled, so
-  // these checks start at the second edge.
+  // these checks start at the second edge. Their enables are loaded at the
+  // falling edge, like the unit checkers' enables, so that a disable condition
+  // means the same in every simulator.
   bit reset_seen;
+  bit live_on;
+  bit credit_on;
 
-  initial reset_seen = 1'b0;
+  initial begin
+    reset_seen = 1'b0;
+    live_on    = 1'b0;
+    credit_on  = 1'b0;
+  end
+
   always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
 
+  always @(negedge clk) begin
+    live_on   <= reset_seen;
+    credit_on <= reset_seen && link_on === 1'b1;
+  end
+
   a_io_live :
-  assert property (@(posedge clk) disable iff (!reset_seen) io_take |-> io_rst_n)
+  assert property (@(posedge clk) disable iff (!live_on) io_take |-> io_rst_n)
   else $error("I/O transfer while the I/O unit is in reset");
 
   a_mem_live :
-  assert property (@(posedge clk) disable iff (!reset_seen) mem_take |-> mem_rst_n)
+  assert property (@(posedge clk) disable iff (!live_on) mem_take |-> mem_rst_n)
   else $error("memory transfer while the memory unit is in reset");
 
   a_apb_live :
-  assert property (@(posedge clk) disable iff (!reset_seen) apb_take |-> maint_rst_n)
+  assert property (@(posedge clk) disable iff (!live_on) apb_take |-> maint_rst_n)
   else $error("APB access completed while the maintenance unit is in reset");
 
   a_out_live :
-  assert property (@(posedge clk) disable iff (!reset_seen) lnk_out_valid |-> egress_rst_n)
+  assert property (@(posedge clk) disable iff (!live_on) lnk_out_valid |-> egress_rst_n)
   else $error("outbound flit while the egress is in reset");
 
   a_in_credit_live :
-  assert property (@(posedge clk) disable iff (!reset_seen) lnk_in_crd_rtn != '0 |-> ingress_rst_n)
+  assert property (@(posedge clk) disable iff (!live_on) lnk_in_crd_rtn != '0 |-> ingress_rst_n)
   else $error("inbound credit returned while the ingress is in reset");
 
   // ---- Outbound credits -------------------------------------------------------------------
@@ -135,7 +149,7 @@ module hk_top_chk
 
   for (genvar k = 0; k < 3; k++) begin : g_crd
     a_out_credit_count :
-    assert property (@(posedge clk) disable iff (!reset_seen || !link_on)
+    assert property (@(posedge clk) disable iff (!credit_on)
         shadow[k] == int'(crd_q[k]) + int'(crd_rtn_q[0][OUT_CODE[k]]) + int'(crd_rtn_q[1][OUT_CODE[k]])
         + int'(lnk_out_valid && lnk_out_ch == OUT_CODE[k]))
     else

@@ -159,4 +159,15 @@ module hk_tb_reset_chk
     tb_errors++;
   end
 
+  // An access phase already under way in cycle 0 of the deassertion, held
+  // through the reset or set up in cycle -1, ends in cycle 2
+  a_apb_held :
+  assert property (@(posedge clk) rst_cycle == 0 && apb_psel && apb_penable |=>
+      !apb_pready ##1 (!apb_psel || !apb_penable || apb_pready))
+  else begin
+    $error("cycle %0d: APB access phase from cycle 0 of the deassertion not ended in cycle 2",
+           cycle);
+    tb_errors++;
+  end
+
 endmodule

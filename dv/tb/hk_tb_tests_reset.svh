@@ -42,77 +42,265 @@ endfunction
 
 // ---- Live outputs at reset -------------------------------------------------------------
 // Review row 25: rst_n falls while the I/O slave holds RVALID, the memory
-// master holds AWVALID and an APB access phase is live. The APB access starts
-// lead cycles before rst_n falls, so the first access cycle, which has PREADY
-// low, or the second, which completes, is in cycle -1 of the assertion. The
-// reset checker holds every ready and valid output low from cycle 0.
-task automatic t_reset_live();
-  int        edges[3] = '{1, 2, 6};
+// master holds AWVALID and WVALID, a flit leaves on the outbound link and an
+// APB access is live. reset_live_stall also holds BVALID of the I/O slave. The
+// test raises the readies of some held channels in cycle -1 of the assertion,
+// so those transfers complete at edge 0, and the others are lost with the
+// reset. The reset checker holds every ready and valid output low from cycle 0.
+localparam int LIVE_IO_R = 0;
+localparam int LIVE_IO_B = 1;
+localparam int LIVE_MEM_AW = 2;
+localparam int LIVE_MEM_W = 3;
+localparam int NUM_LIVE = 4;
+
+typedef logic [511:0] live_payload_t;
+
+// Channels that the test holds, the others run freely
+bit [NUM_LIVE-1:0] live_mask;
+
+function automatic string live_name(int ch);
+  case (ch)
+    LIVE_IO_R:   return "I/O R";
+    LIVE_IO_B:   return "I/O B";
+    LIVE_MEM_AW: return "memory AW";
+    default:     return "memory W";
+  endcase
+endfunction
+
+function automatic bit live_valid(int ch);
+  case (ch)
+    LIVE_IO_R:   return io_rvalid;
+    LIVE_IO_B:   return io_bvalid;
+    LIVE_MEM_AW: return mem_awvalid;
+    default:     return mem_wvalid;
+  endcase
+endfunction
+
+function automatic bit live_ready(int ch);
+  case (ch)
+    LIVE_IO_R:   return io_rready;
+    LIVE_IO_B:   return io_bready;
+    LIVE_MEM_AW: return mem_awready;
+    default:     return mem_wready;
+  endcase
+endfunction
+
+function automatic live_payload_t live_payload(int ch);
+  case (ch)
+    LIVE_IO_R:   return live_payload_t'({io_rid, io_rdata, io_rresp, io_rlast});
+    LIVE_IO_B:   return live_payload_t'({io_bid, io_bresp});
+    LIVE_MEM_AW: return live_payload_t'({mem_awid, mem_awaddr, mem_awlen, mem_awsize, mem_awburst});
+    default:     return live_payload_t'({mem_wdata, mem_wstrb, mem_wlast, mem_wuser});
+  endcase
+endfunction
+
+function automatic bit live_held(int ch);
+  return !live_mask[ch] || (live_valid(ch) && !live_ready(ch));
+endfunction
+
+function automatic bit live_all_held();
+  for (int ch = 0; ch < NUM_LIVE; ch++) if (!live_held(ch)) return 1'b0;
+  return 1'b1;
+endfunction
+
+// Readies of the held channels from the next rising edge on: high for the
+// channels in take, low for the others
+task automatic live_readies(bit [NUM_LIVE-1:0] take);
+  bit [NUM_LIVE-1:0] on;
+  on              = take | ~live_mask;
+  u_io.r_stall    = !on[LIVE_IO_R];
+  u_io.bready_pct = on[LIVE_IO_B] ? 100 : 0;
+  mem_aw_pct      = on[LIVE_MEM_AW] ? 100 : 0;
+  mem_w_pct       = on[LIVE_MEM_W] ? 100 : 0;
+endtask
+
+// Holds the I/O channels, then W once they are held, then AW once W is held,
+// because the memory master presents W beats only for an accepted AW. Returns
+// at a falling edge with every held channel presented, so each is still
+// presented in the next cycle.
+task automatic live_gather();
+  int started;
+  started = cycle;
+  live_readies(4'b1100);
+  while (!live_all_held()) begin
+    if (live_held(LIVE_IO_R) && live_held(LIVE_IO_B)) mem_w_pct = 0;
+    if (mem_w_pct == 0 && mem_wvalid && !mem_wready) mem_aw_pct = 0;
+    @(negedge clk);
+    if (cycle - started > 4000)
+      fail($sformatf("held valids not live together: R %0d B %0d AW %0d W %0d", io_rvalid,
+                     io_bvalid, mem_awvalid, mem_wvalid));
+  end
+endtask
+
+// Drives the APB access phase from the next falling edge until it completes
+task automatic live_apb_finish();
+  @(negedge clk);
+  apb_penable = 1'b1;
+  do @(posedge clk); while (!apb_pready);
+  @(negedge clk);
+  apb_idle();
+endtask
+
+// An access phase held through the reset must end in cycle 2 of the
+// deassertion with the response of an access whose first cycle is cycle 1, so
+// a read returns the reset value. Starts at the falling edge in cycle -1.
+task automatic live_apb_held(bit write);
+  int        done_at;
+  bit [31:0] rdata;
+  bit        err;
+  done_at = -2;
+  while (done_at < -1 && reset_cycle() < 4) begin
+    @(posedge clk);
+    if (apb_pready) begin
+      done_at = reset_cycle();
+      rdata   = apb_prdata;
+      err     = apb_pslverr;
+    end
+  end
+  @(negedge clk);
+  apb_idle();
+  $display("tb_top: held APB %0s ended in cycle %0d of the deassertion", write ? "write" : "read",
+           done_at);
+  if (done_at < 0)
+    fail($sformatf("held APB %0s not ended by cycle 4 of the deassertion", write ? "write" : "read"));
+  if (done_at != 2)
+    fail($sformatf("held APB %0s ended in cycle %0d of the deassertion, expected 2",
+                   write ? "write" : "read", done_at));
+  if (err) fail("held APB access ended with PSLVERR");
+  if (!write && rdata != reset_value(R_SCRUB_INTERVAL))
+    fail($sformatf("held APB read returned %08h, expected the reset value %08h", rdata,
+                   reset_value(R_SCRUB_INTERVAL)));
+endtask
+
+// The APB access of each pass starts lead cycles before cycle -1 of the
+// assertion, so its setup phase (lead 0), its first access cycle, which has
+// PREADY low (lead 1), or its second, which completes (lead 2), is in cycle -1.
+// In the held passes the master keeps its access phase through the reset, and
+// it must end in cycle 2 of the deassertion.
+task automatic t_reset_live(bit hold_b);
+  int                edges[3] = '{1, 2, 6};
+  bit [NUM_LIVE-1:0] takes[10] = '{4'b1111, 4'b0000, 4'b0101, 4'b1010, 4'b0011, 4'b1100, 4'b1111,
+                                   4'b0110, 4'b1001, 4'b0000};
   io_random_setup();
   mem_jitter = 20;
+  u_io.rready_pct = 100;
+  live_mask = hold_b ? 4'b1111 : 4'b1101;
   start();
-  for (int pass = 0; pass < 6; pass++) begin
-    int lead;
-    bit write;
-    bit completed;
-    int started;
-    lead  = pass % 3;
-    write = pass < 3;
+  for (int pass = 0; pass < 10; pass++) begin
+    int                lead;
+    bit                write;
+    bit                hold;
+    bit                completed;
+    int                tries;
+    int                fall;
+    bit                fell;
+    bit [NUM_LIVE-1:0] take;
+    bit [NUM_LIVE-1:0] taken;
+    live_payload_t     payload[NUM_LIVE];
+    hold  = pass >= 6;
+    lead  = hold ? pass % 2 : pass % 3;
+    write = hold ? pass < 8 : pass < 3;
+    take  = takes[pass] & live_mask;
     random_on = 1'b1;
     repeat (1500) @(negedge clk);
+    apb_write(R_SCRUB_INTERVAL, 32'h0000_0222);
 
-    // Hold R and the memory write address until both are presented
-    u_io.r_stall = 1'b1;
-    mem_aw_pct   = 0;
-    started      = cycle;
-    while (!(io_rvalid && mem_awvalid)) begin
-      @(negedge clk);
-      if (cycle - started > 4000) fail("RVALID and memory AWVALID not live together");
+    // ---- Fall in a cycle with a flit ----
+    // Cycle -1 is the cycle of the try with a flit on the outbound link. A try
+    // without one completes its APB access and the transfers it let through,
+    // and the test gathers the held valids again.
+    fell  = 1'b0;
+    tries = 0;
+    while (!fell) begin
+      if (tries == 200) fail("no outbound flit in the planned cycle -1 of 200 tries");
+      tries++;
+      live_gather();
+      fall = lead == 0 ? 1 : lead;
+      for (int step = 0; step <= fall; step++) begin
+        if (step == fall - lead) begin
+          apb_psel    = 1'b1;
+          apb_penable = 1'b0;
+          apb_pwrite  = write;
+          apb_paddr   = 12'(R_SCRUB_INTERVAL);
+          apb_pwdata  = 32'h0000_0345;
+        end else if (step > fall - lead) begin
+          apb_penable = 1'b1;
+        end
+        if (step == fall - 1) begin
+          foreach (payload[ch]) payload[ch] = live_payload(ch);
+          live_readies(take);
+        end
+        if (step == fall) break;
+        @(posedge clk);
+        if (apb_pready) fail("PREADY high in the setup or first access cycle");
+        @(negedge clk);
+      end
+      if (lnk_out_valid) begin
+        fell = 1'b1;
+      end else begin
+        live_readies(4'b1100);
+        if (lead == 2) begin
+          @(posedge clk);
+          if (!apb_pready) fail("APB access without PREADY in its second access cycle");
+          @(negedge clk);
+          apb_idle();
+        end else begin
+          live_apb_finish();
+        end
+      end
     end
+    $display("tb_top: reset %0d after %0d tries, flit, held channels %b with readies %b, APB %0s %0s phase%0s, %0d low edges",
+             pass, tries, live_mask, take, write ? "write" : "read", lead == 0 ? "setup" : "access",
+             hold ? " held" : "", edges[pass%3]);
 
-    // APB setup phase, then the access phase up to the falling edge of rst_n
-    apb_psel    = 1'b1;
-    apb_penable = 1'b0;
-    apb_pwrite  = write;
-    apb_paddr   = 12'(write ? R_SCRUB_INTERVAL : R_ID);
-    apb_pwdata  = 32'h0000_0345;
-    completed   = 1'b0;
-    repeat (lead) begin
-      @(posedge clk);
-      if (apb_pready) fail("PREADY high in the setup or first access cycle");
-      @(negedge clk);
-      apb_penable = 1'b1;
-    end
-    if (!io_rvalid || !mem_awvalid) fail("RVALID or memory AWVALID dropped before its handshake");
-    $display("tb_top: reset %0d with RVALID, memory AWVALID and an APB %0s %0s phase live, %0d low edges",
-             pass, write ? "write" : "read", lead == 0 ? "setup" : "access", edges[pass%3]);
-
-    // rst_n falls in cycle -1 of the assertion; the access is held through the reset
+    // ---- Cycle -1 of the assertion ----
+    // rst_n falls in cycle -1, and every transfer presented in it completes at
+    // edge 0 when its ready is high
     random_on = 1'b0;
     model_on  = 1'b0;
     rst_n     = 1'b0;
     @(posedge clk);
     completed = apb_psel && apb_penable && apb_pready;
+    taken     = '0;
+    for (int ch = 0; ch < NUM_LIVE; ch++) begin
+      if (!live_mask[ch]) continue;
+      if (!live_valid(ch))
+        fail($sformatf("%s valid withdrawn in cycle -1 of the assertion", live_name(ch)));
+      if (live_payload(ch) != payload[ch])
+        fail($sformatf("%s payload changed in cycle -1 of the assertion", live_name(ch)));
+      taken[ch] = live_valid(ch) && live_ready(ch);
+    end
+    if (taken != take)
+      fail($sformatf("handshakes %b at edge 0 of the assertion, expected %b", taken, take));
+    if (!lnk_out_valid) fail("outbound flit withdrawn in cycle -1 of the assertion");
     if (completed != (lead == 2))
       fail($sformatf("APB access with %0d cycles before the reset: completed at edge 0 %0d",
                      lead, completed));
+
+    // ---- Through the reset ----
     @(negedge clk);
-    apb_penable = 1'b1;
+    if (!completed) apb_penable = 1'b1;
+    else apb_idle();
     repeat (edges[pass%3] - 1) @(negedge clk);
     net.reset();
     foreach (agents[a]) agents[a].reset();
     outstanding     = 0;
     out_depth_given = 1'b0;
     last_progress   = cycle;
-    u_io.r_stall    = 1'b0;
-    mem_aw_pct      = 100;
-    apb_idle();
+    live_readies(4'b1111);
+    if (!hold) apb_idle();
     rst_n = 1'b1;
-    reset_model_start();
+
+    fork
+      reset_model_start();
+      if (hold) live_apb_held(write);
+    join
     wait_ready();
 
-    // A write that completed at edge 0 is undone at edge 2
-    reg_expect(R_SCRUB_INTERVAL, 32'hFFFF_FFFF, reset_value(R_SCRUB_INTERVAL),
+    // A write that completed at edge 0 or was given up is undone at edge 2, and
+    // a held write takes effect after the reset
+    reg_expect(R_SCRUB_INTERVAL, 32'hFFFF_FFFF,
+               hold && write ? 32'h0000_0345 : reset_value(R_SCRUB_INTERVAL),
                "SCRUB_INTERVAL after the reset");
   end
   random_on = 1'b1;
@@ -360,10 +548,11 @@ endtask
 task automatic run_test_reset(string name, output bit found);
   found = 1'b1;
   case (name)
-    "reset_live":    t_reset_live();
-    "reset_credits": t_reset_credits();
-    "reset_first":   t_reset_first();
-    "io_turns":      t_io_turns();
-    default:         found = 1'b0;
+    "reset_live":       t_reset_live(1'b0);
+    "reset_live_stall": t_reset_live(1'b1);
+    "reset_credits":    t_reset_credits();
+    "reset_first":      t_reset_first();
+    "io_turns":         t_io_turns();
+    default:            found = 1'b0;
   endcase
 endtask

@@ -95,12 +95,20 @@ again.
                        first AR or AW is accepted at edge 258
    APB                 PREADY and PSLVERR are low in cycle 0. An access whose
                        setup phase is in cycle 0 or later completes normally,
-                       during the initialization as well
+                       during the initialization as well. An access phase that
+                       is already under way in cycle 0, because the master
+                       held it through the reset or set it up in cycle -1,
+                       has PREADY low in cycles 0 and 1 and ends in cycle 2.
+                       It is answered as an access whose first access cycle
+                       is cycle 1, so a read returns the reset value of its
+                       register and a write takes effect at edge 3
    ==================  =========================================================
 
 The filter holds no usable state after a reset. The agents, the memory and
 the I/O master around the block must therefore be reset with it, and a
-transfer in flight at reset is lost.
+transfer in flight at reset is lost. The APB master need not be reset with the
+block. An access that it gives up during the reset is lost, and one that it
+holds through the reset completes as the table gives.
 
 Ports
 =====
@@ -1194,9 +1202,10 @@ of access.
    Write to WALK_CMD with both RANGE and SWEEP set  1        None
    ===============================================  =======  ===========================
 
-Every access takes exactly one wait state, whatever its response. PREADY is low
-in the first cycle of the access phase and high in the second, which ends the
-access, and PSLVERR and PRDATA are valid with it. PREADY, PSLVERR and PRDATA
+Every access takes exactly one wait state, whatever its response, except one
+whose access phase is under way at the end of a reset (section 2). PREADY is
+low in the first cycle of the access phase and high in the second, which ends
+the access, and PSLVERR and PRDATA are valid with it. PREADY, PSLVERR and PRDATA
 are driven from registers loaded at the end of the first access cycle, so
 outside reset they depend on no input in the cycle in which they are driven. A
 read returns the value that the register held in the first cycle of its access

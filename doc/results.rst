@@ -768,10 +768,7 @@ a weakness found by review, with its reason.
         pass every FM32 I/O and maintenance test and ``top64/io_reset``, whose model error
         with them was traced to the reference model's SnpCopy binding and mended there, but
         with them ``top64/io_random`` seed 1 no longer reaches its dirty-merge goal, so that
-        change is not in this release. rst_n gates AWREADY, ARREADY, WREADY, BVALID and
-        RVALID in the same cycle on purpose, so no transfer completes at a reset edge, and
-        at the APB port PREADY and PSLVERR are combinational from PSEL, PENABLE, PWRITE and
-        rst_n, because writes complete in their first access cycle.
+        change is not in this release.
    10   The tracker proofs hold for every depth, but only at the reduced sizes (4 agents, 4
         trackers, two lines), so the full-size head bound of 132 cycles and the issue bound
         of 128 lookups are checked only by the assertions in simulation. The proofs leave
@@ -846,4 +843,15 @@ a weakness found by review, with its reason.
         hk_race_pick and hk_race_queue (the copy in hk_race_pick carries mutant row 44, so
         it stays in its file), and ``sharers_ok`` in ``dv/formal/hk_dir_entry_fv.sv`` and
         ``rtl/chk/hk_dir_pipe_chk.sv``.
+   23   ``top/reset_live_stall`` and ``top64/reset_live_stall`` fail with reference model
+        errors in the traffic before a reset, not at the reset itself. They hold I/O R and
+        B, then memory W and AW, for up to 4,000 cycles while agents and the I/O master
+        keep issuing. FM32 seeds 1, 2 and 12 stop in that stall (an AtomicResult with a
+        tracker and old word other than the model's, a commit to I that no accepted
+        request explains, a memory write that no transaction queued), and seed 11 in the
+        traffic after the second reset (I/O R data of a read that the model bound to a
+        SnpCopy, as in issue 16). Holding B or W alone, as ``reset_live`` does without
+        B, gave no error on those seeds. With other choices of the transfers that
+        complete at edge 0, seeds 2, 11 and 12 still fail at the same cycles. Whether the
+        design or the model is at fault has not been found.
    ===  ====================================================================================

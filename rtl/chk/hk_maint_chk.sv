@@ -63,7 +63,7 @@ module hk_maint_chk
 
   // ---- APB slave responses ----------------------------------------------------
   a_apb_ready_phase :
-  assert property (@(posedge clk) pready |-> psel && penable)
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
   else $error("PREADY outside an access phase");
 
   a_apb_error_ready :

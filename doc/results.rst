@@ -853,5 +853,7 @@ a weakness found by review, with its reason.
         SnpCopy, as in issue 16). Holding B or W alone, as ``reset_live`` does without
         B, gave no error on those seeds. With other choices of the transfers that
         complete at edge 0, seeds 2, 11 and 12 still fail at the same cycles. Whether the
-        design or the model is at fault has not been found.
+        design or the model is at fault has not been found. ``top64/reset_live`` seed 1,
+        which holds no B, also fails after its third reset (cycle 6940, a SnpRespData
+        whose state and data differ from the model's), while seed 2 passes.
    ===  ====================================================================================

@@ -1106,6 +1106,13 @@ static int home_response(hkm_event *e) {
     return 1;
   }
 
+  // A response from a tracker other than the one bound to this request shows
+  // that the bound lookup was an I/O operation's, whose memory write may
+  // still be held at the memory port.
+  if (t->kind == K_REQ && t->state == H_ACTIVE && !t->resp_sent && t->tid >= 0 &&
+      t->tid != (int)h->htid && hkm_io_take_lookup(ti))
+    t = &hkm.tx[ti];
+
   // A lookup that changed nothing shows first in its response.
   if (waiting(t) && rebind_to(ti)) t = &hkm.tx[ti];
   if (waiting(t)) {

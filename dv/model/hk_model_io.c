@@ -613,6 +613,9 @@ int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {
   return -1;
 }
 
+static int older_quiet(int i);
+static void settle_older(int i);
+
 // A commit no agent request explains
 int hkm_io_commit_bind(int line, const hkm_entry *seen, int tid) {
   hkm_line *ln = &hkm.lines[line];
@@ -624,6 +627,15 @@ int hkm_io_commit_bind(int line, const hkm_entry *seen, int tid) {
     if (!o->used || !o->write || o->line != line || !order_ready(o) || !line_ready(o)) continue;
     if (best < 0 || o->seq < ops[best].seq) best = i;
   }
+  if (best < 0 && ln->dir.st != DIR_I) {
+    for (int i = 0; i < n_ops; i++) {
+      io_op *o = &ops[i];
+      if (!o->used || !o->write || o->line != line || !line_ready(o)) continue;
+      if (best >= 0 && o->seq > ops[best].seq) continue;
+      if (older_quiet(i)) best = i;
+    }
+    if (best >= 0) settle_older(best);
+  }
   if (best < 0) return 0;
   decide(&ops[best], &ln->dir, &d);
   if (!d.changed) return 0;
@@ -634,17 +646,22 @@ int hkm_io_commit_bind(int line, const hkm_entry *seen, int tid) {
 // A write that snoops nobody and changes no entry shows only in its data:
 // bind it now if the line allows. With a transaction already active on the
 // line, the write fits ahead of it only if that transaction found no holder
-// and has not yet returned data.
-static int quiet_ok(const io_op *o, hkm_entry *pre) {
+// and has not yet returned data, or if the write changes no byte.
+static int quiet_fits(const io_op *o, hkm_entry *pre) {
   hkm_line *ln = &hkm.lines[o->line];
   hkm_dec d;
-  if (!o->write || o->wbeats <= o->len || !order_ready(o)) return 0;
+  if (!o->write || o->wbeats <= o->len || o->state != IOS_FLOAT || o->cross) return 0;
   if (ln->active < 0) {
     if (!line_ready(o)) return 0;
     *pre = ln->dir;
   } else {
     hkm_htxn *t = &hkm.tx[ln->active];
-    if (t->kind != K_REQ || (t->resp_sent && t->resp_beats == 0) || t->applied || t->dirty) return 0;
+    if (t->kind != K_REQ || t->applied || t->dirty) return 0;
+    if (t->resp_sent && t->resp_beats == 0) {
+      hkm_val v = ln->cur;
+      merge(o, &v);
+      if (!ln->cur_known || !hkm_val_eq(&v, &ln->cur)) return 0;
+    }
     *pre = t->pre;
   }
   if (op_fenced(o, pre)) return 0;
@@ -652,9 +669,100 @@ static int quiet_ok(const io_op *o, hkm_entry *pre) {
   return !d.snp_to && !d.changed;
 }
 
+static int quiet_ok(const io_op *o, hkm_entry *pre) {
+  return o->write && order_ready(o) && quiet_fits(o, pre);
+}
+
 static void quiet_bind(int i) {
   apply_write(&ops[i], 0, NULL, 0);
   io_stat[IO_STAT_QUIET_BINDS]++;
+}
+
+// Older writes with the ID of write i that have not released their lines,
+// oldest first
+static int older_same_id(int i, int *out) {
+  const io_op *o = &ops[i];
+  int n = 0;
+  for (int j = 0; j < n_ops && n < MAX_LINE_OPS; j++) {
+    const io_op *p = &ops[j];
+    int k;
+    if (!p->used || !p->write || p->id != o->id || p->seq >= o->seq || p->state == IOS_APPLIED) continue;
+    for (k = n; k > 0 && ops[out[k - 1]].seq > p->seq; k--) out[k] = out[k - 1];
+    out[k] = j;
+    n++;
+  }
+  return n;
+}
+
+// Write i has its W data and waits only for older writes with its ID, each
+// of which could have looked up without a snoop or an entry change.
+static int older_quiet(int i) {
+  const io_op *o = &ops[i];
+  int older[MAX_LINE_OPS];
+  int n;
+  hkm_entry pre;
+  if (!o->write || o->state != IOS_FLOAT || o->cross || o->wbeats <= o->len) return 0;
+  n = older_same_id(i, older);
+  if (n == 0) return 0;
+  for (int k = 0; k < n; k++) {
+    if (!quiet_fits(&ops[older[k]], &pre)) return 0;
+  }
+  return 1;
+}
+
+// A later write with the same ID showed its lookup, so the older ones had
+// looked up unseen: their memory writes and B responses can still be held at
+// the ports. They are applied now, in ID order.
+static void settle_older(int i) {
+  int older[MAX_LINE_OPS];
+  int n = older_same_id(i, older);
+  for (int k = 0; k < n; k++) {
+    hkm_trace("I/O %s looked up unseen before the later %s", io_name(&ops[older[k]]), io_name(&ops[i]));
+    quiet_bind(older[k]);
+  }
+}
+
+// The I/O write bound to the line's active lookup wrote memory as a write that
+// looked up earlier without a snoop: the lookup was the next write with its
+// ID on that line.
+static int pass_lookup_on(int line, const hkm_event *e) {
+  hkm_line *ln = &hkm.lines[line];
+  hkm_htxn *t;
+  io_op *o;
+  hkm_val v;
+  hkm_dec d;
+  int next = -1;
+  if (ln->active < 0) return 0;
+  t = &hkm.tx[ln->active];
+  if (t->kind != K_IO || t->state != H_ACTIVE || t->io < 0) return 0;
+  o = &ops[t->io];
+  if (!o->write || o->state != IOS_ACTIVE || o->wbeats <= o->len || t->dirty || e->poison) return 0;
+  if (!o->full && !ln->cur_known) return 0;
+  v = ln->cur;
+  merge(o, &v);
+  if (!hkm_val_eq(&v, &e->val)) return 0;
+  for (int j = 0; j < n_ops; j++) {
+    const io_op *p = &ops[j];
+    if (!p->used || !p->write || p->id != o->id || p->seq <= o->seq || p->state == IOS_APPLIED) continue;
+    if (next < 0 || p->seq < ops[next].seq) next = j;
+  }
+  if (next < 0) return 0;
+  {
+    io_op *p = &ops[next];
+    if (p->line != line || p->state != IOS_FLOAT || p->cross || p->wbeats <= p->len) return 0;
+    decide(p, &t->pre, &d);
+    if (d.snp_op != t->d.snp_op || d.snp_to != t->d.snp_to || d.changed != t->d.changed) return 0;
+    o->ti = -1;
+    apply_write(o, 0, NULL, 0);
+    io_stat[IO_STAT_QUIET_BINDS]++;
+    p->state = IOS_ACTIVE;
+    p->ti = ln->active;
+    t->io = next;
+    io_stat[IO_STAT_MOVED_LOOKUPS]++;
+    hkm_trace("home moves the lookup on line %llx from I/O %s to I/O %s", (unsigned long long)ln->addr,
+              io_name(o), io_name(p));
+  }
+  return 1;
 }
 
 int hkm_io_mem_write_bind(int line, const hkm_event *e) {
@@ -693,6 +801,8 @@ int hkm_io_mem_write_bind(int line, const hkm_event *e) {
     quiet_bind(i);
     return 1;
   }
+
+  if (pass_lookup_on(line, e)) return 1;
 
   // The write of an I/O operation whose lookup the model gave to an agent
   // request

@@ -63,6 +63,9 @@ typedef struct {
   int       err_taken;
   int       has_spare;
   io_cand   spare;
+  int       copy_spent;
+  uint64_t  rmask;
+  uint8_t   rbytes[LINE_BYTES];
 } io_op;
 
 enum {
@@ -1054,6 +1057,26 @@ static void offer_copy(const io_op *o) {
   ops[j].spare = o->ex;
 }
 
+// A read that returned data without a SnpCopy, all of which the copy of an
+// older read of the line also holds, may have taken that copy: the older read
+// bound to it has looked up at another moment if its data says so.
+static void spend_copy(const io_op *o) {
+  if (o->exact || o->write || o->cross || o->rmask == 0) return;
+  for (int j = 0; j < n_ops; j++) {
+    io_op *p = &ops[j];
+    int same = 1;
+    if (p == o || !p->used || p->write || p->cross || p->line != o->line || p->seq > o->seq) continue;
+    if (!p->exact || p->rbeats > 0 || p->ncand == 0 || !p->ex.known || p->ex.poison || p->ex.fenced) continue;
+    for (int k = 0; k < LINE_BYTES && same; k++) {
+      if (((o->rmask >> k) & 1u) && val_byte(&p->ex.val, k) != o->rbytes[k]) same = 0;
+    }
+    if (!same) continue;
+    p->copy_spent = 1;
+    hkm_trace("I/O %s returned data that the SnpCopy of %s also holds", io_name(o), io_name(p));
+    return;
+  }
+}
+
 static int read_beat(hkm_event *e) {
   int i = oldest(0, (unsigned)e->tid, 0);
   io_op *o;
@@ -1117,7 +1140,7 @@ static int read_beat(hkm_event *e) {
       // the line at a moment it was not owned
       if (!fits && o->rbeats == 0) {
         for (int k = 0; k < o->ncand && !fits; k++) fits = cand_fits(o, &o->cand[k], lo, hi, offset, e->data, resp);
-        if (fits && !pass_copy_on(i)) fits = 0;
+        if (fits && !o->copy_spent && !pass_copy_on(i)) fits = 0;
         if (fits) {
           o->ncand = fitting(o, lo, hi, offset, e->data, resp);
           o->exact = 0;
@@ -1151,10 +1174,17 @@ static int read_beat(hkm_event *e) {
     }
   }
   if (o->rbeats == 0 && !o->cross) mark_older_looked(o);
+  if (fits && resp == RESP_OKAY) {
+    for (int lane = lo; lane <= hi; lane++) {
+      o->rmask |= bit(offset + lane);
+      o->rbytes[offset + lane] = data_byte(e->data, lane);
+    }
+  }
   o->rbeats++;
   io_stat[IO_STAT_R_BEATS]++;
   if (o->rbeats > o->len) hkm_trace("I/O last R beat resp=%d for %s", resp, io_name(o));
   if (o->rbeats > o->len) offer_copy(o);
+  if (o->rbeats > o->len) spend_copy(o);
   if (o->rbeats > o->len) o->used = 0;
   return 1;
 }

@@ -516,7 +516,7 @@ class hk_tb_agent;
       CORE_WB: issue(OP_WRITE_BACK, line, '0, ATOM_ADD, '0);
       CORE_EV: issue(OP_EVICT, line, '0, ATOM_ADD, '0);
       CORE_AT: issue_atomic(line);
-      CORE_ST: store(line);
+      CORE_ST: if (!snooped_now(line)) store(line);
       default: ;
     endcase
   endfunction

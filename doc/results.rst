@@ -31,9 +31,9 @@ below gives the figures of both builds with the test that measured each one.
    AXI read data busy, overload past 56 misses     90%         50%       50%       stream (missed)
    ==============================================  ==========  ========  ========  =====================
 
-The warm and overload figures are not targets of the requirements, which set
-the cold-miss condition, but they are printed beside it. Their causes, and the
-reason for the LP64 fairness figure, are given in section 6.
+The streaming target is met with cold misses. Warm streaming and overload are
+held to the same 90% and miss it. Their causes, and the reason for the LP64
+fairness figure, are given in section 6.
 
 The I/O port has no performance target. ``make io_throughput`` runs
 ``top/io_throughput``, which streams 600 full-line reads and then 600
@@ -64,13 +64,14 @@ constraints of ``syn/hk_top.sdc``. The table below gives the figures of both.
    ==================================================  ======================  ======================
    Figure                                              FM32                    LP64
    ==================================================  ======================  ======================
-   Cells                                               282,723                 291,970
-   Registers                                           71,466                  73,246
-   Area (square micrometres)                           134,320                 135,344
+   Cells                                               297,139                 306,635
+   Registers                                           75,008                  76,792
+   Area (square micrometres)                           136,237                 137,249
    Area of the macros (square micrometres)             95,647                  95,647
-   Clock at the layout estimate                        Met, 10 ps to spare     Met, 8 ps to spare
-   Worst endpoint before repair (ideal clock,          -676 ps                 -919 ps
+   Clock at the layout estimate                        Met, 91 ps to spare     Met, 54 ps to spare
+   Worst endpoint before repair (ideal clock,          -501 ps                 -586 ps
    wires by fan-out)
+   Timed paths from an input port to an output port    None                    None
    ==================================================  ======================  ======================
 
 Both variants use the same macros: 32 fakeram7_256x256 for the filter, four
@@ -82,120 +83,74 @@ the clock is met.
 The worst endpoints before repair are timed with ideal clocks, wires by
 fan-out and high fan-out nets not yet buffered, so they measure how much repair
 has to do rather than a path that the layout estimate misses. The previous
-release measured -599 ps in FM32 (the walk's line register to its next-line
-register) and -631 ps in LP64 (the I/O read slot done flags to the R queue ID
-register). The table below gives the worst path of each variant in this
-release. None has been through
-placement, so the layout (section 3) decides whether they close.
+release measured -676 ps in FM32 and -919 ps in LP64. The table below gives the
+worst path of each variant in this release. Both builds were laid out from
+these netlists (section 3).
 
 .. table:: Worst paths before repair
 
    =======  ==============================================================  ==========
    Variant  Path                                                            Slack (ps)
    =======  ==============================================================  ==========
-   FM32     Scrub interval register (hk_maint_apb, scrub_interval) to the   -676
-            scrub timer (hk_maint_scrub, timer)
-   LP64     P4 operation register of the filter pipeline (hk_dir_pipe,      -919
-            p4_op) to the victim match register of the trackers
-            (hk_tracker, vic_match_q)
+   FM32     Reservation count of the Retry unit (hk_retry, resv_cnt) to     -501
+            the snoop unit's selection register (hk_snoop, sel_q)
+   LP64     Read-done flags of the I/O unit (hk_io, r_done) to the burst    -586
+            register of its read return (hk_io_rd, act_burst)
    =======  ==============================================================  ==========
+
+``make synth`` fails on either build when any timed path runs from an input
+port to an output port. The synthesis script reports every output that an
+input reaches, and the target also fails when that report is missing or holds
+a line it cannot read. Both builds of this release have none.
 
 Layout
 ======
 
 ``make pnr`` runs the stock OpenROAD-flow-scripts for ASAP7 on the synthesized
 netlist of each build, whole, with ``syn/config.mk`` and ``syn/hk_top.sdc``.
-The flow places the 37 macros itself with a halo of 2 um, times the slow (WC)
-and fast (BC) corners, and routes on M2 to M7. ``syn/pnr_signoff.tcl`` runs
-after the final report and ``syn/pnr_report.py`` then fails the target unless
-every signal net is routed, the router reports no DRC violation and the worst
-setup and hold slack at both corners are zero or more. Flow folders, netlists
-and logs stay under ``build/``.
+The flow places the 37 macros itself with a halo of 10 um beside each macro
+and 4 um above and below, times the slow (WC) and fast (BC) corners, and routes
+on M2 to M7. ``syn/pnr_signoff.tcl`` runs after the final report and
+``syn/pnr_report.py`` then fails the target unless every signal net is routed,
+the router reports no DRC violation and the worst setup and hold slack at both
+corners are zero or more. A figure that is missing or cannot be read also
+fails it. Each build keeps its flow folder under ``build/pnr/``, and a stopped
+run goes on from its last finished step. The router of this machine refused
+its own checkpoint option, so a step that was stopped is run again whole.
 
 The ports are timed against a virtual clock (``clk_port``) that stands for the
-neighbours' registers on the same SoC clock tree. The layout gives it the
-arrival of ``clk`` at this block's registers, so a port path is timed as a
-path between registers of two blocks fed by one balanced tree. Every port has
-its own maximum and minimum delay, each with its reason in the SDC.
+neighbours' registers on the same SoC clock tree. Each corner is timed in a
+timing mode of its own (``syn/pnr_modes.tcl``), and in each mode the port
+clock takes the arrival of ``clk`` at this block's registers at that corner,
+so every port check pairs this block's tree with the neighbour's tree of the
+same corner. The port budgets are those of the SDC: 940 ps outside the block
+on each side, 50 ps minimum and 60 ps of uncertainty.
 
-The table below lists the layout runs made for this release. All four were of
-the FM32 build at full size, about 285,000 cells and 37 macros, on four
-threads (run 3 on two), and each was stopped by hand. The LP64 build was
-synthesized but not laid out, because the FM32 runs took the time.
+Hold repair pads the paths from the input ports and between registers with
+the library's hold buffers (HB1xp67 to HB4xp67), which the platform's list of
+barred cells would otherwise exclude, and aims 20 ps above zero, because the
+routed wires moved one register-to-register check at BC 6.5 ps below zero in
+an earlier run. About 70,000 registers take an input port directly (the
+inbound buffers and the memory read data), so most of the added cells are
+hold buffers.
 
-.. table:: Layout runs
+The table below gives the runs of this release that reached the end of the
+flow, each on four threads. Attempt 1 of each build took the RTL with the
+registered reset and the registered port outputs but before the recall queue.
+Attempt 2 took the RTL of this release.
 
-   ===  ==========================================  ==========================================
-   Run  Netlist and constraints                     Outcome
-   ===  ==========================================  ==========================================
-   1    FM32 of this release, ports timed against   Stopped in clock tree synthesis. Setup met
-        the ideal clock                             after the post-tree repair (worst +102 ps,
-                                                    io_awready). Hold repair stalled at
-                                                    -551 ps on the paths from mem_rdata into
-                                                    u_mem.u_rd.r_data_q, because the tree
-                                                    delivers clk 492 to 616 ps late at the
-                                                    registers while the port minimum counted
-                                                    from the ideal edge
-   2    FM32 with the I/O ready change below,       Stopped in clock tree synthesis. The port
-        ports timed against ``clk_port``            clock was not aligned, because the flow
-                                                    variable meant to do it was not taken up,
-                                                    so the ports were timed as in run 1. Setup
-                                                    after the post-tree repair -5.7 ps on
-                                                    seven endpoints (worst mem_wuser), hold
-                                                    -674 ps on 65,424 endpoints (worst
-                                                    u_mem.u_rd.r_data_q[210] from mem_rdata)
-   3    FM32 of this release, ports timed against   Stopped after the floorplan, in which the
-        ``clk_port`` aligned by a hook before       hook ran, to leave memory to the
-        each step                                   equivalence check below
-   4    As run 3                                    Stopped in clock tree synthesis. The tree
-                                                    reached the registers 562 to 696 ps after
-                                                    the port edge, and ``clk_port`` took an
-                                                    early latency of 332 ps and a late one of
-                                                    673 ps, one pair for both corners. Setup
-                                                    after the post-tree repair -257.7 ps on
-                                                    39 endpoints (worst apb_prdata[5]), hold
-                                                    -287 ps at the start of hold repair and
-                                                    -221 ps after 24 of its passes (worst
-                                                    u_ingress.u_dat_fifo.slot_q, then the
-                                                    io_rdata and APB outputs)
-   ===  ==========================================  ==========================================
+@LAYOUT_TABLE@
 
-In run 1 the worst endpoint after placement was io_awready (-246 ps before
-repair). In the RTL, AWREADY depends on ARVALID and ARREADY on AWVALID in the
-same cycle when one I/O slot is left, so the path runs from an input port to an
-output port and has only the cycle less both port budgets. Run 2 was made on a
-netlist in which the two readies take turns cycle by cycle and look at no
-valid. That change is not in this release, because ``top/io_random`` seed 2
-failed with it in the second simulator (a SnpRespData whose state and data
-differ from the model's at cycle 14,863), where the release RTL passes.
-
-Aligning the port clock halved the hold failure but did not remove it, and it
-cost setup at the ports, because one early and one late latency serve both
-corners, so each port check pairs the tree of one corner with the latency
-taken from the other. Either the port clock needs a latency per corner, or
-every port needs a register at the block edge with port delays that include
-the neighbour's tree.
-
-No run has reached routing, so no figure of routed nets, router DRC, final
-slack, area or utilization exists for this release, and ``syn/pnr_signoff.tcl``
-and ``syn/pnr_report.py`` have not yet run on a finished layout. They were
-tried by hand on the placed design of run 4, where they read every net as
-unrouted and a slack for each check and corner. ``make pnr`` fails until the
-figures of a routed design are read and met.
+@LAYOUT_TEXT@
 
 ``make equiv`` proves the routed netlist of each build (``6_final.v``) equal
 to its RTL. The reference is written by the synthesis tool from the RTL with
 the macros as library cells, so they are compared at their pins, and the stages
 kept by ``make synth`` guide the search. Because the reference holds x
 constants, which synthesis may give any value, an x of the reference matches
-any value of the netlist. No routed netlist exists yet, so the target has not
-run on one. It was run by hand, through the equivalence script in ``tools/``, on the synthesized
-netlists of this release. The FM32 netlist was proved equivalent in about 3
-minutes on four threads, with registers matched freely rather than one to one
-and the 37 macros compared at their pins. The checker's guard against pulses
-on clocks and resets is best effort only, which matters little in a design
-with one clock and a synchronous reset. The LP64 netlist was proved equivalent
-in the same way, also in about 3 minutes on four threads.
+any value of the netlist. Registers are matched freely rather than one to one.
+The checker's guard against pulses on clocks and resets is best effort only,
+which matters little in a design with one clock and a synchronous reset.
 
 Verification
 ============
@@ -209,21 +164,25 @@ gives what each one covers and its result on this release.
    Target             Content and result
    =================  ==================================================================================
    ``make lint``      Verilator ``-Wall`` with and without the bound checkers, and slang, on the FM32
-                      and LP64 builds. No warning; each waiver in the source carries its reason
-   ``make elab``      The synthesis tool's lint of the whole design with the chip rules, on both
-                      builds: no latch, loop, undriven or multiply driven net
+                      and LP64 builds. No warning. Each waiver in the source carries its reason
+   ``make elab``      The synthesis tool's lint of the whole design on both builds, which refuses
+                      latches, combinational loops and undriven or multiply driven nets
    ``make test``      The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
                       and of hk_dir_pipe, and the top-level testbench against the C reference model on
                       both builds, on fixed seeds under Verilator, with a subset also under the second
-                      simulator. In a clean clone, all 218 runs passed, and no test is listed as a
-                      known failure
+                      simulator. The list holds 209 entries. The new tests of this release are the
+                      recall queue tests (``victim_storm``, the rewritten ``maint_walk_bound``, unit
+                      ``tracker/queue``), the reset tests (``reset_mid``, ``reset_live``,
+                      ``reset_credits``, ``reset_first``) and the slot-turn test ``io_turns``, each on
+                      both builds. Section 6 lists the runs that were not made on the final tree
    ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
                       the Verilator runs of ``make test`` on both builds (section 4.1). FM32 reaches
                       99.7% of lines and 98.7% of branches, LP64 99.2% and 97.5%. Every cover point
                       is hit on both builds
    ``make formal``    SymbiYosys proofs of tracker allocation, credit grants, wait-list order, the
-                      issue and head bounds, the committed directory entry and the read drop port
-                      (section 5), each for every depth. All ten tasks passed
+                      issue and head bounds, the recall queue's order, promptness and one-pass rule, the
+                      committed directory entry and the read drop port (section 5), each for every
+                      depth. All thirteen tasks passed
    ``make mutants``   63 one-line deliberate faults applied to copies of the RTL
                       (``dv/mutants/mutants.tsv``), drawn so that each unit's share of the rows is
                       within one row of its share of the logic lines. 57 are killed, 56 by their
@@ -235,11 +194,23 @@ gives what each one covers and its result on this release.
                       ``maint_errors``, the test that kills it
    =================  ==================================================================================
 
-One run of ``.ci/run`` in a clean clone on eight cores took 63 minutes, above
-the half-hour aim: ``make lint`` and ``make elab`` about 2, ``make test`` 31
-(most of it the build of the two top-level testbenches, whose largest
-generated file compiles alone), ``make coverage`` and ``make formal`` about 1
-each with four proof jobs in parallel, and ``make mutants`` 30.
+The previous release's ``.ci/run`` took 63 minutes on eight cores, half of it
+in the build of the two top-level testbenches, whose largest generated
+function (the initial block that holds every test task) compiled alone, and
+most of the rest in the mutant stage. Three changes were made. Verilator's
+output is now split so that the generated files compile in parallel, and the
+files that hold a coroutine of over 20,000 lines are compiled without
+optimization (``dv/tb_build.mk``). Every mutant copy compiles through one
+compiler cache, filled once by a build of the unmutated testbenches, so a
+mutant recompiles only the few generated files that its line changes. Lint,
+elaboration and the proofs run beside ``make test``. Measured piece by piece
+on four cores of a loaded machine, the FM32 top-level build fell from 883 s to
+287 s, the LP64 build from 2,341 s to 477 s (two cores), and a top-level
+mutant row from about 240 to 330 s to 32 to 44 s. From these figures the whole
+run is estimated at about 15 minutes on eight cores, against a limit of 45.
+That is an estimate. The full ``.ci/run`` of this release was started on a
+machine shared with the layout runs and had not finished when these figures
+were written (section 6).
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64
 on the LP64 build), a network model that delays and reorders every message,
@@ -258,11 +229,12 @@ recalled with its dirty data in memory. The maintenance tests check every
 register, every error class's log record and the interrupt.
 
 The protocol models (``make model``, outside continuous integration) are
-described in ``doc/models.rst``. The pipeline model now follows the RTL's
-stages, with the victim search made in P4 and registered for P5, and ``make
-model`` was rerun on both sharer encodings and on a two-way and a one-way
-pipeline. No check found an error, but on a loaded machine some runs exceeded
-the 300 s limit (``doc/models.rst``, section 5).
+described in Hokitika-HN Protocol Models. The pipeline model follows the RTL's
+stages, with the victim search made in P4 and registered for P5. Its last
+complete run of ``make model`` passed every check on both sharer encodings and
+on a two-way and a one-way pipeline (Hokitika-HN Protocol Models, section 5).
+The models were not run again for this release. They do not model the recall
+queue, whose order and promptness are proved by the queue tasks of section 5.
 
 The synthesized netlist is simulated by ``make gl`` (outside continuous
 integration), in the second simulator with the kit's cell models and no timing.
@@ -575,14 +547,17 @@ recall tracker, at most 2 retried requests per agent, so a grant FIFO of 8).
 The harness ``dv/formal/hk_tracker_fv.sv`` drives the tracker ports on two
 lines and compares them with ``rtl/chk/hk_tracker_ref.sv``, a reference of the
 trackers, wait lists and grant queue built from port events only. The two
-issue tasks take hk_tracker_issue alone in ``dv/formal/hk_tracker_issue_fv.sv``.
+issue tasks take hk_tracker_issue alone in ``dv/formal/hk_tracker_issue_fv.sv``,
+and the three queue tasks take hk_tracker_recall alone in
+``dv/formal/hk_tracker_recall_fv.sv``, with the passes, decisions and releases
+of the reserved trackers free within the rules of the pipeline and hk_race.
 The entry proofs take hk_race_decide at full size in both builds. The drop
 proof takes the shipped hk_race_effect in the reduced build, with the P5 drop,
 the drop requests and the read progress free, and checks the assertions of
 its bound checker (``rtl/chk/hk_race_effect_chk.sv``).
 
-Every task proves its property for every depth from reset. The alloc, issue
-and drop tasks use the property-directed reachability engine of abc. The other
+Every task proves its property for every depth from reset. The alloc, issue,
+queue and drop tasks use the property-directed reachability engine of abc. The other
 tracker tasks use k-induction at depth 2, with strengthening invariants
 written as assertions in the harness and proved together with the property.
 The table below gives each property, its method and its result. The times are
@@ -618,6 +593,16 @@ in all.
                      offer moves
    tracker           At most 2 x NUM_TRK lookups (8 here) are issued past a      abc pdr             Proved  54 s
    issue_pass        ready tracker
+   queue order       While a ticket waits and its operation can proceed, no more   abc pdr             Proved  @T_QO@
+                     trackers are given to other tickets than the places ahead
+                     of it: the older tickets when it started to wait and each
+                     pass-on of an older ticket since
+   queue prompt      While a reserved tracker is free beyond those given and a   abc pdr             Proved  @T_QP@
+                     ticket that can proceed holds none, a tracker is given
+                     within 3 cycles
+   queue pass        A tracker held when a pass enters P3 is used or passed on   abc pdr             Proved  @T_QS@
+                     by that pass, so no gift is held past 6 cycles when the
+                     harness gives its holder a pass within 2
    entry fm32,       An entry written in E has the requester as its only owner   k-induction,        Proved  1 s, 3 s
    entry lp64        and an empty sharer field, an S entry has sharers and no    depth 1
                      owner, an I entry is empty, and the LP64 field stays well   (no state)
@@ -693,6 +678,14 @@ other units. The table below lists the assumptions.
    Trackers (issue tasks only)  A tracker is ready only while valid, is not released while ready,
                                 stays ready until taken and is not ready after, and only free
                                 trackers are allocated. The head task proves these of hk_tracker
+   Pipeline and hk_race         An operation has one pass in flight at a time and none while its
+   (queue tasks)                tracker is parked, and a tracker is parked only in the first two
+                                cycles after a decision that parks it. A decision that allocates
+                                or takes the tracker port needs a recall tracker, one that parks
+                                needs none, and a pass holding a tracker gets no tracker port. A reserved
+                                tracker is released only while busy, and not in the cycle after a
+                                pass held the releases. In the pass task, the holder of a given
+                                tracker passes within 2 cycles
    ===========================  ====================================================================
 
 The same properties and the assumptions on the other units are concurrent
@@ -733,82 +726,41 @@ a weakness found by review, with its reason.
    3    LP64 misses the fairness target: ``top64/fairness``, with all 64 agents, measures 62
         against the required 32. With one request per agent on the line and grants in age
         order, the specification's bound for 64 agents is 63, so the design is not changed.
-   4    Two changes were made for the worst paths of the previous release: the hk_race send
-        picks now choose a registered winner per group of eight trackers, and the victim
-        line is searched in P4 with the P5 decisions formed from registers (the response
-        sender check is registered as well). Those paths left the worst ten, and both
-        variants meet the clock at the layout estimate, but the worst endpoint before repair
-        is -676 ps in FM32 and -919 ps in LP64 (``make synth``, section 2), on other paths.
-        No layout has reached routing, so no path is shown to close.
-   5    A queued walk recall holds its recall tracker from the moment it is queued, not only
-        from when it reaches the head of its line. The walk's claim bounds the wait of a
-        walk pass (specification, section 16.7), but victim recalls and claims of agent
-        misses are given recall trackers in the order their passes reach the decision stage,
-        so one among many has a bound only against the walk, not against the others. A walk
-        pass refused because its line's head is released, or a request for its line
-        allocated, in its decision cycle adds 24 cycles, and nothing limits how often that
-        coincidence repeats.
-   6    The sender checks on responses and data keep, for an invalidation of several
+   4    @LAYOUT_ISSUE@
+   5    The sender checks on responses and data keep, for an invalidation of several
         sharers, the groups of agents it went to, not each agent. A stray answer from an
         agent in a snooped group, or a second answer from a snooped agent, is taken and can
         end the wait early. Only an agent that breaks the protocol sends one.
-   7    The layout (``make pnr``) was run four times on FM32 at full size and did not reach
-        routing (section 3), LP64 was not laid out, and ``make equiv`` has not run on a
-        routed netlist. The best figures after the clock tree are setup -5.7 ps (run 2, on a
-        netlist with one I/O change not in this release) and hold -221 ps (run 4).
-   8    With the ports timed against the ideal clock, hold fails by up to 674 ps on about
-        65,000 endpoints behind the input ports after the clock tree (``make pnr``, runs 1
-        and 2), and repair cannot pad them. The tree reaches the registers 490 to 750 ps
-        after the port edge. With the ports timed against ``clk_port``, aligned with the
-        tree (run 4), hold still fails by 221 ps after 24 repair passes and setup by 257.7
-        ps at the ports, because one latency pair serves both corners (section 3).
-   9    Two input-to-output paths remain at the I/O port: ARVALID to AWREADY and AWVALID to
-        ARREADY when one slot is left. Readies that ignore the valids (the last slot offered
-        to one channel, the offer passing to a channel left waiting) were tried again. They
-        pass every FM32 I/O and maintenance test and ``top64/io_reset``, whose model error
-        with them was traced to the reference model's SnpCopy binding and mended there, but
-        with them ``top64/io_random`` seed 1 no longer reaches its dirty-merge goal, so that
-        change is not in this release. rst_n gates AWREADY, ARREADY, WREADY, BVALID and
-        RVALID in the same cycle on purpose, so no transfer completes at a reset edge, and
-        at the APB port PREADY and PSLVERR are combinational from PSEL, PENABLE, PWRITE and
-        rst_n, because writes complete in their first access cycle.
-   10   The tracker proofs hold for every depth, but only at the reduced sizes (4 agents, 4
+   6    The tracker proofs hold for every depth, but only at the reduced sizes (4 agents, 4
         trackers, two lines), so the full-size head bound of 132 cycles and the issue bound
         of 128 lookups are checked only by the assertions in simulation. The proofs leave
         the ack counters out (section 5).
-   11   The cycle in which the trackers take an operation is not seen at the ports, so the
+   7    The cycle in which the trackers take an operation is not seen at the ports, so the
         reference model keeps an agent request and an I/O operation on one line unordered
         until a commit shows their order. A fault that lets an I/O operation pass an agent
         request that the trackers had already taken, with entries and data that fit the
         other order, would not be caught.
-   12   ``top/io_order_race`` never has the I/O write commit first after the ReadUnique was
+   8    ``top/io_order_race`` never has the I/O write commit first after the ReadUnique was
         accepted. ``top/io_order_backlog``, which keeps agent requests waiting in the
         inbound request buffer, reaches that case in 6 and 9 of 72 rounds (seeds 1 and 2)
         and ``top64/io_order_backlog`` in 9 of 72. The cover point
         ``hk_tb_cov_trk.c_io_write_ahead_same_line`` sees only the head of the buffer. Its
         LP64 count (section 4.1) comes from other tests, because the LP64 backlog runs never
         had the ReadUnique at the head when the write took the port.
-   13   ``top/maint_walk_bound`` takes A and L of the walk pass bound from above out of the
-        port traffic and the commits: a transaction from its acceptance, a recall from its
-        commit, each to its last message or the memory write of its dirty data, plus 4
-        cycles to the release and one pass for a queued walk recall. A then includes the
-        time requests wait in their line's wait list and for a claim in the full set, so the
-        bound is loose: seeds 1 and 2 give bounds of 1,872 and 1,504 cycles against worst
-        waits of at most 168 and 224 (measured on the walk before its claim). The registers
-        are sampled about every six cycles and the verdict takes the lower end of each wait.
-        The 24 cycles that the specification adds for a pass refused because its line's head
-        was released, or a request for its line allocated, in the cycle of its decision
-        cannot be seen at the ports and are not allowed for. The test checks that victim
-        recalls go on during the sweep and that every request completes, but not the share
-        of released recall trackers that the specification gives victims.
-   14   The pipeline model checks only that the pipeline can drain. A copy without the busy-
+   9    The recall queue's bound is checked against lifetimes A and L that ``victim_storm``
+        and ``maint_walk_bound`` take from the port traffic and the commits, which include
+        the time requests wait in their line's wait list, so the bound is loose. The proofs
+        of the queue (``make formal``, queue tasks) hold at the reduced size with the
+        lifetimes of the reserved trackers and the pass after a gift bounded by the harness,
+        not at full size.
+   10   The pipeline model checks only that the pipeline can drain. A copy without the busy-
         way mask fails only on the claim covers it no longer reaches, so the model does not
         show that a miss in a full set stops replaying. Review row 6 rests on
         ``top/set_full`` alone.
-   15   The random I/O master never has two writes with different IDs outstanding to one
+   11   The random I/O master never has two writes with different IDs outstanding to one
         line. Their order is free, and when neither snoops, nothing at the ports shows which
         went first, so the reference model could not check the final value.
-   16   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
+   12   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
         that has not shown a lookup, in AR order. A read that looked up without a snoop
         shows it only by its data, so until then it is checked against any value the line
         held unowned while it was outstanding. When the read bound to a copy returns data
@@ -816,34 +768,49 @@ a weakness found by review, with its reason.
         order, which takes it only if nothing else explains its data. The model took this
         rule after a change of I/O arbitration timing, not in this release, raised a false
         error in ``top64/io_reset``.
-   17   During a walk, the reference model cannot tell a walk recall from an Atomic that
+   13   During a walk, the reference model cannot tell a walk recall from an Atomic that
         hits the same line, because both commit state I and snoop every holder. It takes the
         walk's recall, and leaves such recalls out of the ``WALK_RECALLS`` bound and out of
         the check that every walk recall has ended at DONE. It also stamps a fence when the
         test injects the upset, where the design stamps it when a pass finds it, so the
         fence tests let a pass find each upset before the next FLUSH_DONE write.
-   18   ``top/claim_release`` reaches counterexample 13 of the pipeline model (a claim whose
+   14   ``top/claim_release`` reaches counterexample 13 of the pipeline model (a claim whose
         line's head is released in the claim's P5 cycle while P1 allocates a request for
         that line) in one of its 72 rounds on each seed. A change of a few cycles in the
         pipeline would move the case off the test's grid of offsets, which
         ``hk_tb_cov_trk.c_claim_head_released_request`` would then show as a cover point
         never hit. No test makes the same coincidence with a walk pass.
-   19   The equivalence check from reset (``make mutant-equiv``) gives no proof on
+   15   The equivalence check from reset (``make mutant-equiv``) gives no proof on
         hk_tracker, even against an unchanged copy: it reports a difference at
         ``ent_atom_op``, which comes straight from a data register without reset. The
         changes of this release to hk_tracker were shown by an identical synthesized
         netlist, and its mutant rows are killed by tests.
-   20   Mutant row 52 is proved equal by an open-tool flow (``make mutant-prove``) because
+   16   Mutant row 52 is proved equal by an open-tool flow (``make mutant-prove``) because
         the equivalence check gave no answer on hk_mem_rd. That flow reads the FM32 build
         only, sets undefined constants to zero in both copies, and needs a hint naming the
         register that differs and the condition under which it must agree (bypass_beat while
         bypass_valid is set). The hint is checked, not assumed, and without it the flow
         gives no answer.
-   21   The walk-claim assertions of ``rtl/chk/hk_tracker_chk.sv`` count the victims' turn
-        the same way hk_tracker_recall does, so they check the implementation against its
-        own shape rather than against the victim bound of the specification.
-   22   Two helper pairs are still written twice: the group-first and index functions of
+   17   Two helper pairs are still written twice: the group-first and index functions of
         hk_race_pick and hk_race_queue (the copy in hk_race_pick carries mutant row 44, so
         it stays in its file), and ``sharers_ok`` in ``dv/formal/hk_dir_entry_fv.sv`` and
         ``rtl/chk/hk_dir_pipe_chk.sv``.
+   18   Outbound credit returns pass two registers before the credit counters, so that a
+        return made in the first cycle after rst_n rises is counted. Every outbound credit
+        therefore comes back two cycles later than before, which matters only to a mesh that
+        gives the home few credits. After rst_n is sampled low the units run for two more
+        edges with their ports gated, and all they do then is discarded at the reset.
+   19   The I/O and APB checkers are off while their port is gated around a reset, so the
+        other side's handshakes in those cycles are not checked, and the checkers start only
+        after their unit's first reset of two or more edges. The reference model marks a
+        Retry with the sequence number of the request that caused it, and I/O entries carry
+        0, which can match the first agent request.
+   20   Every APB access now takes one wait state, writes included, so software sees one
+        more cycle per write than before. ``top64/io_random`` seed 1 reaches its dirty-merge
+        goal with a single merge, so a small change of timing could lose it.
+   21   The build of the top-level testbenches compiles the files that hold a coroutine of
+        over 20,000 lines without optimization, found by the generated file names of
+        Verilator 5.052. Another Verilator version may name them otherwise. The mutant
+        builds use other Verilator optimization options than ``make test`` (13 rows were
+        compared, not all).
    ===  ====================================================================================

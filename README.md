@@ -49,6 +49,9 @@ The table below gives the state of each feature in this release.
 | LP64 variant, four pointers overflowing to a coarse vector of eight groups | Built |
 | Requests ReadShared, ReadUnique, CleanUnique, WriteBack, Evict, Atomic | Built |
 | Three-hop forwarding, victim recall, Retry with age-ordered credit grants | Built |
+| Recall trackers given in age order through a recall queue, one bound for victims, claims and walks | Built |
+| Reset registered at the block edge, a reset register per unit, port outputs gated from the first reset cycle | Built |
+| Every port output driven from registers, with no path from an input port | Built |
 | SECDED filter entries, poison on every data path | Built |
 | Sender checks on responses and data, with protocol error reports | Built |
 | I/O-coherent AXI4 slave | Built |
@@ -73,9 +76,10 @@ synthesizes both variants of the full design. Outside continuous integration,
 `make pnr` places and routes each variant whole (not unit by unit) with the
 stock OpenROAD-flow-scripts from `syn/config.mk` and `syn/hk_top.sdc`, `make
 equiv` proves each routed netlist equal to its RTL, and `make gl` simulates
-the synthesized netlists. `make formal` runs the SymbiYosys proofs
-of tracker allocation, grant order and bound, wait-list order, exclusive
-ownership and the waiting read drop, the tracker and drop proofs on a
+the synthesized and the routed netlists. `make formal` runs the SymbiYosys proofs
+of tracker allocation, grant order and bound, wait-list order, the recall
+queue's order and promptness, exclusive ownership and the waiting read drop,
+the tracker, queue and drop proofs on a
 reduced-size build selected by `HK_FORMAL_SMALL`. The tools behind each step are listed in
 [tools/README.rst](tools/README.rst).
 
@@ -91,26 +95,11 @@ known-issues list and what was not run are in
 | Header accepted to first snoop at the port | 7 cycles | 7 | 7 | `make test` (latency) |
 | Completions waited behind after the first Retry | 32 | 30 | 62 (missed) | `make test` (fairness) |
 | AXI read data busy, streaming cold misses | 90% | 100% | 100% | `make test` (stream) |
-| Line and branch coverage of the design | 90% | 99.7%, 98.7% | 99.2%, 97.5% | `make coverage` |
-| Clock at the slow corner, layout estimate | 425 MHz | met, 10 ps to spare | met, 8 ps to spare | `make synth` |
+| Line and branch coverage of the design | 90% | @COV_FM32@ | @COV_LP64@ | `make coverage` |
+| Clock at the slow corner, layout estimate | 425 MHz | met, 91 ps to spare | met, 54 ps to spare | `make synth` |
+| Timed paths from an input port to an output port | none | none | none | `make synth` |
 
-The layout (`make pnr`) takes each build whole, not unit by unit. Four runs
-were started on the full FM32 build (about 285,000 cells and 37 macros) and
-none has reached routing, and LP64 was not laid out, so no routed figure is
-shown. The table below gives the worst slack after the clock tree of runs 2
-and 4, with the make target that measured them. Run 2 carried one I/O change
-that is not in this release. The runs and their causes are in
-[doc/results.rst](doc/results.rst), section 3.
-
-| Figure | Target | FM32 | LP64 | Make target |
-| --- | --- | --- | --- | --- |
-| Worst setup slack after the clock tree, worst corner | 0 ps or more | -5.7 ps in run 2, -257.7 ps in run 4 (missed) | not run | `make pnr` |
-| Worst hold slack after the clock tree, worst corner | 0 ps or more | -674 ps in run 2, -221 ps in run 4 (missed) | not run | `make pnr` |
-| Routed nets, router DRC, area, utilization | all routed, none | not reached | not run | `make pnr` |
-| Routed netlist equal to its RTL | proved | not reached | not run | `make equiv` |
-| Synthesized netlist equal to its RTL (by hand) | proved | proved | proved | equivalence check of `tools/`, by hand |
-| Synthesized netlist leaves reset with control outputs known | yes | yes | yes | `make gl` |
-| Synthesized netlist runs the smoke test beside the RTL | yes | yes | yes | `make gl` |
+@README_LAYOUT@
 
 ## Repository
 

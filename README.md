@@ -5,8 +5,8 @@ caching agents. Memory is interleaved by line over 16 such slices. Each slice
 keeps an inclusive snoop filter of 2,048 sets by 12 ways with SECDED, orders
 every request to its lines in 64 transaction trackers with per-line wait lists,
 snoops and forwards between agents (three-hop transfers), and reads and writes
-memory through a 256-bit AXI4 master. The specification is
-[doc/interface.rst](doc/interface.rst).
+memory through a 256-bit AXI4 master. The ports and registers are specified in
+[Hokitika-HN Interface Specification](doc/interface.rst).
 
 ## Block diagram
 
@@ -78,16 +78,16 @@ stock OpenROAD-flow-scripts from `syn/config.mk` and `syn/hk_top.sdc`, `make
 equiv` proves each routed netlist equal to its RTL, and `make gl` simulates
 the synthesized and the routed netlists. `make formal` runs the SymbiYosys proofs
 of tracker allocation, grant order and bound, wait-list order, the recall
-queue's order and promptness, exclusive ownership and the waiting read drop,
-the tracker, queue and drop proofs on a
-reduced-size build selected by `HK_FORMAL_SMALL`. The tools behind each step are listed in
-[tools/README.rst](tools/README.rst).
+queue's order and promptness, exclusive ownership and the waiting read drop. The
+tracker, queue and drop proofs run on a reduced-size build selected by
+`HK_FORMAL_SMALL`. The tools behind each step are listed in
+[Hokitika-HN Tools](tools/README.rst).
 
 ## Measured results
 
 The table below gives the figures of both variants. The full tables, the
 known-issues list and what was not run are in
-[doc/results.rst](doc/results.rst).
+[Measured Results and Issues](doc/results.rst).
 
 | Figure | Target | FM32 | LP64 | Make target |
 | --- | --- | --- | --- | --- |

@@ -18,18 +18,22 @@ below gives the figures of both builds with the test that measured each one.
 
 .. table:: Performance targets
 
-   ==============================================  ==========  ========  ========  =====================
-   Figure                                          Target      FM32      LP64      Test
-   ==============================================  ==========  ========  ========  =====================
-   Header accepted to memory read issued           7 cycles    3         3         latency
-   Header accepted to first snoop at the port      7 cycles    7         7         latency
-   Header accepted to first forwarding snoop       7 cycles    7         7         latency
-   Completions a request waits behind after its    32          30        62        fairness (LP64
-   first Retry, all agents ReadUnique one line                                     missed)
-   AXI read data busy, streaming cold misses       90%         100%      100%      stream
-   AXI read data busy, warm streaming              90%         66%       66%       stream (missed)
-   AXI read data busy, overload past 56 misses     90%         50%       50%       stream (missed)
-   ==============================================  ==========  ========  ========  =====================
+   ===============================================  ==========  ========  ========  =====================
+   Figure                                           Target      FM32      LP64      Test (make test)
+   ===============================================  ==========  ========  ========  =====================
+   Header accepted to memory read issued            7 cycles    3         3         latency
+   Header accepted to first snoop at the port       7 cycles    7         7         latency
+   Header accepted to first forwarding snoop        7 cycles    7         7         latency
+   Completions waited behind after the first Retry  32          30        62        fairness (LP64
+                                                                                    missed)
+   AXI read data busy, streaming cold misses        90%         100%      100%      stream
+   AXI read data busy, warm streaming               90%         66%       66%       stream (missed)
+   AXI read data busy, overload past 56 misses      90%         50%       50%       stream (missed)
+   ===============================================  ==========  ========  ========  =====================
+
+The fairness test runs all agents with ReadUnique to one line for 20,000
+cycles and prints the most completions on that line that a request waited
+behind after its first Retry.
 
 The streaming target is met with cold misses. Warm streaming and overload are
 held to the same 90% and miss it. Their causes, and the reason for the LP64
@@ -69,8 +73,7 @@ constraints of ``syn/hk_top.sdc``. The table below gives the figures of both.
    Area (square micrometres)                           136,237                 137,249
    Area of the macros (square micrometres)             95,647                  95,647
    Clock at the layout estimate                        Met, 91 ps to spare     Met, 54 ps to spare
-   Worst endpoint before repair (ideal clock,          -501 ps                 -586 ps
-   wires by fan-out)
+   Worst endpoint before repair                        -501 ps                 -586 ps
    Timed paths from an input port to an output port    None                    None
    ==================================================  ======================  ======================
 
@@ -114,9 +117,10 @@ on M2 to M7. ``syn/pnr_signoff.tcl`` runs after the final report and
 ``syn/pnr_report.py`` then fails the target unless every signal net is routed,
 the router reports no DRC violation and the worst setup and hold slack at both
 corners are zero or more. A figure that is missing or cannot be read also
-fails it. Each build keeps its flow folder under ``build/pnr/``, and a stopped
-run goes on from its last finished step. The router of this machine refused
-its own checkpoint option, so a step that was stopped is run again whole.
+fails it. Each build keeps its flow folder under ``build/pnr/``. The layout run
+keeps no checkpoint within a step, so a stopped run goes on from its last
+finished step and runs the stopped step again from its start. A change of the
+netlist or of the layout settings starts the run afresh.
 
 The ports are timed against a virtual clock (``clk_port``) that stands for the
 neighbours' registers on the same SoC clock tree. Each corner is timed in a
@@ -128,11 +132,11 @@ on each side, 50 ps minimum and 60 ps of uncertainty.
 
 Hold repair pads the paths from the input ports and between registers with
 the library's hold buffers (HB1xp67 to HB4xp67), which the platform's list of
-barred cells would otherwise exclude, and aims 20 ps above zero, because the
-routed wires moved one register-to-register check at BC 6.5 ps below zero in
-an earlier run. About 70,000 registers take an input port directly (the
-inbound buffers and the memory read data), so most of the added cells are
-hold buffers.
+barred cells would otherwise exclude. Repair aims 40 ps above zero, because
+routed wires moved hold checks at BC by up to 24 ps in earlier runs, and hold
+is not repaired again after detailed routing. rst_n is registered at the block
+edge and each unit takes its reset from a register of its own, so the reset
+port feeds one register rather than every register of the block.
 
 The table below gives the runs of this release that reached the end of the
 flow, each on four threads. Attempt 1 of each build took the RTL with the
@@ -174,11 +178,10 @@ gives what each one covers and its result on this release.
                       recall queue tests (``victim_storm``, the rewritten ``maint_walk_bound``, unit
                       ``tracker/queue``), the reset tests (``reset_mid``, ``reset_live``,
                       ``reset_credits``, ``reset_first``) and the slot-turn test ``io_turns``, each on
-                      both builds. Section 6 lists the runs that were not made on the final tree
+                      both builds
    ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
                       the Verilator runs of ``make test`` on both builds (section 4.1). FM32 reaches
-                      99.7% of lines and 98.7% of branches, LP64 99.2% and 97.5%. Every cover point
-                      is hit on both builds
+                      @COV_FM32@, LP64 @COV_LP64@. @COV_POINTS_RESULT@
    ``make formal``    SymbiYosys proofs of tracker allocation, credit grants, wait-list order, the
                       issue and head bounds, the recall queue's order, promptness and one-pass rule, the
                       committed directory entry and the read drop port (section 5), each for every
@@ -194,23 +197,45 @@ gives what each one covers and its result on this release.
                       ``maint_errors``, the test that kills it
    =================  ==================================================================================
 
-The previous release's ``.ci/run`` took 63 minutes on eight cores, half of it
-in the build of the two top-level testbenches, whose largest generated
-function (the initial block that holds every test task) compiled alone, and
-most of the rest in the mutant stage. Three changes were made. Verilator's
-output is now split so that the generated files compile in parallel, and the
-files that hold a coroutine of over 20,000 lines are compiled without
-optimization (``dv/tb_build.mk``). Every mutant copy compiles through one
-compiler cache, filled once by a build of the unmutated testbenches, so a
-mutant recompiles only the few generated files that its line changes. Lint,
-elaboration and the proofs run beside ``make test``. Measured piece by piece
-on four cores of a loaded machine, the FM32 top-level build fell from 883 s to
-287 s, the LP64 build from 2,341 s to 477 s (two cores), and a top-level
-mutant row from about 240 to 330 s to 32 to 44 s. From these figures the whole
-run is estimated at about 15 minutes on eight cores, against a limit of 45.
-That is an estimate. The full ``.ci/run`` of this release was started on a
-machine shared with the layout runs and had not finished when these figures
-were written (section 6).
+Continuous integration aims at half an hour for the whole of ``.ci/run``, as
+the requirements set once every unit runs at the top level, and a run must
+also end within 45 minutes on eight cores. The previous release took 63
+minutes on eight cores, half of it in the build of the two top-level
+testbenches, whose largest generated function (the initial block that holds
+every test task) compiled alone, and most of the rest in the mutant stage.
+Three changes were made. Verilator's output is now split so that the
+generated files compile in parallel, and the files that hold a coroutine of
+over 20,000 lines are compiled without optimization (``dv/tb_build.mk``).
+Every mutant copy compiles through one compiler cache, filled once by a build
+of the unmutated testbenches, so a mutant recompiles only the few generated
+files that its line changes. Lint, elaboration and the proofs run beside
+``make test``.
+
+Each stage of ``.ci/run`` prints its wall-clock time in a line that begins
+with ``==``. The table below gives the stage times of the run of this release
+on eight cores, and the time of the whole run. Lint, elaboration and the proofs
+run beside ``make test`` and ``make coverage``, so the whole run is shorter
+than the sum of the stages.
+
+@CI_STAGE_TIMES@
+
+The table below lists the runs that were not made on the tree of this
+release, with the reason for each.
+
+.. table:: Runs not made
+
+   =====================================  ================================================================
+   Run                                    Reason
+   =====================================  ================================================================
+   ``make model``                         Outside continuous integration. The last complete run is the one
+                                          of Hokitika-HN Protocol Models, section 5, and the models do not
+                                          cover the recall queue
+   Bounds of the queue proofs set to 3    The check that a bound does not hold vacuously was made by hand
+                                          on the tracker proofs only (section 5)
+   Mutant rows built as in ``make test``  The mutant builds use other Verilator optimization options, and
+                                          13 rows were built both ways and compared (section 6)
+   @RUNS_NOT_MADE@
+   =====================================  ================================================================
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64
 on the LP64 build), a network model that delays and reorders every message,
@@ -539,8 +564,10 @@ Formal proofs
 =============
 
 The proofs run under ``make formal`` with SymbiYosys and the slang front end
-of Yosys, one task per property group, each with a time limit of 480 seconds.
-A failed, undecided or timed-out task fails the target. The tracker proofs
+of Yosys, one task per property group. Each task has a time limit of 480
+seconds, set in its ``.sby`` file, except the drop task, whose limit is 300
+seconds, and the make target stops any task after 600 seconds. A failed,
+undecided or timed-out task fails the target. The tracker proofs
 take the shipped hk_tracker, hk_tracker_issue and hk_retry in the reduced
 build selected by ``HK_FORMAL_SMALL`` (4 agents, 4 trackers of which 1 is a
 recall tracker, at most 2 retried requests per agent, so a grant FIFO of 8).
@@ -560,58 +587,59 @@ Every task proves its property for every depth from reset. The alloc, issue,
 queue and drop tasks use the property-directed reachability engine of abc. The other
 tracker tasks use k-induction at depth 2, with strengthening invariants
 written as assertions in the harness and proved together with the property.
-The table below gives each property, its method and its result. The times are
-the wall-clock times of one ``make -j 4 formal`` run, which took 120 seconds
-in all.
+The table below gives each property, its method and its result. Each time is
+the wall-clock time of the task under ``make -j 4 formal``, which runs four
+tasks at a time as continuous integration does. The time of the whole target is
+its stage time in section 4.
 
 .. table:: Formal properties
 
-   ================  ==========================================================  ==================  ======  ========
-   Task              Property                                                    Method              Result  Time
-   ================  ==========================================================  ==================  ======  ========
-   tracker alloc     Every allocation takes a free tracker of its class, the     abc pdr             Proved  32 s
-                     two allocations of a cycle differ, and each is announced
-                     once. The valid trackers and their lines equal the
-                     reference's, so no tracker is lost or held twice. The free
-                     general count equals the free general trackers, and the
-                     reservations never exceed it
-   tracker           The head of the grant FIFO receives its CreditGrant within  k-induction         Proved  55 s
-   grant_wait        20 cycles in which a general tracker is free beyond the     (bitwuzla)
-                     reservations and the response channel is ready
-   tracker           Every CreditGrant goes to the requester of the oldest       k-induction         Proved  30 s
-   grant_order       Retry not yet answered, and no grant is sent without a      (bitwuzla)
-                     Retry
-   tracker order     Only a tracker with nothing ahead of it on its line looks   k-induction         Proved  79 s
-                     up. Requests are queued in arrival order and a queued       (yices)
-                     recall directly behind the line's active transaction. An
-                     early lookup is killed exactly when its request is not the
-                     head, and every lookup carries its tracker's line and kind
-   tracker head      A head that waits for its lookup is taken within            k-induction         Proved  87 s
-                     2 x NUM_TRK + 4 cycles (12 here) in which the pipeline      (yices)
-                     takes the offered lookup
-   tracker issue     A ready tracker is taken within 12 cycles in which the      abc pdr             Proved  86 s
-                     offer moves
-   tracker           At most 2 x NUM_TRK lookups (8 here) are issued past a      abc pdr             Proved  54 s
-   issue_pass        ready tracker
-   queue order       While a ticket waits and its operation can proceed, no more   abc pdr             Proved  @T_QO@
-                     trackers are given to other tickets than the places ahead
-                     of it: the older tickets when it started to wait and each
-                     pass-on of an older ticket since
-   queue prompt      While a reserved tracker is free beyond those given and a   abc pdr             Proved  @T_QP@
-                     ticket that can proceed holds none, a tracker is given
-                     within 3 cycles
-   queue pass        A tracker held when a pass enters P3 is used or passed on   abc pdr             Proved  @T_QS@
-                     by that pass, so no gift is held past 6 cycles when the
-                     harness gives its holder a pass within 2
-   entry fm32,       An entry written in E has the requester as its only owner   k-induction,        Proved  1 s, 3 s
-   entry lp64        and an empty sharer field, an S entry has sharers and no    depth 1
-                     owner, an I entry is empty, and the LP64 field stays well   (no state)
-                     formed, given a well-formed hit entry
-   race drop         A P5 drop is sent in the next cycle. A waiting drop whose   abc pdr             Proved  1 s
-                     read is still live leaves only by being sent, and a drop
-                     is sent from the wait register only for a read that is
-                     live and not finishing in that cycle
-   ================  ==========================================================  ==================  ======  ========
+   ===================  ==========================================================  ==================  ======  ========
+   Task                 Property                                                    Method              Result  Time
+   ===================  ==========================================================  ==================  ======  ========
+   tracker alloc        Every allocation takes a free tracker of its class, the     abc pdr             Proved  32 s
+                        two allocations of a cycle differ, and each is announced
+                        once. The valid trackers and their lines equal the
+                        reference's, so no tracker is lost or held twice. The free
+                        general count equals the free general trackers, and the
+                        reservations never exceed it
+   tracker grant_wait   The head of the grant FIFO receives its CreditGrant within  k-induction         Proved  55 s
+                        20 cycles in which a general tracker is free beyond the     (bitwuzla)
+                        reservations and the response channel is ready
+   tracker grant_order  Every CreditGrant goes to the requester of the oldest       k-induction         Proved  30 s
+                        Retry not yet answered, and no grant is sent without a      (bitwuzla)
+                        Retry
+   tracker order        Only a tracker with nothing ahead of it on its line looks   k-induction         Proved  79 s
+                        up. Requests are queued in arrival order and a queued       (yices)
+                        recall directly behind the line's active transaction. An
+                        early lookup is killed exactly when its request is not the
+                        head, and every lookup carries its tracker's line and kind
+   tracker head         A head that waits for its lookup is taken within            k-induction         Proved  87 s
+                        2 x NUM_TRK + 4 cycles (12 here) in which the pipeline      (yices)
+                        takes the offered lookup
+   tracker issue        A ready tracker is taken within 12 cycles in which the      abc pdr             Proved  86 s
+                        offer moves
+   tracker issue_pass   At most 2 x NUM_TRK lookups (8 here) are issued past a      abc pdr             Proved  54 s
+                        ready tracker
+   queue order          While a ticket waits and its operation can proceed, no      abc pdr             Proved  @T_QO@
+                        more trackers are given to other tickets than the places
+                        ahead of it: the older tickets when it started to wait
+                        and each pass-on of an older ticket since
+   queue prompt         While a reserved tracker is free beyond those given and a   abc pdr             Proved  @T_QP@
+                        ticket that can proceed holds none, a tracker is given
+                        within 3 cycles
+   queue pass           A tracker held when a pass enters P3 is used or passed on   abc pdr             Proved  @T_QS@
+                        by that pass, so no gift is held past 6 cycles when the
+                        harness gives its holder a pass within 2
+   entry fm32, lp64     An entry written in E has the requester as its only owner   k-induction,        Proved  1 s, 3 s
+                        and an empty sharer field, an S entry has sharers and no    depth 1
+                        owner, an I entry is empty, and the LP64 field stays well   (no state)
+                        formed, given a well-formed hit entry
+   race drop            A P5 drop is sent in the next cycle. A waiting drop whose   abc pdr             Proved  1 s
+                        read is still live leaves only by being sent, and a drop
+                        is sent from the wait register only for a read that is
+                        live and not finishing in that cycle
+   ===================  ==========================================================  ==================  ======  ========
 
 The invariants state the design in the specification's terms. For the grant
 tasks, the reference queue of unanswered Retries equals the grants waiting in
@@ -645,48 +673,52 @@ of the trackers: a tracker is ready only while valid, is not released while
 ready, stays ready until it is taken, and only free trackers are allocated. A
 waiting head is a ready tracker, so its count never exceeds the issue count.
 
-Each bound was also checked to fail when lowered to 3: the grant bound at
-step 11, the head bound at step 8 with the issue bound kept at 12, the issue
-bound at step 7 and the pass bound at step 12. The entry proof fails when the
-owner comparison is inverted, and the drop proof fails on mutant rows 43 and
-46 and on a planted fault for each of its three properties. None of them holds
-vacuously. These checks were run by hand and are not part of ``make formal``,
-except the drop proof's run on row 46, which ``make mutants`` repeats.
+To show that no bound holds vacuously, each tracker proof with a bound was
+run again with the bound parameter of its harness set to 3 in place of its
+value (20, 12, 12 and 8). Each then
+failed with a counterexample: the grant bound at step 11, the head bound at
+step 8 with the issue bound it takes as given kept at 12, the issue bound at
+step 7 and the pass bound at step 12. The entry proof fails when the owner
+comparison is inverted, and the drop proof fails on mutant rows 43 and 46 and
+on a planted fault for each of its three properties. These checks were run by
+hand and are not part of ``make formal``, except the drop proof's run on row
+46, which ``make mutants`` repeats. The three queue tasks were not checked in
+this way.
 
 The harness assumes what the specification and the interfaces require of the
 other units. The table below lists the assumptions.
 
 .. table:: Formal assumptions
 
-   ===========================  ====================================================================
-   Source                       Assumption
-   ===========================  ====================================================================
-   Agents (rules 1 and 7)       A request with ``credit`` set comes only from an agent with an
-                                unspent CreditGrant and a retried request, and an agent has at most
-                                2 retried requests
-   Ingress and I/O unit         A request or I/O operation is held unchanged until it is taken. An
-                                I/O read's tracker is freed only after its release
-   Pipeline                     A lookup is taken only when offered, and at most one per cycle. The
-                                recall, claim and walk lines are the victim line given a cycle
-                                earlier, and at most one of the three is asked for per cycle
-   hk_race                      A hold, replay, park or install pass names a tracker taken by the
-                                pipeline at least a cycle earlier, one such decision per cycle,
-                                and an install pass may hold the way of its claiming miss in the
-                                same cycle. A refused claim may be replayed in the cycle of the
-                                claim. A release names a head that is active or decided, and two
-                                releases differ
-   Trackers (issue tasks only)  A tracker is ready only while valid, is not released while ready,
-                                stays ready until taken and is not ready after, and only free
-                                trackers are allocated. The head task proves these of hk_tracker
-   Pipeline and hk_race         An operation has one pass in flight at a time and none while its
-   (queue tasks)                tracker is parked, and a tracker is parked only in the first two
-                                cycles after a decision that parks it. A decision that allocates
-                                or takes the tracker port needs a recall tracker, one that parks
-                                needs none, and a pass holding a tracker gets no tracker port. A reserved
-                                tracker is released only while busy, and not in the cycle after a
-                                pass held the releases. In the pass task, the holder of a given
-                                tracker passes within 2 cycles
-   ===========================  ====================================================================
+   ==================================  ====================================================================
+   Source                              Assumption
+   ==================================  ====================================================================
+   Agents (rules 1 and 7)              A request with ``credit`` set comes only from an agent with an
+                                       unspent CreditGrant and a retried request, and an agent has at most
+                                       2 retried requests
+   Ingress and I/O unit                A request or I/O operation is held unchanged until it is taken. An
+                                       I/O read's tracker is freed only after its release
+   Pipeline                            A lookup is taken only when offered, and at most one per cycle. The
+                                       recall, claim and walk lines are the victim line given a cycle
+                                       earlier, and at most one of the three is asked for per cycle
+   hk_race                             A hold, replay, park or install pass names a tracker taken by the
+                                       pipeline at least a cycle earlier, one such decision per cycle,
+                                       and an install pass may hold the way of its claiming miss in the
+                                       same cycle. A refused claim may be replayed in the cycle of the
+                                       claim. A release names a head that is active or decided, and two
+                                       releases differ
+   Trackers (issue tasks only)         A tracker is ready only while valid, is not released while ready,
+                                       stays ready until taken and is not ready after, and only free
+                                       trackers are allocated. The head task proves these of hk_tracker
+   Pipeline and hk_race (queue tasks)  An operation has one pass in flight at a time and none while its
+                                       tracker is parked, and a tracker is parked only in the first two
+                                       cycles after a decision that parks it. A decision that allocates
+                                       or takes the tracker port needs a recall tracker, one that parks
+                                       needs none, and a pass holding a tracker gets no tracker port. A
+                                       reserved tracker is released only while busy, and not in the
+                                       cycle after a pass held the releases. In the pass task, the holder
+                                       of a given tracker passes within 2 cycles
+   ==================================  ====================================================================
 
 The same properties and the assumptions on the other units are concurrent
 assertions in ``rtl/chk/hk_tracker_chk.sv`` (through the same reference module,

@@ -261,14 +261,18 @@ on a two-way and a one-way pipeline (Hokitika-HN Protocol Models, section 5).
 The models were not run again for this release. They do not model the recall
 queue, whose order and promptness are proved by the queue tasks of section 5.
 
-The synthesized netlist is simulated by ``make gl`` (outside continuous
-integration), in the second simulator with the kit's cell models and no timing.
+The synthesized and the routed netlists are simulated by ``make gl`` (outside
+continuous integration), in the second simulator with the PDK's cell models and
+no timing. The routed netlist is the one that ``make pnr`` leaves, and the
+targets of the routed netlist fail when it is not there.
 ``make gl-reset-fm32`` and ``make gl-reset-lp64`` start the netlist from
 unknown values with every input known and idle, hold reset for 8 cycles and
 check that each control output is known in every one of the 600 cycles after
 it: the link credits and valid, every AXI valid and ready, ``mem_wlast``,
-``io_rlast``, APB PREADY and PSLVERR, and ``irq``. The outputs in the table below may stay
-unknown after reset, and are reported without being checked.
+``io_rlast``, APB PREADY and PSLVERR, and ``irq``. ``make gl-routed-reset-fm32``
+and ``make gl-routed-reset-lp64`` make the same check on the routed netlist.
+The outputs in the table below may stay unknown after reset, and are reported
+without being checked.
 
 .. table:: Outputs that may stay unknown after reset
 
@@ -290,20 +294,29 @@ RTL holds 0 or 1, data fields only while their channel is valid. The netlist
 does not drive the testbench, because the reference model needs the directory
 commits that only the RTL shows. As long as the outputs agree, the run is the
 one the netlist would make. A netlist copy with one register input changed by
-hand was caught by this comparison.
+hand was caught by this comparison. ``make gl-routed-smoke-fm32`` and ``make
+gl-routed-smoke-lp64`` run the same comparison with the routed netlist.
 
-The table below gives the results of these runs on the netlists of this
+The table below gives the results of these runs, and of the equivalence check
+of each routed netlist with its RTL (section 3), on the netlists of this
 release.
 
-.. table:: Netlist simulation
+.. table:: Netlist checks
 
-   ==================  ==========================================  ==========================================
-   Target              FM32                                        LP64
-   ==================  ==========================================  ==========================================
-   ``make gl-reset``   Passed, the outputs of the table above      Passed, the outputs of the table above
-                       unknown, all others known                   unknown, all others known
-   ``make gl-smoke``   Passed, no output differed from the RTL     Passed, no output differed from the RTL
-   ==================  ==========================================  ==========================================
+   ===============================  ============================  ================================
+   Target                           Netlist                       Result
+   ===============================  ============================  ================================
+   ``make gl-reset-fm32``           FM32, synthesized             @GL_RESET_FM32@
+   ``make gl-smoke-fm32``           FM32, synthesized             @GL_SMOKE_FM32@
+   ``make gl-routed-reset-fm32``    FM32, routed                  @GL_ROUTED_RESET_FM32@
+   ``make gl-routed-smoke-fm32``    FM32, routed                  @GL_ROUTED_SMOKE_FM32@
+   ``make equiv-fm32``              FM32, routed against RTL      @EQUIV_FM32@
+   ``make gl-reset-lp64``           LP64, synthesized             @GL_RESET_LP64@
+   ``make gl-smoke-lp64``           LP64, synthesized             @GL_SMOKE_LP64@
+   ``make gl-routed-reset-lp64``    LP64, routed                  @GL_ROUTED_RESET_LP64@
+   ``make gl-routed-smoke-lp64``    LP64, routed                  @GL_ROUTED_SMOKE_LP64@
+   ``make equiv-lp64``              LP64, routed against RTL      @EQUIV_LP64@
+   ===============================  ============================  ================================
 
 
 Coverage

@@ -361,8 +361,8 @@ in a clean clone after ``make test``.
    =====  ====  ========================  ========================  ======
    Build  Runs  Lines                     Branches                  Target
    =====  ====  ========================  ========================  ======
-   FM32   108   2,617 of 2,626 (99.7%)    1,156 of 1,171 (98.7%)    90%
-   LP64   84    2,776 of 2,799 (99.2%)    1,186 of 1,216 (97.5%)    90%
+   FM32   117   @COV_FM32_LINES@          @COV_FM32_BRANCHES@       90%
+   LP64   91    @COV_LP64_LINES@          @COV_LP64_BRANCHES@       90%
    =====  ====  ========================  ========================  ======
 
 The table below gives the figures of each design file, measured by ``make
@@ -371,46 +371,47 @@ coverage``. Files that hold only continuous assignments and instances (such as
 
 .. table:: Line and branch coverage by file
 
-   ========================  ==========  ==========  ==========  ==========
-   File                      FM32 lines  FM32 arms   LP64 lines  LP64 arms
-   ========================  ==========  ==========  ==========  ==========
-   hk_atomic.sv                  100.0%      100.0%      100.0%      100.0%
-   hk_atomic_alu.sv              100.0%      100.0%      100.0%      100.0%
-   hk_dbuf.sv                    100.0%       97.2%      100.0%       97.2%
-   hk_dir_pipe.sv                100.0%      100.0%      100.0%      100.0%
-   hk_dir_victim.sv              100.0%      100.0%      100.0%      100.0%
-   hk_dir_write.sv               100.0%      100.0%      100.0%      100.0%
-   hk_egress.sv                  100.0%       97.1%      100.0%       97.1%
-   hk_fifo.sv                    100.0%      100.0%      100.0%      100.0%
-   hk_ingress.sv                 100.0%      100.0%      100.0%      100.0%
-   hk_io.sv                      100.0%      100.0%      100.0%      100.0%
-   hk_io_rd.sv                   100.0%      100.0%      100.0%      100.0%
-   hk_io_wr.sv                   100.0%      100.0%      100.0%      100.0%
-   hk_maint.sv                   100.0%      100.0%      100.0%      100.0%
-   hk_maint_apb.sv               100.0%      100.0%      100.0%      100.0%
-   hk_maint_log.sv               100.0%      100.0%      100.0%      100.0%
-   hk_maint_scrub.sv             100.0%       83.3%      100.0%       83.3%
-   hk_maint_walk.sv               98.4%       96.9%       98.4%       96.9%
-   hk_mem.sv                     100.0%      100.0%      100.0%      100.0%
-   hk_mem_rd.sv                  100.0%      100.0%      100.0%      100.0%
-   hk_mem_wbuf.sv                100.0%      100.0%      100.0%      100.0%
-   hk_race_check.sv              100.0%       96.9%      100.0%       96.9%
-   hk_race_decide.sv              96.6%       95.2%      100.0%       95.2%
-   hk_race_effect.sv             100.0%      100.0%      100.0%      100.0%
-   hk_race_pick.sv               100.0%      100.0%      100.0%      100.0%
-   hk_race_progress.sv           100.0%      100.0%      100.0%      100.0%
-   hk_race_queue.sv              100.0%      100.0%      100.0%      100.0%
-   hk_race_send.sv               100.0%      100.0%      100.0%      100.0%
-   hk_race_slot.sv               100.0%      100.0%      100.0%      100.0%
-   hk_retry.sv                   100.0%      100.0%      100.0%      100.0%
-   hk_secded_dec.sv              100.0%      100.0%      100.0%      100.0%
-   hk_snoop.sv                    95.2%       84.6%       95.2%       84.6%
-   hk_sram.sv                    100.0%      100.0%      100.0%      100.0%
-   hk_tracker.sv                 100.0%       99.1%       98.8%       96.3%
-   hk_tracker_issue.sv           100.0%      100.0%      100.0%      100.0%
-   hk_tracker_recall.sv          100.0%      100.0%      100.0%      100.0%
-   hk_pkg.sv                          -           -       92.5%       73.3%
-   ========================  ==========  ==========  ==========  ==========
+   ====================  =================================  =================================  =================================  =================================
+   File                  FM32 lines                         FM32 arms                          LP64 lines                         LP64 arms
+   ====================  =================================  =================================  =================================  =================================
+   hk_atomic.sv          @FM32_LINES:hk_atomic.sv@          @FM32_ARMS:hk_atomic.sv@           @LP64_LINES:hk_atomic.sv@          @LP64_ARMS:hk_atomic.sv@
+   hk_atomic_alu.sv      @FM32_LINES:hk_atomic_alu.sv@      @FM32_ARMS:hk_atomic_alu.sv@       @LP64_LINES:hk_atomic_alu.sv@      @LP64_ARMS:hk_atomic_alu.sv@
+   hk_dbuf.sv            @FM32_LINES:hk_dbuf.sv@            @FM32_ARMS:hk_dbuf.sv@             @LP64_LINES:hk_dbuf.sv@            @LP64_ARMS:hk_dbuf.sv@
+   hk_dir_pipe.sv        @FM32_LINES:hk_dir_pipe.sv@        @FM32_ARMS:hk_dir_pipe.sv@         @LP64_LINES:hk_dir_pipe.sv@        @LP64_ARMS:hk_dir_pipe.sv@
+   hk_dir_victim.sv      @FM32_LINES:hk_dir_victim.sv@      @FM32_ARMS:hk_dir_victim.sv@       @LP64_LINES:hk_dir_victim.sv@      @LP64_ARMS:hk_dir_victim.sv@
+   hk_dir_write.sv       @FM32_LINES:hk_dir_write.sv@       @FM32_ARMS:hk_dir_write.sv@        @LP64_LINES:hk_dir_write.sv@       @LP64_ARMS:hk_dir_write.sv@
+   hk_egress.sv          @FM32_LINES:hk_egress.sv@          @FM32_ARMS:hk_egress.sv@           @LP64_LINES:hk_egress.sv@          @LP64_ARMS:hk_egress.sv@
+   hk_fifo.sv            @FM32_LINES:hk_fifo.sv@            @FM32_ARMS:hk_fifo.sv@             @LP64_LINES:hk_fifo.sv@            @LP64_ARMS:hk_fifo.sv@
+   hk_ingress.sv         @FM32_LINES:hk_ingress.sv@         @FM32_ARMS:hk_ingress.sv@          @LP64_LINES:hk_ingress.sv@         @LP64_ARMS:hk_ingress.sv@
+   hk_io.sv              @FM32_LINES:hk_io.sv@              @FM32_ARMS:hk_io.sv@               @LP64_LINES:hk_io.sv@              @LP64_ARMS:hk_io.sv@
+   hk_io_rd.sv           @FM32_LINES:hk_io_rd.sv@           @FM32_ARMS:hk_io_rd.sv@            @LP64_LINES:hk_io_rd.sv@           @LP64_ARMS:hk_io_rd.sv@
+   hk_io_wr.sv           @FM32_LINES:hk_io_wr.sv@           @FM32_ARMS:hk_io_wr.sv@            @LP64_LINES:hk_io_wr.sv@           @LP64_ARMS:hk_io_wr.sv@
+   hk_maint.sv           @FM32_LINES:hk_maint.sv@           @FM32_ARMS:hk_maint.sv@            @LP64_LINES:hk_maint.sv@           @LP64_ARMS:hk_maint.sv@
+   hk_maint_apb.sv       @FM32_LINES:hk_maint_apb.sv@       @FM32_ARMS:hk_maint_apb.sv@        @LP64_LINES:hk_maint_apb.sv@       @LP64_ARMS:hk_maint_apb.sv@
+   hk_maint_log.sv       @FM32_LINES:hk_maint_log.sv@       @FM32_ARMS:hk_maint_log.sv@        @LP64_LINES:hk_maint_log.sv@       @LP64_ARMS:hk_maint_log.sv@
+   hk_maint_scrub.sv     @FM32_LINES:hk_maint_scrub.sv@     @FM32_ARMS:hk_maint_scrub.sv@      @LP64_LINES:hk_maint_scrub.sv@     @LP64_ARMS:hk_maint_scrub.sv@
+   hk_maint_walk.sv      @FM32_LINES:hk_maint_walk.sv@      @FM32_ARMS:hk_maint_walk.sv@       @LP64_LINES:hk_maint_walk.sv@      @LP64_ARMS:hk_maint_walk.sv@
+   hk_mem.sv             @FM32_LINES:hk_mem.sv@             @FM32_ARMS:hk_mem.sv@              @LP64_LINES:hk_mem.sv@             @LP64_ARMS:hk_mem.sv@
+   hk_mem_rd.sv          @FM32_LINES:hk_mem_rd.sv@          @FM32_ARMS:hk_mem_rd.sv@           @LP64_LINES:hk_mem_rd.sv@          @LP64_ARMS:hk_mem_rd.sv@
+   hk_mem_wbuf.sv        @FM32_LINES:hk_mem_wbuf.sv@        @FM32_ARMS:hk_mem_wbuf.sv@         @LP64_LINES:hk_mem_wbuf.sv@        @LP64_ARMS:hk_mem_wbuf.sv@
+   hk_race_check.sv      @FM32_LINES:hk_race_check.sv@      @FM32_ARMS:hk_race_check.sv@       @LP64_LINES:hk_race_check.sv@      @LP64_ARMS:hk_race_check.sv@
+   hk_race_decide.sv     @FM32_LINES:hk_race_decide.sv@     @FM32_ARMS:hk_race_decide.sv@      @LP64_LINES:hk_race_decide.sv@     @LP64_ARMS:hk_race_decide.sv@
+   hk_race_effect.sv     @FM32_LINES:hk_race_effect.sv@     @FM32_ARMS:hk_race_effect.sv@      @LP64_LINES:hk_race_effect.sv@     @LP64_ARMS:hk_race_effect.sv@
+   hk_race_pick.sv       @FM32_LINES:hk_race_pick.sv@       @FM32_ARMS:hk_race_pick.sv@        @LP64_LINES:hk_race_pick.sv@       @LP64_ARMS:hk_race_pick.sv@
+   hk_race_progress.sv   @FM32_LINES:hk_race_progress.sv@   @FM32_ARMS:hk_race_progress.sv@    @LP64_LINES:hk_race_progress.sv@   @LP64_ARMS:hk_race_progress.sv@
+   hk_race_queue.sv      @FM32_LINES:hk_race_queue.sv@      @FM32_ARMS:hk_race_queue.sv@       @LP64_LINES:hk_race_queue.sv@      @LP64_ARMS:hk_race_queue.sv@
+   hk_race_send.sv       @FM32_LINES:hk_race_send.sv@       @FM32_ARMS:hk_race_send.sv@        @LP64_LINES:hk_race_send.sv@       @LP64_ARMS:hk_race_send.sv@
+   hk_race_slot.sv       @FM32_LINES:hk_race_slot.sv@       @FM32_ARMS:hk_race_slot.sv@        @LP64_LINES:hk_race_slot.sv@       @LP64_ARMS:hk_race_slot.sv@
+   hk_reset.sv           @FM32_LINES:hk_reset.sv@           @FM32_ARMS:hk_reset.sv@            @LP64_LINES:hk_reset.sv@           @LP64_ARMS:hk_reset.sv@
+   hk_retry.sv           @FM32_LINES:hk_retry.sv@           @FM32_ARMS:hk_retry.sv@            @LP64_LINES:hk_retry.sv@           @LP64_ARMS:hk_retry.sv@
+   hk_secded_dec.sv      @FM32_LINES:hk_secded_dec.sv@      @FM32_ARMS:hk_secded_dec.sv@       @LP64_LINES:hk_secded_dec.sv@      @LP64_ARMS:hk_secded_dec.sv@
+   hk_snoop.sv           @FM32_LINES:hk_snoop.sv@           @FM32_ARMS:hk_snoop.sv@            @LP64_LINES:hk_snoop.sv@           @LP64_ARMS:hk_snoop.sv@
+   hk_sram.sv            @FM32_LINES:hk_sram.sv@            @FM32_ARMS:hk_sram.sv@             @LP64_LINES:hk_sram.sv@            @LP64_ARMS:hk_sram.sv@
+   hk_tracker.sv         @FM32_LINES:hk_tracker.sv@         @FM32_ARMS:hk_tracker.sv@          @LP64_LINES:hk_tracker.sv@         @LP64_ARMS:hk_tracker.sv@
+   hk_tracker_issue.sv   @FM32_LINES:hk_tracker_issue.sv@   @FM32_ARMS:hk_tracker_issue.sv@    @LP64_LINES:hk_tracker_issue.sv@   @LP64_ARMS:hk_tracker_issue.sv@
+   hk_tracker_recall.sv  @FM32_LINES:hk_tracker_recall.sv@  @FM32_ARMS:hk_tracker_recall.sv@   @LP64_LINES:hk_tracker_recall.sv@  @LP64_ARMS:hk_tracker_recall.sv@
+   hk_pkg.sv             @FM32_LINES:hk_pkg.sv@             @FM32_ARMS:hk_pkg.sv@              @LP64_LINES:hk_pkg.sv@             @LP64_ARMS:hk_pkg.sv@
+   ====================  =================================  =================================  =================================  =================================
 
 The cover points are concurrent ``cover property`` statements in testbench
 modules bound into the design (``dv/tb/hk_tb_cov_*.sv``) and in the bound
@@ -431,131 +432,132 @@ coverage``. A dash marks a point that the build does not have.
 
 .. table:: Cover points
 
-   ============================================================  ==========  ==========
-   Cover point                                                   FM32        LP64
-   ============================================================  ==========  ==========
-   hk_io_chk.c_all_slots                                         125,333     124,783
-   hk_race_chk.c_forward                                         73,295      59,564
-   hk_race_chk.c_install                                         943         893
-   hk_race_chk.c_replay                                          3,754       4,041
-   hk_race_chk.c_two_releases                                    5,020       3,591
-   hk_tb_cov_log.c_double_bit_group0                             6           6
-   hk_tb_cov_log.c_double_bit_group1                             2           2
-   hk_tb_cov_log.c_double_bit_group2                             1           1
-   hk_tb_cov_log.c_double_bit_group3                             2           2
-   hk_tb_cov_log.c_log_corr                                      10          10
-   hk_tb_cov_log.c_log_fence                                     2           2
-   hk_tb_cov_log.c_log_mem_rd                                    1,713       879
-   hk_tb_cov_log.c_log_mem_wr                                    337         154
-   hk_tb_cov_log.c_log_poison                                    298         143
-   hk_tb_cov_log.c_log_proto                                     230         230
-   hk_tb_cov_log.c_log_uncorr                                    11          11
-   hk_tb_cov_log.c_proto_opcode                                  2           2
-   hk_tb_cov_log.c_proto_owner                                   11          11
-   hk_tb_cov_log.c_proto_sender                                  7           7
-   hk_tb_cov_log.c_proto_slice                                   2           2
-   hk_tb_cov_log.c_proto_stray                                   208         208
-   hk_tb_cov_log.c_single_bit_group0                             4           4
-   hk_tb_cov_log.c_single_bit_group1                             3           3
-   hk_tb_cov_log.c_single_bit_group2                             1           1
-   hk_tb_cov_log.c_single_bit_group3                             2           2
-   hk_tb_cov_race.c_atomic_add                                   2,928       1,961
-   hk_tb_cov_race.c_atomic_cas                                   3,009       2,018
-   hk_tb_cov_race.c_atomic_coarse                                -           408
-   hk_tb_cov_race.c_atomic_e                                     8,872       5,983
-   hk_tb_cov_race.c_atomic_fenced                                2           3
-   hk_tb_cov_race.c_atomic_i                                     5,141       3,568
-   hk_tb_cov_race.c_atomic_s                                     6,738       4,242
-   hk_tb_cov_race.c_atomic_smax                                  2,961       2,066
-   hk_tb_cov_race.c_atomic_smin                                  2,965       2,024
-   hk_tb_cov_race.c_atomic_swap                                  3,056       2,001
-   hk_tb_cov_race.c_atomic_umax                                  3,015       2,172
-   hk_tb_cov_race.c_atomic_umin                                  2,808       1,947
-   hk_tb_cov_race.c_claim_install                                943         893
-   hk_tb_cov_race.c_claim_queued                                 943         893
-   hk_tb_cov_race.c_clean_unique_coarse                          -           175
-   hk_tb_cov_race.c_clean_unique_e                               1,008       791
-   hk_tb_cov_race.c_clean_unique_i                               249         137
-   hk_tb_cov_race.c_clean_unique_s                               1,665       761
-   hk_tb_cov_race.c_coarse_to_pointer                            -           2,631
-   hk_tb_cov_race.c_drop_wait_other_done                         126         102
-   hk_tb_cov_race.c_drop_wait_own_done                           27          14
-   hk_tb_cov_race.c_evict_coarse                                 -           169
-   hk_tb_cov_race.c_evict_e                                      4,007       3,487
-   hk_tb_cov_race.c_evict_i                                      382         344
-   hk_tb_cov_race.c_evict_s                                      1,628       904
-   hk_tb_cov_race.c_fenced_miss                                  36          37
-   hk_tb_cov_race.c_io_fenced_miss                               6           6
-   hk_tb_cov_race.c_pointer_to_coarse                            -           2,978
-   hk_tb_cov_race.c_read_shared_coarse                           -           2,707
-   hk_tb_cov_race.c_read_shared_e                                41,714      33,881
-   hk_tb_cov_race.c_read_shared_i                                36,228      30,923
-   hk_tb_cov_race.c_read_shared_s                                31,007      24,048
-   hk_tb_cov_race.c_read_unique_coarse                           -           1,936
-   hk_tb_cov_race.c_read_unique_e                                29,690      24,086
-   hk_tb_cov_race.c_read_unique_i                                18,264      15,022
-   hk_tb_cov_race.c_read_unique_s                                23,183      17,191
-   hk_tb_cov_race.c_recall_trackers_busy                         164         617
-   hk_tb_cov_race.c_set_full_claim                               1,056       950
-   hk_tb_cov_race.c_victim                                       1,938       1,976
-   hk_tb_cov_race.c_victim_with_waiting_request                  64          67
-   hk_tb_cov_race.c_walk_recall_queued                           218         188
-   hk_tb_cov_race.c_write_back_coarse                            -           35
-   hk_tb_cov_race.c_write_back_e                                 2,451       1,980
-   hk_tb_cov_race.c_write_back_i                                 162         93
-   hk_tb_cov_race.c_write_back_s                                 492         316
-   hk_tb_cov_retry.c_credited_admit                              156,537     149,381
-   hk_tb_cov_retry.c_grant_sent                                  156,577     149,420
-   hk_tb_cov_retry.c_retry_sent                                  157,970     152,618
-   hk_tb_cov_retry.c_trackers_full                               10,193      20,725
-   hk_tb_cov_top.c_err_queue_overflow                            1           1
-   hk_tb_cov_top.c_io_read_bad_burst                             17          23
-   hk_tb_cov_top.c_io_read_slverr                                114         235
-   hk_tb_cov_top.c_io_write_bad_burst                            12          6
-   hk_tb_cov_top.c_io_write_slverr                               19          13
-   hk_tb_cov_top.c_irq                                           14          14
-   hk_tb_cov_top.c_mem_read_error                                2,286       1,169
-   hk_tb_cov_top.c_mem_write_error                               337         154
-   hk_tb_cov_top.c_model_acks_before_data                        23,658      20,463
-   hk_tb_cov_top.c_model_bad_request                             4           4
-   hk_tb_cov_top.c_model_clean_unique_after_invalidation         1,820       1,515
-   hk_tb_cov_top.c_model_clean_unique_coarse                     -           175
-   hk_tb_cov_top.c_model_coarse_acks_before_data                 -           187
-   hk_tb_cov_top.c_model_coarse_atomic                           -           382
-   hk_tb_cov_top.c_model_coarse_conversion                       -           2,978
-   hk_tb_cov_top.c_model_coarse_invalidation                     -           2,609
-   hk_tb_cov_top.c_model_coarse_recall                           -           116
-   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack                 16,107      11,565
-   hk_tb_cov_top.c_model_credited_request                        141,131     134,596
-   hk_tb_cov_top.c_model_dirty_snoop_data                        1,369       1,135
-   hk_tb_cov_top.c_model_dropped_stray                           215         215
-   hk_tb_cov_top.c_model_evict_coarse                            -           140
-   hk_tb_cov_top.c_model_evict_stale                             2,017       1,625
-   hk_tb_cov_top.c_model_fenced_miss                             26          28
-   hk_tb_cov_top.c_model_forward_to_pending_write_back           1,608       1,238
-   hk_tb_cov_top.c_model_grant                                   156,573     149,417
-   hk_tb_cov_top.c_model_grant_before_retry                      499         491
-   hk_tb_cov_top.c_model_invalidation_to_pending_drop            2,290       1,879
-   hk_tb_cov_top.c_model_io_dirty_merge                          55          51
-   hk_tb_cov_top.c_model_io_fenced_miss                          4           4
-   hk_tb_cov_top.c_model_io_poison_error                         2           2
-   hk_tb_cov_top.c_model_io_read_error                           2           2
-   hk_tb_cov_top.c_model_io_refused_burst                        29          29
-   hk_tb_cov_top.c_model_io_snoop_copy                           894         817
-   hk_tb_cov_top.c_model_io_write_invalidation                   1,765       1,540
-   hk_tb_cov_top.c_model_memory_read_error                       465         248
-   hk_tb_cov_top.c_model_pointer_return                          -           2,609
-   hk_tb_cov_top.c_model_poisoned_response                       9,908       4,515
-   hk_tb_cov_top.c_model_read_from_owner                         11          11
-   hk_tb_cov_top.c_model_retry                                   157,965     152,613
-   hk_tb_cov_top.c_model_write_back_coarse                       -           23
-   hk_tb_cov_top.c_model_write_back_from_sharer                  86          61
-   hk_tb_cov_top.c_model_write_back_stale                        1,047       752
-   hk_tb_cov_trk.c_claim_head_released                           57          33
-   hk_tb_cov_trk.c_claim_head_released_request                   2           1
-   hk_tb_cov_trk.c_io_ahead_of_request                           231         234
-   hk_tb_cov_trk.c_io_write_ahead_same_line                      3           4
-   ============================================================  ==========  ==========
+   =====================================================  ==================================================================  ==================================================================
+   Cover point                                            FM32                                                                LP64
+   =====================================================  ==================================================================  ==================================================================
+   hk_io_chk.c_all_slots                                  @FM32_COUNT:hk_io_chk.c_all_slots@                                  @LP64_COUNT:hk_io_chk.c_all_slots@
+   hk_io_chk.c_last_slot_both_wait                        @FM32_COUNT:hk_io_chk.c_last_slot_both_wait@                        @LP64_COUNT:hk_io_chk.c_last_slot_both_wait@
+   hk_race_chk.c_forward                                  @FM32_COUNT:hk_race_chk.c_forward@                                  @LP64_COUNT:hk_race_chk.c_forward@
+   hk_race_chk.c_install                                  @FM32_COUNT:hk_race_chk.c_install@                                  @LP64_COUNT:hk_race_chk.c_install@
+   hk_race_chk.c_replay                                   @FM32_COUNT:hk_race_chk.c_replay@                                   @LP64_COUNT:hk_race_chk.c_replay@
+   hk_race_chk.c_two_releases                             @FM32_COUNT:hk_race_chk.c_two_releases@                             @LP64_COUNT:hk_race_chk.c_two_releases@
+   hk_tb_cov_log.c_double_bit_group0                      @FM32_COUNT:hk_tb_cov_log.c_double_bit_group0@                      @LP64_COUNT:hk_tb_cov_log.c_double_bit_group0@
+   hk_tb_cov_log.c_double_bit_group1                      @FM32_COUNT:hk_tb_cov_log.c_double_bit_group1@                      @LP64_COUNT:hk_tb_cov_log.c_double_bit_group1@
+   hk_tb_cov_log.c_double_bit_group2                      @FM32_COUNT:hk_tb_cov_log.c_double_bit_group2@                      @LP64_COUNT:hk_tb_cov_log.c_double_bit_group2@
+   hk_tb_cov_log.c_double_bit_group3                      @FM32_COUNT:hk_tb_cov_log.c_double_bit_group3@                      @LP64_COUNT:hk_tb_cov_log.c_double_bit_group3@
+   hk_tb_cov_log.c_log_corr                               @FM32_COUNT:hk_tb_cov_log.c_log_corr@                               @LP64_COUNT:hk_tb_cov_log.c_log_corr@
+   hk_tb_cov_log.c_log_fence                              @FM32_COUNT:hk_tb_cov_log.c_log_fence@                              @LP64_COUNT:hk_tb_cov_log.c_log_fence@
+   hk_tb_cov_log.c_log_mem_rd                             @FM32_COUNT:hk_tb_cov_log.c_log_mem_rd@                             @LP64_COUNT:hk_tb_cov_log.c_log_mem_rd@
+   hk_tb_cov_log.c_log_mem_wr                             @FM32_COUNT:hk_tb_cov_log.c_log_mem_wr@                             @LP64_COUNT:hk_tb_cov_log.c_log_mem_wr@
+   hk_tb_cov_log.c_log_poison                             @FM32_COUNT:hk_tb_cov_log.c_log_poison@                             @LP64_COUNT:hk_tb_cov_log.c_log_poison@
+   hk_tb_cov_log.c_log_proto                              @FM32_COUNT:hk_tb_cov_log.c_log_proto@                              @LP64_COUNT:hk_tb_cov_log.c_log_proto@
+   hk_tb_cov_log.c_log_uncorr                             @FM32_COUNT:hk_tb_cov_log.c_log_uncorr@                             @LP64_COUNT:hk_tb_cov_log.c_log_uncorr@
+   hk_tb_cov_log.c_proto_opcode                           @FM32_COUNT:hk_tb_cov_log.c_proto_opcode@                           @LP64_COUNT:hk_tb_cov_log.c_proto_opcode@
+   hk_tb_cov_log.c_proto_owner                            @FM32_COUNT:hk_tb_cov_log.c_proto_owner@                            @LP64_COUNT:hk_tb_cov_log.c_proto_owner@
+   hk_tb_cov_log.c_proto_sender                           @FM32_COUNT:hk_tb_cov_log.c_proto_sender@                           @LP64_COUNT:hk_tb_cov_log.c_proto_sender@
+   hk_tb_cov_log.c_proto_slice                            @FM32_COUNT:hk_tb_cov_log.c_proto_slice@                            @LP64_COUNT:hk_tb_cov_log.c_proto_slice@
+   hk_tb_cov_log.c_proto_stray                            @FM32_COUNT:hk_tb_cov_log.c_proto_stray@                            @LP64_COUNT:hk_tb_cov_log.c_proto_stray@
+   hk_tb_cov_log.c_single_bit_group0                      @FM32_COUNT:hk_tb_cov_log.c_single_bit_group0@                      @LP64_COUNT:hk_tb_cov_log.c_single_bit_group0@
+   hk_tb_cov_log.c_single_bit_group1                      @FM32_COUNT:hk_tb_cov_log.c_single_bit_group1@                      @LP64_COUNT:hk_tb_cov_log.c_single_bit_group1@
+   hk_tb_cov_log.c_single_bit_group2                      @FM32_COUNT:hk_tb_cov_log.c_single_bit_group2@                      @LP64_COUNT:hk_tb_cov_log.c_single_bit_group2@
+   hk_tb_cov_log.c_single_bit_group3                      @FM32_COUNT:hk_tb_cov_log.c_single_bit_group3@                      @LP64_COUNT:hk_tb_cov_log.c_single_bit_group3@
+   hk_tb_cov_race.c_atomic_add                            @FM32_COUNT:hk_tb_cov_race.c_atomic_add@                            @LP64_COUNT:hk_tb_cov_race.c_atomic_add@
+   hk_tb_cov_race.c_atomic_cas                            @FM32_COUNT:hk_tb_cov_race.c_atomic_cas@                            @LP64_COUNT:hk_tb_cov_race.c_atomic_cas@
+   hk_tb_cov_race.c_atomic_coarse                         -                                                                   @LP64_COUNT:hk_tb_cov_race.c_atomic_coarse@
+   hk_tb_cov_race.c_atomic_e                              @FM32_COUNT:hk_tb_cov_race.c_atomic_e@                              @LP64_COUNT:hk_tb_cov_race.c_atomic_e@
+   hk_tb_cov_race.c_atomic_fenced                         @FM32_COUNT:hk_tb_cov_race.c_atomic_fenced@                         @LP64_COUNT:hk_tb_cov_race.c_atomic_fenced@
+   hk_tb_cov_race.c_atomic_i                              @FM32_COUNT:hk_tb_cov_race.c_atomic_i@                              @LP64_COUNT:hk_tb_cov_race.c_atomic_i@
+   hk_tb_cov_race.c_atomic_s                              @FM32_COUNT:hk_tb_cov_race.c_atomic_s@                              @LP64_COUNT:hk_tb_cov_race.c_atomic_s@
+   hk_tb_cov_race.c_atomic_smax                           @FM32_COUNT:hk_tb_cov_race.c_atomic_smax@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_smax@
+   hk_tb_cov_race.c_atomic_smin                           @FM32_COUNT:hk_tb_cov_race.c_atomic_smin@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_smin@
+   hk_tb_cov_race.c_atomic_swap                           @FM32_COUNT:hk_tb_cov_race.c_atomic_swap@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_swap@
+   hk_tb_cov_race.c_atomic_umax                           @FM32_COUNT:hk_tb_cov_race.c_atomic_umax@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_umax@
+   hk_tb_cov_race.c_atomic_umin                           @FM32_COUNT:hk_tb_cov_race.c_atomic_umin@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_umin@
+   hk_tb_cov_race.c_claim_install                         @FM32_COUNT:hk_tb_cov_race.c_claim_install@                         @LP64_COUNT:hk_tb_cov_race.c_claim_install@
+   hk_tb_cov_race.c_claim_queued                          @FM32_COUNT:hk_tb_cov_race.c_claim_queued@                          @LP64_COUNT:hk_tb_cov_race.c_claim_queued@
+   hk_tb_cov_race.c_clean_unique_coarse                   -                                                                   @LP64_COUNT:hk_tb_cov_race.c_clean_unique_coarse@
+   hk_tb_cov_race.c_clean_unique_e                        @FM32_COUNT:hk_tb_cov_race.c_clean_unique_e@                        @LP64_COUNT:hk_tb_cov_race.c_clean_unique_e@
+   hk_tb_cov_race.c_clean_unique_i                        @FM32_COUNT:hk_tb_cov_race.c_clean_unique_i@                        @LP64_COUNT:hk_tb_cov_race.c_clean_unique_i@
+   hk_tb_cov_race.c_clean_unique_s                        @FM32_COUNT:hk_tb_cov_race.c_clean_unique_s@                        @LP64_COUNT:hk_tb_cov_race.c_clean_unique_s@
+   hk_tb_cov_race.c_coarse_to_pointer                     -                                                                   @LP64_COUNT:hk_tb_cov_race.c_coarse_to_pointer@
+   hk_tb_cov_race.c_drop_wait_other_done                  @FM32_COUNT:hk_tb_cov_race.c_drop_wait_other_done@                  @LP64_COUNT:hk_tb_cov_race.c_drop_wait_other_done@
+   hk_tb_cov_race.c_drop_wait_own_done                    @FM32_COUNT:hk_tb_cov_race.c_drop_wait_own_done@                    @LP64_COUNT:hk_tb_cov_race.c_drop_wait_own_done@
+   hk_tb_cov_race.c_evict_coarse                          -                                                                   @LP64_COUNT:hk_tb_cov_race.c_evict_coarse@
+   hk_tb_cov_race.c_evict_e                               @FM32_COUNT:hk_tb_cov_race.c_evict_e@                               @LP64_COUNT:hk_tb_cov_race.c_evict_e@
+   hk_tb_cov_race.c_evict_i                               @FM32_COUNT:hk_tb_cov_race.c_evict_i@                               @LP64_COUNT:hk_tb_cov_race.c_evict_i@
+   hk_tb_cov_race.c_evict_s                               @FM32_COUNT:hk_tb_cov_race.c_evict_s@                               @LP64_COUNT:hk_tb_cov_race.c_evict_s@
+   hk_tb_cov_race.c_fenced_miss                           @FM32_COUNT:hk_tb_cov_race.c_fenced_miss@                           @LP64_COUNT:hk_tb_cov_race.c_fenced_miss@
+   hk_tb_cov_race.c_io_fenced_miss                        @FM32_COUNT:hk_tb_cov_race.c_io_fenced_miss@                        @LP64_COUNT:hk_tb_cov_race.c_io_fenced_miss@
+   hk_tb_cov_race.c_pointer_to_coarse                     -                                                                   @LP64_COUNT:hk_tb_cov_race.c_pointer_to_coarse@
+   hk_tb_cov_race.c_read_shared_coarse                    -                                                                   @LP64_COUNT:hk_tb_cov_race.c_read_shared_coarse@
+   hk_tb_cov_race.c_read_shared_e                         @FM32_COUNT:hk_tb_cov_race.c_read_shared_e@                         @LP64_COUNT:hk_tb_cov_race.c_read_shared_e@
+   hk_tb_cov_race.c_read_shared_i                         @FM32_COUNT:hk_tb_cov_race.c_read_shared_i@                         @LP64_COUNT:hk_tb_cov_race.c_read_shared_i@
+   hk_tb_cov_race.c_read_shared_s                         @FM32_COUNT:hk_tb_cov_race.c_read_shared_s@                         @LP64_COUNT:hk_tb_cov_race.c_read_shared_s@
+   hk_tb_cov_race.c_read_unique_coarse                    -                                                                   @LP64_COUNT:hk_tb_cov_race.c_read_unique_coarse@
+   hk_tb_cov_race.c_read_unique_e                         @FM32_COUNT:hk_tb_cov_race.c_read_unique_e@                         @LP64_COUNT:hk_tb_cov_race.c_read_unique_e@
+   hk_tb_cov_race.c_read_unique_i                         @FM32_COUNT:hk_tb_cov_race.c_read_unique_i@                         @LP64_COUNT:hk_tb_cov_race.c_read_unique_i@
+   hk_tb_cov_race.c_read_unique_s                         @FM32_COUNT:hk_tb_cov_race.c_read_unique_s@                         @LP64_COUNT:hk_tb_cov_race.c_read_unique_s@
+   hk_tb_cov_race.c_recall_trackers_busy                  @FM32_COUNT:hk_tb_cov_race.c_recall_trackers_busy@                  @LP64_COUNT:hk_tb_cov_race.c_recall_trackers_busy@
+   hk_tb_cov_race.c_set_full_claim                        @FM32_COUNT:hk_tb_cov_race.c_set_full_claim@                        @LP64_COUNT:hk_tb_cov_race.c_set_full_claim@
+   hk_tb_cov_race.c_victim                                @FM32_COUNT:hk_tb_cov_race.c_victim@                                @LP64_COUNT:hk_tb_cov_race.c_victim@
+   hk_tb_cov_race.c_victim_with_waiting_request           @FM32_COUNT:hk_tb_cov_race.c_victim_with_waiting_request@           @LP64_COUNT:hk_tb_cov_race.c_victim_with_waiting_request@
+   hk_tb_cov_race.c_walk_recall_queued                    @FM32_COUNT:hk_tb_cov_race.c_walk_recall_queued@                    @LP64_COUNT:hk_tb_cov_race.c_walk_recall_queued@
+   hk_tb_cov_race.c_write_back_coarse                     -                                                                   @LP64_COUNT:hk_tb_cov_race.c_write_back_coarse@
+   hk_tb_cov_race.c_write_back_e                          @FM32_COUNT:hk_tb_cov_race.c_write_back_e@                          @LP64_COUNT:hk_tb_cov_race.c_write_back_e@
+   hk_tb_cov_race.c_write_back_i                          @FM32_COUNT:hk_tb_cov_race.c_write_back_i@                          @LP64_COUNT:hk_tb_cov_race.c_write_back_i@
+   hk_tb_cov_race.c_write_back_s                          @FM32_COUNT:hk_tb_cov_race.c_write_back_s@                          @LP64_COUNT:hk_tb_cov_race.c_write_back_s@
+   hk_tb_cov_retry.c_credited_admit                       @FM32_COUNT:hk_tb_cov_retry.c_credited_admit@                       @LP64_COUNT:hk_tb_cov_retry.c_credited_admit@
+   hk_tb_cov_retry.c_grant_sent                           @FM32_COUNT:hk_tb_cov_retry.c_grant_sent@                           @LP64_COUNT:hk_tb_cov_retry.c_grant_sent@
+   hk_tb_cov_retry.c_retry_sent                           @FM32_COUNT:hk_tb_cov_retry.c_retry_sent@                           @LP64_COUNT:hk_tb_cov_retry.c_retry_sent@
+   hk_tb_cov_retry.c_trackers_full                        @FM32_COUNT:hk_tb_cov_retry.c_trackers_full@                        @LP64_COUNT:hk_tb_cov_retry.c_trackers_full@
+   hk_tb_cov_top.c_err_queue_overflow                     @FM32_COUNT:hk_tb_cov_top.c_err_queue_overflow@                     @LP64_COUNT:hk_tb_cov_top.c_err_queue_overflow@
+   hk_tb_cov_top.c_io_read_bad_burst                      @FM32_COUNT:hk_tb_cov_top.c_io_read_bad_burst@                      @LP64_COUNT:hk_tb_cov_top.c_io_read_bad_burst@
+   hk_tb_cov_top.c_io_read_slverr                         @FM32_COUNT:hk_tb_cov_top.c_io_read_slverr@                         @LP64_COUNT:hk_tb_cov_top.c_io_read_slverr@
+   hk_tb_cov_top.c_io_write_bad_burst                     @FM32_COUNT:hk_tb_cov_top.c_io_write_bad_burst@                     @LP64_COUNT:hk_tb_cov_top.c_io_write_bad_burst@
+   hk_tb_cov_top.c_io_write_slverr                        @FM32_COUNT:hk_tb_cov_top.c_io_write_slverr@                        @LP64_COUNT:hk_tb_cov_top.c_io_write_slverr@
+   hk_tb_cov_top.c_irq                                    @FM32_COUNT:hk_tb_cov_top.c_irq@                                    @LP64_COUNT:hk_tb_cov_top.c_irq@
+   hk_tb_cov_top.c_mem_read_error                         @FM32_COUNT:hk_tb_cov_top.c_mem_read_error@                         @LP64_COUNT:hk_tb_cov_top.c_mem_read_error@
+   hk_tb_cov_top.c_mem_write_error                        @FM32_COUNT:hk_tb_cov_top.c_mem_write_error@                        @LP64_COUNT:hk_tb_cov_top.c_mem_write_error@
+   hk_tb_cov_top.c_model_acks_before_data                 @FM32_COUNT:hk_tb_cov_top.c_model_acks_before_data@                 @LP64_COUNT:hk_tb_cov_top.c_model_acks_before_data@
+   hk_tb_cov_top.c_model_bad_request                      @FM32_COUNT:hk_tb_cov_top.c_model_bad_request@                      @LP64_COUNT:hk_tb_cov_top.c_model_bad_request@
+   hk_tb_cov_top.c_model_clean_unique_after_invalidation  @FM32_COUNT:hk_tb_cov_top.c_model_clean_unique_after_invalidation@  @LP64_COUNT:hk_tb_cov_top.c_model_clean_unique_after_invalidation@
+   hk_tb_cov_top.c_model_clean_unique_coarse              -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_clean_unique_coarse@
+   hk_tb_cov_top.c_model_coarse_acks_before_data          -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_acks_before_data@
+   hk_tb_cov_top.c_model_coarse_atomic                    -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_atomic@
+   hk_tb_cov_top.c_model_coarse_conversion                -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_conversion@
+   hk_tb_cov_top.c_model_coarse_invalidation              -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_invalidation@
+   hk_tb_cov_top.c_model_coarse_recall                    -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_recall@
+   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack          @FM32_COUNT:hk_tb_cov_top.c_model_comp_ack_before_fwd_ack@          @LP64_COUNT:hk_tb_cov_top.c_model_comp_ack_before_fwd_ack@
+   hk_tb_cov_top.c_model_credited_request                 @FM32_COUNT:hk_tb_cov_top.c_model_credited_request@                 @LP64_COUNT:hk_tb_cov_top.c_model_credited_request@
+   hk_tb_cov_top.c_model_dirty_snoop_data                 @FM32_COUNT:hk_tb_cov_top.c_model_dirty_snoop_data@                 @LP64_COUNT:hk_tb_cov_top.c_model_dirty_snoop_data@
+   hk_tb_cov_top.c_model_dropped_stray                    @FM32_COUNT:hk_tb_cov_top.c_model_dropped_stray@                    @LP64_COUNT:hk_tb_cov_top.c_model_dropped_stray@
+   hk_tb_cov_top.c_model_evict_coarse                     -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_evict_coarse@
+   hk_tb_cov_top.c_model_evict_stale                      @FM32_COUNT:hk_tb_cov_top.c_model_evict_stale@                      @LP64_COUNT:hk_tb_cov_top.c_model_evict_stale@
+   hk_tb_cov_top.c_model_fenced_miss                      @FM32_COUNT:hk_tb_cov_top.c_model_fenced_miss@                      @LP64_COUNT:hk_tb_cov_top.c_model_fenced_miss@
+   hk_tb_cov_top.c_model_forward_to_pending_write_back    @FM32_COUNT:hk_tb_cov_top.c_model_forward_to_pending_write_back@    @LP64_COUNT:hk_tb_cov_top.c_model_forward_to_pending_write_back@
+   hk_tb_cov_top.c_model_grant                            @FM32_COUNT:hk_tb_cov_top.c_model_grant@                            @LP64_COUNT:hk_tb_cov_top.c_model_grant@
+   hk_tb_cov_top.c_model_grant_before_retry               @FM32_COUNT:hk_tb_cov_top.c_model_grant_before_retry@               @LP64_COUNT:hk_tb_cov_top.c_model_grant_before_retry@
+   hk_tb_cov_top.c_model_invalidation_to_pending_drop     @FM32_COUNT:hk_tb_cov_top.c_model_invalidation_to_pending_drop@     @LP64_COUNT:hk_tb_cov_top.c_model_invalidation_to_pending_drop@
+   hk_tb_cov_top.c_model_io_dirty_merge                   @FM32_COUNT:hk_tb_cov_top.c_model_io_dirty_merge@                   @LP64_COUNT:hk_tb_cov_top.c_model_io_dirty_merge@
+   hk_tb_cov_top.c_model_io_fenced_miss                   @FM32_COUNT:hk_tb_cov_top.c_model_io_fenced_miss@                   @LP64_COUNT:hk_tb_cov_top.c_model_io_fenced_miss@
+   hk_tb_cov_top.c_model_io_poison_error                  @FM32_COUNT:hk_tb_cov_top.c_model_io_poison_error@                  @LP64_COUNT:hk_tb_cov_top.c_model_io_poison_error@
+   hk_tb_cov_top.c_model_io_read_error                    @FM32_COUNT:hk_tb_cov_top.c_model_io_read_error@                    @LP64_COUNT:hk_tb_cov_top.c_model_io_read_error@
+   hk_tb_cov_top.c_model_io_refused_burst                 @FM32_COUNT:hk_tb_cov_top.c_model_io_refused_burst@                 @LP64_COUNT:hk_tb_cov_top.c_model_io_refused_burst@
+   hk_tb_cov_top.c_model_io_snoop_copy                    @FM32_COUNT:hk_tb_cov_top.c_model_io_snoop_copy@                    @LP64_COUNT:hk_tb_cov_top.c_model_io_snoop_copy@
+   hk_tb_cov_top.c_model_io_write_invalidation            @FM32_COUNT:hk_tb_cov_top.c_model_io_write_invalidation@            @LP64_COUNT:hk_tb_cov_top.c_model_io_write_invalidation@
+   hk_tb_cov_top.c_model_memory_read_error                @FM32_COUNT:hk_tb_cov_top.c_model_memory_read_error@                @LP64_COUNT:hk_tb_cov_top.c_model_memory_read_error@
+   hk_tb_cov_top.c_model_pointer_return                   -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_pointer_return@
+   hk_tb_cov_top.c_model_poisoned_response                @FM32_COUNT:hk_tb_cov_top.c_model_poisoned_response@                @LP64_COUNT:hk_tb_cov_top.c_model_poisoned_response@
+   hk_tb_cov_top.c_model_read_from_owner                  @FM32_COUNT:hk_tb_cov_top.c_model_read_from_owner@                  @LP64_COUNT:hk_tb_cov_top.c_model_read_from_owner@
+   hk_tb_cov_top.c_model_retry                            @FM32_COUNT:hk_tb_cov_top.c_model_retry@                            @LP64_COUNT:hk_tb_cov_top.c_model_retry@
+   hk_tb_cov_top.c_model_write_back_coarse                -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_write_back_coarse@
+   hk_tb_cov_top.c_model_write_back_from_sharer           @FM32_COUNT:hk_tb_cov_top.c_model_write_back_from_sharer@           @LP64_COUNT:hk_tb_cov_top.c_model_write_back_from_sharer@
+   hk_tb_cov_top.c_model_write_back_stale                 @FM32_COUNT:hk_tb_cov_top.c_model_write_back_stale@                 @LP64_COUNT:hk_tb_cov_top.c_model_write_back_stale@
+   hk_tb_cov_trk.c_claim_head_released                    @FM32_COUNT:hk_tb_cov_trk.c_claim_head_released@                    @LP64_COUNT:hk_tb_cov_trk.c_claim_head_released@
+   hk_tb_cov_trk.c_claim_head_released_request            @FM32_COUNT:hk_tb_cov_trk.c_claim_head_released_request@            @LP64_COUNT:hk_tb_cov_trk.c_claim_head_released_request@
+   hk_tb_cov_trk.c_io_ahead_of_request                    @FM32_COUNT:hk_tb_cov_trk.c_io_ahead_of_request@                    @LP64_COUNT:hk_tb_cov_trk.c_io_ahead_of_request@
+   hk_tb_cov_trk.c_io_write_ahead_same_line               @FM32_COUNT:hk_tb_cov_trk.c_io_write_ahead_same_line@               @LP64_COUNT:hk_tb_cov_trk.c_io_write_ahead_same_line@
+   =====================================================  ==================================================================  ==================================================================
 
 Every exclusion is one line of ``dv/coverage_waivers.txt`` with its reason, and
 a waiver that matches nothing fails the check. The table below lists them.

@@ -800,62 +800,75 @@ a weakness found by review, with its reason.
         of the queue (``make formal``, queue tasks) hold at the reduced size with the
         lifetimes of the reserved trackers and the pass after a gift bounded by the harness,
         not at full size.
-   10   The pipeline model checks only that the pipeline can drain. A copy without the busy-
-        way mask fails only on the claim covers it no longer reaches, so the model does not
-        show that a miss in a full set stops replaying. Review row 6 rests on
+   10   The walk takes its recall trackers through the recall queue with one ticket, which
+        waits in age order with the tickets of victim recalls and claims and has no priority
+        over them. A walk pass can wait behind up to 56 older tickets and the trackers they
+        pass on, each wait within the bound of Hokitika-HN Interface Specification, section
+        16.7, so a sweep over full sets under steady miss traffic can take far longer than
+        the same sweep alone. The assertion ``a_walk_granted`` checks each wait only against
+        a fixed limit of 4,096 cycles, and the queue bound itself is checked with the loose
+        lifetimes of issue 9.
+   11   The pipeline model checks only that the pipeline can drain. A copy without the
+        busy-way mask fails only on the claim covers it no longer reaches, so the model does
+        not show that a miss in a full set stops replaying. Review row 6 rests on
         ``top/set_full`` alone.
-   11   The random I/O master never has two writes with different IDs outstanding to one
+   12   The random I/O master never has two writes with different IDs outstanding to one
         line. Their order is free, and when neither snoops, nothing at the ports shows which
         went first, so the reference model could not check the final value.
-   12   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
+   13   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
         that has not shown a lookup, in AR order. A read that looked up without a snoop
         shows it only by its data, so until then it is checked against any value the line
         held unowned while it was outstanding. When the read bound to a copy returns data
         that also fits such a value, the copy may pass to the next read of the line in AR
-        order, which takes it only if nothing else explains its data. The model took this
-        rule after a change of I/O arbitration timing, not in this release, raised a false
-        error in ``top64/io_reset``.
-   13   During a walk, the reference model cannot tell a walk recall from an Atomic that
+        order, which takes it only if nothing else explains its data. A fault that swaps the
+        data of two reads of one line is therefore not caught when the data of each read fit
+        a value that it may return.
+   14   During a walk, the reference model cannot tell a walk recall from an Atomic that
         hits the same line, because both commit state I and snoop every holder. It takes the
         walk's recall, and leaves such recalls out of the ``WALK_RECALLS`` bound and out of
         the check that every walk recall has ended at DONE. It also stamps a fence when the
         test injects the upset, where the design stamps it when a pass finds it, so the
         fence tests let a pass find each upset before the next FLUSH_DONE write.
-   14   ``top/claim_release`` reaches counterexample 13 of the pipeline model (a claim whose
+   15   ``top/claim_release`` reaches counterexample 13 of the pipeline model (a claim whose
         line's head is released in the claim's P5 cycle while P1 allocates a request for
         that line) in one of its 72 rounds on each seed. A change of a few cycles in the
         pipeline would move the case off the test's grid of offsets, which
         ``hk_tb_cov_trk.c_claim_head_released_request`` would then show as a cover point
         never hit. No test makes the same coincidence with a walk pass.
-   15   The equivalence check from reset (``make mutant-equiv``) gives no proof on
+   16   The equivalence check from reset (``make mutant-equiv``) gives no proof on
         hk_tracker, even against an unchanged copy: it reports a difference at
-        ``ent_atom_op``, which comes straight from a data register without reset. The
-        changes of this release to hk_tracker were shown by an identical synthesized
-        netlist, and its mutant rows are killed by tests.
-   16   Mutant row 52 is proved equal by an open-tool flow (``make mutant-prove``) because
+        ``ent_atom_op``, which comes straight from a data register without reset. No
+        hk_tracker mutant can therefore be closed as equivalent. Its rows are killed by
+        tests, except row 2, which is waived.
+   17   Mutant row 52 is proved equal by an open-tool flow (``make mutant-prove``) because
         the equivalence check gave no answer on hk_mem_rd. That flow reads the FM32 build
         only, sets undefined constants to zero in both copies, and needs a hint naming the
         register that differs and the condition under which it must agree (bypass_beat while
         bypass_valid is set). The hint is checked, not assumed, and without it the flow
         gives no answer.
-   17   Two helper pairs are still written twice: the group-first and index functions of
+   18   Two helper pairs are still written twice: the group-first and index functions of
         hk_race_pick and hk_race_queue (the copy in hk_race_pick carries mutant row 44, so
         it stays in its file), and ``sharers_ok`` in ``dv/formal/hk_dir_entry_fv.sv`` and
         ``rtl/chk/hk_dir_pipe_chk.sv``.
-   18   Outbound credit returns pass two registers before the credit counters, so that a
+   19   Outbound credit returns pass two registers before the credit counters, so that a
         return made in the first cycle after rst_n rises is counted. Every outbound credit
-        therefore comes back two cycles later than before, which matters only to a mesh that
+        is therefore counted two cycles after its return, which matters only to a mesh that
         gives the home few credits. After rst_n is sampled low the units run for two more
         edges with their ports gated, and all they do then is discarded at the reset.
-   19   The I/O and APB checkers are off while their port is gated around a reset, so the
+   20   The I/O and APB checkers are off while their port is gated around a reset, so the
         other side's handshakes in those cycles are not checked, and the checkers start only
-        after their unit's first reset of two or more edges. The reference model marks a
-        Retry with the sequence number of the request that caused it, and I/O entries carry
-        0, which can match the first agent request.
-   20   Every APB access now takes one wait state, writes included, so software sees one
-        more cycle per write than before. ``top64/io_random`` seed 1 reaches its dirty-merge
-        goal with a single merge, so a small change of timing could lose it.
-   21   The build of the top-level testbenches compiles the files that hold a coroutine of
+        after their unit's first reset of two or more edges.
+   21   The reference model marks a waiting request that a later request on its line
+        overtook with the sequence number of that later request, and clears the marks of a
+        lookup that proves to be an I/O operation's. I/O entries carry sequence number 0, as
+        does the first agent request of a run, so an I/O lookup on that request's line can
+        clear a mark that the request made, and a commit out of order behind it without a
+        Retry would then not be caught.
+   22   Every APB access takes exactly one wait state, writes included, so each access holds
+        the bus for three cycles.
+   23   ``top64/io_random`` seed 1 reaches its dirty-merge goal with a single merge, so a
+        small change of timing could lose it.
+   24   The build of the top-level testbenches compiles the files that hold a coroutine of
         over 20,000 lines without optimization, found by the generated file names of
         Verilator 5.052. Another Verilator version may name them otherwise. The mutant
         builds use other Verilator optimization options than ``make test`` (13 rows were

@@ -401,20 +401,24 @@ The table below gives the figures of both targets for each variant.
 
 The protocol as decided passes both models. Each mechanism was then removed in
 turn, and every removal gave a counterexample. The table below gives each trace
-in short and the rule it confirms. Every rule is part of the protocol. Every
-row has a directed test in the top-level testbench. The cycle of row 13 is not
-seen at the ports, so its test sweeps the release of the head and the new
-request over a grid of cycles around the claim, and a cover point counts the
-rounds that meet it. The pipeline rows 8 to 13 were produced again with the
-model as it stands now, each by removing its rule from a copy of the model.
+in short, the rule it confirms and the directed test that covers it. Every
+rule is part of the protocol. Rows 1 to 9 and 11 to 13 have a directed test in
+the top-level testbench, and row 10 has one only in the unit testbench of
+hk_dir_pipe. The tests of rows 1, 7 and 11 check the rule but do not make the
+whole trace, as the table says. The cycle of row 13 is not seen at the ports,
+so its test sweeps the release of the head and the new request over a grid of
+cycles around the claim, and a cover point counts the rounds that meet it. The
+pipeline rows 8 to 13 were produced again with the model as it stands now,
+each by removing its rule from a copy of the model.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 55 40
+   :widths: 5 40 30 25
 
    * - No.
      - Counterexample without the rule
      - Rule
+     - Directed test
    * - 1
      - Coarse encoding. A1 and A0 share the line in coarse mode and both send
        CleanUnique. A1's invalidates A0 and A1 becomes owner, then A2's
@@ -422,43 +426,58 @@ model as it stands now, each by removing its rule from a copy of the model.
        group bit set and gets Comp with no copy to upgrade
      - A requester is recorded exactly only by a full-map bit or a pointer.
        CleanUnique on a coarse entry is served as ReadUnique with data
+     - ``top64/coarse_modes``, a CleanUnique on a coarse entry from a sharer
+       that still holds its copy. No directed test makes a CleanUnique from
+       an agent whose copy was invalidated while its group bit stays set
    * - 2
      - Coarse encoding. A0's ReadUnique invalidates A1 and A2 on a coarse
        entry but expects one ack for the group, so CompData E is sent after
        A1's ack while A2 still uses its S copy
      - An ack is counted for every agent snooped, including agents with no
        copy, which answer SnpResp I
+     - ``top64/coarse_all_acks``, ``top64/coarse_acks_early``
    * - 3
      - Coarse encoding. An Evict clears a coarse entry while another sharer
        still holds the line, so that copy is no longer covered
      - Evict and WriteBack leave a coarse entry unchanged. The entry returns
        to pointer mode only when it becomes E or I
+     - ``top64/coarse_modes`` (Evict), ``top64/wb_coarse_cross``
+       (WriteBack)
    * - 4
      - A CreditGrant overtakes its Retry and is dropped. The reserved tracker
        is never used and the retried request waits forever (deadlock)
      - Agents count unspent grants and spend each on their oldest retried
        request
+     - ``top/grant_before_retry``, ``top64/grant_before_retry``
    * - 5
      - A copy with an Evict outstanding is still used after the home commits
        the Evict, and a later ReadUnique does not snoop it
      - A copy with Evict or WriteBack outstanding only answers snoops
+     - ``top/evict_comp``
    * - 6
      - A WriteBack from the owner releases its line at lookup. The dirty
        copy is then covered by nothing until WriteData arrives, and the next
        read takes stale memory
      - The line stays busy until WriteData arrives and, for M, is written
+     - ``top/wb_owner``, ``top64/wb_owner``
    * - 7
      - The home does not wait for CompAck. The next transaction forwards to
        the new owner before its CompData arrives, and the owner cannot serve
        SnpFwdShared
      - A read or CleanUnique holds its line until CompAck, and a forward
        until FwdAck as well
+     - ``top/hard_cases``, ``top64/hard_cases``, whose rounds with two
+       CleanUniques and a ReadUnique sent at once forward each later request
+       to the owner that the one before made, with SnpFwdUnique rather than
+       SnpFwdShared
    * - 8
      - Without the victim search, a request for Y that P1 allocates while the
        miss is in P4 or P5 has no recorded way, and a miss in the set picks
        Y's way as victim. The recall joins Y's list beside that request, so
        two transactions run on Y
      - A victim whose line has any tracker replays
+     - ``top/victim_unlooked``, ``top64/victim_unlooked``, unit
+       ``dir_pipe/victim``
    * - 9
      - The search is made in P4 and registered. If it misses a request for Y
        allocated in the P4 cycle, the recall is queued behind that request as
@@ -466,20 +485,25 @@ model as it stands now, each by removing its rule from a copy of the model.
        its own cycle, the request and the recall both become heads of Y
      - The P4 search compares the request allocated in its cycle, and P5
        refuses a victim named by a request allocated in the P5 cycle
+     - ``top/victim_window``
    * - 10
      - Without the set interlock, two misses read the same empty row in
        consecutive cycles and both fill the same way
      - P1 holds an operation while its set is in P2 to P6
+     - Unit ``dir_pipe/interlock`` only
    * - 11
      - When claimed ways may be chosen, a drop empties the claimed way and a
        miss on another line fills it before the install
      - A claimed way is excluded from every other miss, even when empty
+     - ``top/claim_two``, a second miss in the set while a way is claimed.
+       No directed test empties the claimed way before the install
    * - 12
      - The victim line's transaction ends between the miss's P2 query and
        P5, so the claim recall would be queued on an idle line with no
        transaction to wait behind
      - A claim whose line has no head at P5 replays, and the next pass finds
        the way idle
+     - ``top/claim_release``, ``top64/claim_release``
    * - 13
      - The head of the claimed line Y is released in the claim's P5 cycle,
        and P1 allocates a request for Y in the same cycle. That request's CAM
@@ -487,6 +511,7 @@ model as it stands now, each by removing its rule from a copy of the model.
        becomes a head of Y beside the recall
      - A claim also replays when the head of its line is released in the P5
        cycle
+     - ``top/claim_release``, ``top64/claim_release``
 
 The models also settled the following points. An install can find the
 claimed way empty, because the claim can be queued behind a head that has not

@@ -61,9 +61,10 @@ def candidates(files):
     return control, data
 
 
-def shuffled(items, seed):
+def shuffled(items, seed, work):
     lines = "\n".join(f"{path}:{number}" for path, number in items) + "\n"
-    source = f"/tmp/hk_mutant_seed_{seed}"
+    os.makedirs(work, exist_ok=True)
+    source = os.path.join(work, f"hk_mutant_seed_{seed}")
     with open(source, "wb") as handle:
         handle.write((str(seed) * 4096).encode())
     out = subprocess.run(["shuf", f"--random-source={source}"], input=lines,
@@ -81,6 +82,8 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--work", default=os.path.join("build", "mutants"),
+                        help="folder for the random source of shuf")
     parser.add_argument("--test", required=True, help="catching test: tb test seed")
     parser.add_argument("--map", action="append", default=[],
                         help="PREFIX=tb test seed: catching test for files whose name starts so")
@@ -93,8 +96,8 @@ def main():
             rows = [r.rstrip("\n").split("\t") for r in handle if r.strip() and not r.startswith("#")]
     taken = {(r[1], int(r[2])) for r in rows}
     control, data = candidates(args.files)
-    control = [c for c in shuffled(control, args.seed) if c not in taken]
-    data = [d for d in shuffled(data, args.seed + 1) if d not in taken]
+    control = [c for c in shuffled(control, args.seed, args.work) if c not in taken]
+    data = [d for d in shuffled(data, args.seed + 1, args.work) if d not in taken]
     half = args.count // 2
     drawn = control[:args.count - half] + data[:half]
     if len(drawn) < args.count:

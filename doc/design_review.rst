@@ -190,7 +190,7 @@ assignment within budget.
         leaves on a channel with two credits
    25   With the reset registered, RVALID and AWVALID   Protocol    Every ready and valid output is gated with the     top/reset_live,
         stay high and a registered PREADY can complete  violation,  block-edge reset register, so it is low from the   top64/reset_live,
-        an APB write for two cycles after rst_n is      lost APB    first cycle after rst_n is sampled low. The        top/reset_mid, top64/reset_mid
-        sampled low                                     write       specification names the one cycle in which a
-                                                                    transfer can still complete and be lost
+        an APB write for two cycles after rst_n is      lost APB    first cycle after rst_n is sampled low. The        top/reset_mid, top64/reset_mid,
+        sampled low                                     write       specification names the one cycle in which a       assertion a_gated of the reset
+                                                                    transfer can still complete and be lost            checker
    ===  ==============================================  ==========  =================================================  ==============================

@@ -801,26 +801,32 @@ maintenance unit, which counts it and can raise the interrupt (section 16).
 
 .. table:: Error responses
 
-   ==========================================  ==============================================================
-   Error                                       Response
-   ==========================================  ==============================================================
-   Single-bit filter error                     Corrected in the lookup, the corrected row is written back
-   Double-bit filter error                     The way is fenced: it is rewritten as a fence entry, never hit
-                                               or victimized, and stays fenced until reset or a clearing sweep
-                                               (section 16). A ReadShared, ReadUnique or CleanUnique
-                                               that misses in that set gets CompData with state I and poison,
-                                               and nothing is committed. An Atomic that misses there gets a
-                                               poisoned AtomicResult of 0 and memory is not written. A
-                                               WriteBack from an unrecorded requester in that set whose
-                                               WriteData has state M is written to memory with its poison
-   Memory read error response                  The line is poisoned (section 11)
-   Memory write error response                 Logged only
-   Bad request opcode or wrong slice bits      Comp with err set, no tracker, no state change
-   ReadShared, ReadUnique or CleanUnique       Comp with err set, no state change, no CompAck expected
-   from the recorded E owner
-   Response or data no tracker expects, or     Dropped, its credit returned, reported as a protocol error
-   from a sender its tracker does not expect   (section 13.1)
-   ==========================================  ==============================================================
+   +--------------------------------------------+-----------------------------------------------------------------+
+   | Error                                      | Response                                                        |
+   +============================================+=================================================================+
+   | Single-bit filter error                    | Corrected in the lookup, the corrected row is written back      |
+   +--------------------------------------------+-----------------------------------------------------------------+
+   | Double-bit filter error                    | The way is fenced: it is rewritten as a fence entry, never hit  |
+   |                                            | or victimized, and stays fenced until reset or a clearing sweep |
+   |                                            | (section 16). A ReadShared, ReadUnique or CleanUnique           |
+   |                                            | that misses in that set gets CompData with state I and poison,  |
+   |                                            | and nothing is committed. An Atomic that misses there gets a    |
+   |                                            | poisoned AtomicResult of 0 and memory is not written. A         |
+   |                                            | WriteBack from an unrecorded requester in that set whose        |
+   |                                            | WriteData has state M is written to memory with its poison      |
+   +--------------------------------------------+-----------------------------------------------------------------+
+   | Memory read error response                 | The line is poisoned (section 11)                               |
+   +--------------------------------------------+-----------------------------------------------------------------+
+   | Memory write error response                | Logged only                                                     |
+   +--------------------------------------------+-----------------------------------------------------------------+
+   | Bad request opcode or wrong slice bits     | Comp with err set, no tracker, no state change                  |
+   +--------------------------------------------+-----------------------------------------------------------------+
+   | ReadShared, ReadUnique or CleanUnique      | Comp with err set, no state change, no CompAck expected         |
+   | from the recorded E owner                  |                                                                 |
+   +--------------------------------------------+-----------------------------------------------------------------+
+   | Response or data no tracker expects, or    | Dropped, its credit returned, reported as a protocol error      |
+   | from a sender its tracker does not expect  | (section 13.1)                                                  |
+   +--------------------------------------------+-----------------------------------------------------------------+
 
 A fenced way cannot be cleared safely while any agent may hold a line it
 tracked, because the lost tag leaves no way to snoop those copies. Misses in a
@@ -939,14 +945,16 @@ snoops and SnpCopy go to the E owner, as in FM32.
 
 .. table:: LP64 invalidation targets
 
-   ==================================  =======================  =============================================
-   Operation on an S entry             Pointer mode             Coarse mode
-   ==================================  =======================  =============================================
-   ReadUnique, CleanUnique             Every valid slot but R   Every agent of every set group but R
-   Atomic                              Every valid slot         Every agent of every set group, R included
-   Victim recall, I/O write,           Every valid slot         Every agent of every set group
-   maintenance recall
-   ==================================  =======================  =============================================
+   +------------------------------------+-------------------------+-----------------------------------------------+
+   | Operation on an S entry            | Pointer mode            | Coarse mode                                   |
+   +====================================+=========================+===============================================+
+   | ReadUnique, CleanUnique            | Every valid slot but R  | Every agent of every set group but R          |
+   +------------------------------------+-------------------------+-----------------------------------------------+
+   | Atomic                             | Every valid slot        | Every agent of every set group, R included    |
+   +------------------------------------+-------------------------+-----------------------------------------------+
+   | Victim recall, I/O write,          | Every valid slot        | Every agent of every set group                |
+   | maintenance recall                 |                         |                                               |
+   +------------------------------------+-------------------------+-----------------------------------------------+
 
 Every agent snooped answers, whether or not it holds the line (rule 4 of
 section 8), and the home counts one ack for each. A coarse invalidation with
@@ -1526,17 +1534,20 @@ it is measured.
 
 .. table:: Performance targets
 
-   ========================================  ===========  =============================================================
-   Figure                                    Target       Condition
-   ========================================  ===========  =============================================================
-   Header accepted to first snoop or         7 cycles     Unloaded block, no competing traffic. The cycle in which the
-   memory read issued                                     request header is accepted is cycle 0
-   Completions on a line that a request      32           All agents issue ReadUnique to one line for 20,000 cycles,
-   waits behind after its first Retry                     while traffic to other lines keeps the general trackers full
-   AXI read data busy                        90%          Streaming cold misses against a memory of 50-cycle latency,
-                                                          with 36 to 56 misses outstanding
-   Clock                                     425 MHz      ASAP7, slow corner
-   ========================================  ===========  =============================================================
+   +------------------------------------------+-------------+---------------------------------------------------------------+
+   | Figure                                   | Target      | Condition                                                     |
+   +==========================================+=============+===============================================================+
+   | Header accepted to first snoop or        | 7 cycles    | Unloaded block, no competing traffic. The cycle in which the  |
+   | memory read issued                       |             | request header is accepted is cycle 0                         |
+   +------------------------------------------+-------------+---------------------------------------------------------------+
+   | Completions on a line that a request     | 32          | All agents issue ReadUnique to one line for 20,000 cycles,    |
+   | waits behind after its first Retry       |             | while traffic to other lines keeps the general trackers full  |
+   +------------------------------------------+-------------+---------------------------------------------------------------+
+   | AXI read data busy                       | 90%         | Streaming cold misses against a memory of 50-cycle latency,   |
+   |                                          |             | with 36 to 56 misses outstanding                              |
+   +------------------------------------------+-------------+---------------------------------------------------------------+
+   | Clock                                    | 425 MHz     | ASAP7, slow corner                                            |
+   +------------------------------------------+-------------+---------------------------------------------------------------+
 
 Verification hooks
 ==================

@@ -192,9 +192,8 @@ gives what each one covers and its result on this release.
                       tests and row 46 by the drop proof (``make formal-race-drop``), 4 are proved
                       equal to their unit from reset (rows 28, 31 and 44 by the equivalence check,
                       row 52 by the open-tool proof of ``make mutant-prove``), 2 are waived (rows 2
-                      and 3), and none is open. Each mutant copy now holds the register header of
-                      ``sw/``, without which ``maint_regs`` failed in every copy, so row 57 names
-                      ``maint_errors``, the test that kills it
+                      and 3), and none is open. Each mutant copy holds the register header of
+                      ``sw/``, which the maintenance tests need
    =================  ==================================================================================
 
 Continuous integration aims at half an hour for the whole of ``.ci/run``, as
@@ -219,24 +218,6 @@ than the sum of the stages.
 
 @CI_STAGE_TIMES@
 
-The table below lists the runs that were not made on the tree of this
-release, with the reason for each.
-
-.. table:: Runs not made
-
-   =====================================  ================================================================
-   Run                                    Reason
-   =====================================  ================================================================
-   ``make model``                         Outside continuous integration. The last complete run is the one
-                                          of Hokitika-HN Protocol Models, section 5, and the models do not
-                                          cover the recall queue
-   Bounds of the queue proofs set to 3    The check that a bound does not hold vacuously was made by hand
-                                          on the tracker proofs only (section 5)
-   Mutant rows built as in ``make test``  The mutant builds use other Verilator optimization options, and
-                                          13 rows were built both ways and compared (section 6)
-   @RUNS_NOT_MADE@
-   =====================================  ================================================================
-
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64
 on the LP64 build), a network model that delays and reorders every message,
 including FwdData, an AXI memory model of 50-cycle latency with reordering and
@@ -258,8 +239,8 @@ described in Hokitika-HN Protocol Models. The pipeline model follows the RTL's
 stages, with the victim search made in P4 and registered for P5. Its last
 complete run of ``make model`` passed every check on both sharer encodings and
 on a two-way and a one-way pipeline (Hokitika-HN Protocol Models, section 5).
-The models were not run again for this release. They do not model the recall
-queue, whose order and promptness are proved by the queue tasks of section 5.
+They do not model the recall queue, whose order and promptness are proved by
+the queue tasks of section 5.
 
 The synthesized and the routed netlists are simulated by ``make gl`` (outside
 continuous integration), in the second simulator with the PDK's cell models and
@@ -317,6 +298,23 @@ release.
    ``make gl-routed-smoke-lp64``    LP64, routed                  @GL_ROUTED_SMOKE_LP64@
    ``make equiv-lp64``              LP64, routed against RTL      @EQUIV_LP64@
    ===============================  ============================  ================================
+
+The table below lists the runs that were not made on the tree of this
+release, with the reason for each.
+
+.. table:: Runs not made
+
+   =====================================  ================================================================
+   Run                                    Reason
+   =====================================  ================================================================
+   ``make model``                         Outside continuous integration, and not run again for this
+                                          release. Its last complete run is given above
+   Bounds of the queue proofs set to 3    The check that a bound does not hold vacuously was made by hand
+                                          on the tracker proofs only (section 5)
+   Mutant rows built as in ``make test``  The mutant builds use other Verilator optimization options, and
+                                          13 rows were built both ways and compared (section 6)
+   @RUNS_NOT_MADE@
+   =====================================  ================================================================
 
 
 Coverage

@@ -580,30 +580,31 @@ The proofs run under ``make formal`` with SymbiYosys and the slang front end
 of Yosys, one task per property group. Each task has a time limit of 480
 seconds, set in its ``.sby`` file, except the drop task, whose limit is 300
 seconds, and the make target stops any task after 600 seconds. A failed,
-undecided or timed-out task fails the target. The tracker proofs
-take the shipped hk_tracker, hk_tracker_issue and hk_retry in the reduced
-build selected by ``HK_FORMAL_SMALL`` (4 agents, 4 trackers of which 1 is a
-recall tracker, at most 2 retried requests per agent, so a grant FIFO of 8).
-The harness ``dv/formal/hk_tracker_fv.sv`` drives the tracker ports on two
-lines and compares them with ``rtl/chk/hk_tracker_ref.sv``, a reference of the
+undecided or timed-out task fails the target. The tracker proofs take the
+shipped hk_tracker, hk_tracker_issue and hk_retry in the reduced build
+selected by ``HK_FORMAL_SMALL`` (4 agents, 4 trackers of which 1 is a recall
+tracker, at most 2 retried requests per agent, so a grant FIFO of 8). The
+harness ``dv/formal/hk_tracker_fv.sv`` drives the tracker ports on two lines
+and compares them with ``rtl/chk/hk_tracker_ref.sv``, a reference of the
 trackers, wait lists and grant queue built from port events only. The two
-issue tasks take hk_tracker_issue alone in ``dv/formal/hk_tracker_issue_fv.sv``,
-and the three queue tasks take hk_tracker_recall alone in
-``dv/formal/hk_tracker_recall_fv.sv``, with the passes, decisions and releases
-of the reserved trackers free within the rules of the pipeline and hk_race.
-The entry proofs take hk_race_decide at full size in both builds. The drop
-proof takes the shipped hk_race_effect in the reduced build, with the P5 drop,
-the drop requests and the read progress free, and checks the assertions of
-its bound checker (``rtl/chk/hk_race_effect_chk.sv``).
+issue tasks take hk_tracker_issue alone in
+``dv/formal/hk_tracker_issue_fv.sv``, and the three queue tasks take
+hk_tracker_recall alone in ``dv/formal/hk_tracker_recall_fv.sv``, with the
+passes, decisions and releases of the reserved trackers free within the rules
+of the pipeline and hk_race. The entry proofs take hk_race_decide at full size
+in both builds. The drop proof takes the shipped hk_race_effect in the reduced
+build, with the P5 drop, the drop requests and the read progress free, and
+checks the assertions of its bound checker
+(``rtl/chk/hk_race_effect_chk.sv``).
 
 Every task proves its property for every depth from reset. The alloc, issue,
-queue and drop tasks use the property-directed reachability engine of abc. The other
-tracker tasks use k-induction at depth 2, with strengthening invariants
+queue and drop tasks use the property-directed reachability engine of abc. The
+other tracker tasks use k-induction at depth 2, with strengthening invariants
 written as assertions in the harness and proved together with the property.
 The table below gives each property, its method and its result. Each time is
 the wall-clock time of the task under ``make -j 4 formal``, which runs four
-tasks at a time as continuous integration does. The time of the whole target is
-its stage time in section 4.
+tasks at a time as continuous integration does. The time of the whole target
+is its stage time in section 4.
 
 .. table:: Formal properties
 
@@ -686,17 +687,16 @@ of the trackers: a tracker is ready only while valid, is not released while
 ready, stays ready until it is taken, and only free trackers are allocated. A
 waiting head is a ready tracker, so its count never exceeds the issue count.
 
-To show that no bound holds vacuously, each tracker proof with a bound was
-run again with the bound parameter of its harness set to 3 in place of its
-value (20, 12, 12 and 8). Each then
-failed with a counterexample: the grant bound at step 11, the head bound at
-step 8 with the issue bound it takes as given kept at 12, the issue bound at
-step 7 and the pass bound at step 12. The entry proof fails when the owner
-comparison is inverted, and the drop proof fails on mutant rows 43 and 46 and
-on a planted fault for each of its three properties. These checks were run by
-hand and are not part of ``make formal``, except the drop proof's run on row
-46, which ``make mutants`` repeats. The three queue tasks were not checked in
-this way.
+To show that no bound holds vacuously, each tracker proof with a bound was run
+again with the bound parameter of its harness set to 3 in place of its value
+(20, 12, 12 and 8). Each then failed with a counterexample: the grant bound at
+step 11, the head bound at step 8 with the issue bound it takes as given kept
+at 12, the issue bound at step 7 and the pass bound at step 12. The entry
+proof fails when the owner comparison is inverted, and the drop proof fails on
+mutant rows 43 and 46 and on a planted fault for each of its three properties.
+These checks were run by hand and are not part of ``make formal``, except the
+drop proof's run on row 46, which ``make mutants`` repeats. The three queue
+tasks were not checked in this way.
 
 The harness assumes what the specification and the interfaces require of the
 other units. The table below lists the assumptions.

@@ -138,14 +138,63 @@ is not repaired again after detailed routing. rst_n is registered at the block
 edge and each unit takes its reset from a register of its own, so the reset
 port feeds one register rather than every register of the block.
 
-The table below gives the runs of this release that reached the end of the
-flow, each on four threads. Attempt 1 of each build took the RTL with the
-registered reset and the registered port outputs but before the recall queue.
-Attempt 2 took the RTL of this release.
+The table below gives the sign-off figures of the final run of each build,
+on the RTL of this release, as ``syn/pnr_report.py`` read them. Each run used
+four threads. Attempt 1 of each build took the RTL with the registered reset
+and the registered port outputs but before the recall queue.
 
-@LAYOUT_TABLE@
+.. table:: Layout sign-off figures (``make pnr-fm32``, ``make pnr-lp64``)
 
-@LAYOUT_TEXT@
+   ================================  ==================================  ==================================
+   Figure                            FM32, attempt 3                     LP64, attempt 2
+   ================================  ==================================  ==================================
+   Signal nets                       493,871                             515,902
+   Unrouted signal nets              0                                   0
+   Router DRC violations             0                                   0
+   Worst setup slack, WC             +221.5 ps                           +152.4 ps
+   Worst hold slack, WC              +64.4 ps                            +83.3 ps
+   Worst setup slack, BC             +783.5 ps                           +756.2 ps
+   Worst hold slack, BC              +12.4 ps                            +13.4 ps
+   Clock insertion delay, WC         486.5 to 635.1 ps                   443.9 to 575.9 ps
+   Clock skew, WC                    148.6 ps                            132.0 ps
+   Clock insertion delay, BC         296.1 to 389.3 ps                   264.5 to 342.7 ps
+   Clock skew, BC                    93.2 ps                             78.1 ps
+   Standard cells                    519,675                             542,211
+   Standard cell area                57,963 um2                          59,814 um2
+   Macros and their area             37, 97,156 um2                      37, 97,156 um2
+   Core area                         344,070 um2                         346,609 um2
+   Utilization                       45.1%                               45.3%
+   Flow time, four threads           1,608 s                             1,941 s
+   ================================  ==================================  ==================================
+
+Both builds meet every sign-off figure. The worst paths are these. At WC,
+setup is worst from the memory port's ready inputs (``mem_wready`` into the
+write buffer's RAM output register on FM32, ``mem_arready`` into the read
+unit's head line register on LP64), and hold is worst from ``slice_id`` to the
+P2 operation register on FM32 and from a data buffer macro to its read
+register on LP64. At BC, hold is worst into a data buffer macro from its skid
+register on both builds. The timing of the final report is taken on the
+parasitics extracted from the routed wires.
+
+The attempts before these are given in the table below. Attempt 1 of FM32
+was made before the hold buffers were let through the list of barred cells.
+Attempt 2 of FM32 took the RTL of this release with hold repair aiming 20 ps
+above zero, and missed hold at BC on an input port path, which led to the
+margin of 40 ps. A run of LP64 on the RTL of this release with the 20 ps
+margin was stopped by a shutdown of the machine before it finished, and left
+no figures.
+
+.. table:: Earlier layout attempts (``make pnr``)
+
+   ==========  ====================  ==================  ==================  ============================
+   Attempt     RTL                   Setup WC / BC       Hold WC / BC        Result
+   ==========  ====================  ==================  ==================  ============================
+   FM32, 1     before the queue      +239.7 / +805.0 ps  -7.7 / -26.9 ps     Missed hold at both corners
+   FM32, 2     this release          +288.3 / +814.8 ps  +11.5 / -4.3 ps     Missed hold at BC, from
+                                                                             ``slice_id[2]`` to
+                                                                             ``u_dir_pipe.p2_op[79]``
+   LP64, 1     before the queue      +212.1 / +793.9 ps  +42.5 / +9.0 ps     Met
+   ==========  ====================  ==================  ==================  ============================
 
 ``make equiv`` proves the routed netlist of each build (``6_final.v``) equal
 to its RTL. The reference is written by the synthesis tool from the RTL with
@@ -287,11 +336,11 @@ release.
    ===============================  ============================  ================================
    Target                           Netlist                       Result
    ===============================  ============================  ================================
-   ``make gl-reset-fm32``           FM32, synthesized             @GL_RESET_FM32@
-   ``make gl-smoke-fm32``           FM32, synthesized             @GL_SMOKE_FM32@
-   ``make gl-routed-reset-fm32``    FM32, routed                  @GL_ROUTED_RESET_FM32@
-   ``make gl-routed-smoke-fm32``    FM32, routed                  @GL_ROUTED_SMOKE_FM32@
-   ``make equiv-fm32``              FM32, routed against RTL      @EQUIV_FM32@
+   ``make gl-reset-fm32``           FM32, synthesized             Passed
+   ``make gl-smoke-fm32``           FM32, synthesized             Passed, 0 mismatches
+   ``make gl-routed-reset-fm32``    FM32, routed                  Passed
+   ``make gl-routed-smoke-fm32``    FM32, routed                  Passed, 0 mismatches
+   ``make equiv-fm32``              FM32, routed against RTL      Equivalent, exit 0, 1,258 s on two threads
    ``make gl-reset-lp64``           LP64, synthesized             @GL_RESET_LP64@
    ``make gl-smoke-lp64``           LP64, synthesized             @GL_SMOKE_LP64@
    ``make gl-routed-reset-lp64``    LP64, routed                  @GL_ROUTED_RESET_LP64@
@@ -771,7 +820,11 @@ a weakness found by review, with its reason.
    3    LP64 misses the fairness target: ``top64/fairness``, with all 64 agents, measures 62
         against the required 32. With one request per agent on the line and grants in age
         order, the specification's bound for 64 agents is 63, so the design is not changed.
-   4    @LAYOUT_ISSUE@
+   4    The layouts meet sign-off with 12.4 ps (FM32) and 13.4 ps (LP64) of hold
+        slack at BC (``make pnr``). Hold is repaired on estimated wires before detailed
+        routing and not again after it, so the margin of 40 ps stands in for a repair on
+        routed wires. The macros have one Liberty view, used at both corners. No DRC or
+        LVS of the merged layout was run beyond the router's own DRC
    5    The sender checks on responses and data keep, for an invalidation of several
         sharers, the groups of agents it went to, not each agent. A stray answer from an
         agent in a snooped group, or a second answer from a snooped agent, is taken and can

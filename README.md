@@ -41,7 +41,7 @@ memory through a 256-bit AXI4 master. The ports and registers are specified in
 
 ## Features
 
-The table below gives the state of each feature in this release.
+The table below gives the state of each feature in release 1.0.
 
 | Feature | State |
 | --- | --- |
@@ -99,7 +99,21 @@ known-issues list and what was not run are in
 | Clock at the slow corner, layout estimate | 425 MHz | met, 91 ps to spare | met, 54 ps to spare | `make synth` |
 | Timed paths from an input port to an output port | none | none | none | `make synth` |
 
-@README_LAYOUT@
+Both builds were placed and routed whole and meet sign-off at both corners:
+every signal net routed, no DRC violation from the router, and setup and hold
+slack of zero or more at WC and BC, timed on the parasitics extracted from the
+routed wires. `make equiv` proved each routed netlist equal to its RTL, and
+`make gl` ran the reset-from-X check and the smoke test on the synthesized and
+the routed netlists.
+
+| Layout figure | FM32 | LP64 | Make target |
+| --- | --- | --- | --- |
+| Worst setup slack, WC / BC | +221.5 / +783.5 ps | +152.4 / +756.2 ps | `make pnr` |
+| Worst hold slack, WC / BC | +64.4 / +12.4 ps | +83.3 / +13.4 ps | `make pnr` |
+| Clock skew, WC / BC | 148.6 / 93.2 ps | 132.0 / 78.1 ps | `make pnr` |
+| Standard cells | 519,675 | 542,211 | `make pnr` |
+| Core area, utilization | 344,070 um2, 45.1% | 346,609 um2, 45.3% | `make pnr` |
+| Routed netlist equal to RTL | proved | @EQUIV_LP64_README@ | `make equiv` |
 
 ## Repository
 

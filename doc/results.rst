@@ -18,22 +18,26 @@ below gives the figures of both builds with the test that measured each one.
 
 .. table:: Performance targets
 
-   ==============================================  ==========  ========  ========  =====================
-   Figure                                          Target      FM32      LP64      Test
-   ==============================================  ==========  ========  ========  =====================
-   Header accepted to memory read issued           7 cycles    3         3         latency
-   Header accepted to first snoop at the port      7 cycles    7         7         latency
-   Header accepted to first forwarding snoop       7 cycles    7         7         latency
-   Completions a request waits behind after its    32          30        62        fairness (LP64
-   first Retry, all agents ReadUnique one line                                     missed)
-   AXI read data busy, streaming cold misses       90%         100%      100%      stream
-   AXI read data busy, warm streaming              90%         66%       66%       stream (missed)
-   AXI read data busy, overload past 56 misses     90%         50%       50%       stream (missed)
-   ==============================================  ==========  ========  ========  =====================
+   ===============================================  ==========  ========  ========  =====================
+   Figure                                           Target      FM32      LP64      Test (make test)
+   ===============================================  ==========  ========  ========  =====================
+   Header accepted to memory read issued            7 cycles    3         3         latency
+   Header accepted to first snoop at the port       7 cycles    7         7         latency
+   Header accepted to first forwarding snoop        7 cycles    7         7         latency
+   Completions waited behind after the first Retry  32          30        62        fairness (LP64
+                                                                                    missed)
+   AXI read data busy, streaming cold misses        90%         100%      100%      stream
+   AXI read data busy, warm streaming               90%         66%       66%       stream (missed)
+   AXI read data busy, overload past 56 misses      90%         50%       50%       stream (missed)
+   ===============================================  ==========  ========  ========  =====================
 
-The warm and overload figures are not targets of the requirements, which set
-the cold-miss condition, but they are printed beside it. Their causes, and the
-reason for the LP64 fairness figure, are given in section 6.
+The fairness test runs all agents with ReadUnique to one line for 20,000
+cycles and prints the most completions on that line that a request waited
+behind after its first Retry.
+
+The streaming target is met with cold misses. Warm streaming and overload are
+held to the same 90% and miss it. Their causes, and the reason for the LP64
+fairness figure, are given in section 6.
 
 The I/O port has no performance target. ``make io_throughput`` runs
 ``top/io_throughput``, which streams 600 full-line reads and then 600
@@ -64,13 +68,13 @@ constraints of ``syn/hk_top.sdc``. The table below gives the figures of both.
    ==================================================  ======================  ======================
    Figure                                              FM32                    LP64
    ==================================================  ======================  ======================
-   Cells                                               282,723                 291,970
-   Registers                                           71,466                  73,246
-   Area (square micrometres)                           134,320                 135,344
+   Cells                                               297,139                 306,635
+   Registers                                           75,008                  76,792
+   Area (square micrometres)                           136,237                 137,249
    Area of the macros (square micrometres)             95,647                  95,647
-   Clock at the layout estimate                        Met, 10 ps to spare     Met, 8 ps to spare
-   Worst endpoint before repair (ideal clock,          -676 ps                 -919 ps
-   wires by fan-out)
+   Clock at the layout estimate                        Met, 91 ps to spare     Met, 54 ps to spare
+   Worst endpoint before repair                        -501 ps                 -586 ps
+   Timed paths from an input port to an output port    None                    None
    ==================================================  ======================  ======================
 
 Both variants use the same macros: 32 fakeram7_256x256 for the filter, four
@@ -82,120 +86,124 @@ the clock is met.
 The worst endpoints before repair are timed with ideal clocks, wires by
 fan-out and high fan-out nets not yet buffered, so they measure how much repair
 has to do rather than a path that the layout estimate misses. The previous
-release measured -599 ps in FM32 (the walk's line register to its next-line
-register) and -631 ps in LP64 (the I/O read slot done flags to the R queue ID
-register). The table below gives the worst path of each variant in this
-release. None has been through
-placement, so the layout (section 3) decides whether they close.
+release measured -676 ps in FM32 and -919 ps in LP64. The table below gives the
+worst path of each variant in this release. Both builds were laid out from
+these netlists (section 3).
 
 .. table:: Worst paths before repair
 
    =======  ==============================================================  ==========
    Variant  Path                                                            Slack (ps)
    =======  ==============================================================  ==========
-   FM32     Scrub interval register (hk_maint_apb, scrub_interval) to the   -676
-            scrub timer (hk_maint_scrub, timer)
-   LP64     P4 operation register of the filter pipeline (hk_dir_pipe,      -919
-            p4_op) to the victim match register of the trackers
-            (hk_tracker, vic_match_q)
+   FM32     Reservation count of the Retry unit (hk_retry, resv_cnt) to     -501
+            the snoop unit's selection register (hk_snoop, sel_q)
+   LP64     Read-done flags of the I/O unit (hk_io, r_done) to the burst    -586
+            register of its read return (hk_io_rd, act_burst)
    =======  ==============================================================  ==========
+
+``make synth`` fails on either build when any timed path runs from an input
+port to an output port. The synthesis script reports every output that an
+input reaches, and the target also fails when that report is missing or holds
+a line it cannot read. Both builds of this release have none.
 
 Layout
 ======
 
 ``make pnr`` runs the stock OpenROAD-flow-scripts for ASAP7 on the synthesized
 netlist of each build, whole, with ``syn/config.mk`` and ``syn/hk_top.sdc``.
-The flow places the 37 macros itself with a halo of 2 um, times the slow (WC)
-and fast (BC) corners, and routes on M2 to M7. ``syn/pnr_signoff.tcl`` runs
-after the final report and ``syn/pnr_report.py`` then fails the target unless
-every signal net is routed, the router reports no DRC violation and the worst
-setup and hold slack at both corners are zero or more. Flow folders, netlists
-and logs stay under ``build/``.
+The flow places the 37 macros itself with a halo of 10 um beside each macro
+and 4 um above and below, times the slow (WC) and fast (BC) corners, and routes
+on M2 to M7. ``syn/pnr_signoff.tcl`` runs after the final report and
+``syn/pnr_report.py`` then fails the target unless every signal net is routed,
+the router reports no DRC violation and the worst setup and hold slack at both
+corners are zero or more. A figure that is missing or cannot be read also
+fails it. Each build keeps its flow folder under ``build/pnr/``. The layout run
+keeps no checkpoint within a step, so a stopped run goes on from its last
+finished step and runs the stopped step again from its start. A change of the
+netlist or of the layout settings starts the run afresh.
 
 The ports are timed against a virtual clock (``clk_port``) that stands for the
-neighbours' registers on the same SoC clock tree. The layout gives it the
-arrival of ``clk`` at this block's registers, so a port path is timed as a
-path between registers of two blocks fed by one balanced tree. Every port has
-its own maximum and minimum delay, each with its reason in the SDC.
+neighbours' registers on the same SoC clock tree. Each corner is timed in a
+timing mode of its own (``syn/pnr_modes.tcl``), and in each mode the port
+clock takes the arrival of ``clk`` at this block's registers at that corner,
+so every port check pairs this block's tree with the neighbour's tree of the
+same corner. The port budgets are those of the SDC: 940 ps outside the block
+on each side, 50 ps minimum and 60 ps of uncertainty.
 
-The table below lists the layout runs made for this release. All four were of
-the FM32 build at full size, about 285,000 cells and 37 macros, on four
-threads (run 3 on two), and each was stopped by hand. The LP64 build was
-synthesized but not laid out, because the FM32 runs took the time.
+Hold repair pads the paths from the input ports and between registers with
+the library's hold buffers (HB1xp67 to HB4xp67), which the platform's list of
+barred cells would otherwise exclude. Repair aims 40 ps above zero, because
+routed wires moved hold checks at BC by up to 24 ps in earlier runs, and hold
+is not repaired again after detailed routing. rst_n is registered at the block
+edge and each unit takes its reset from a register of its own, so the reset
+port feeds one register rather than every register of the block.
 
-.. table:: Layout runs
+The table below gives the sign-off figures of the final run of each build,
+on the RTL of this release, as ``syn/pnr_report.py`` read them. Each run used
+four threads. Attempt 1 of each build took the RTL with the registered reset
+and the registered port outputs but before the recall queue.
 
-   ===  ==========================================  ==========================================
-   Run  Netlist and constraints                     Outcome
-   ===  ==========================================  ==========================================
-   1    FM32 of this release, ports timed against   Stopped in clock tree synthesis. Setup met
-        the ideal clock                             after the post-tree repair (worst +102 ps,
-                                                    io_awready). Hold repair stalled at
-                                                    -551 ps on the paths from mem_rdata into
-                                                    u_mem.u_rd.r_data_q, because the tree
-                                                    delivers clk 492 to 616 ps late at the
-                                                    registers while the port minimum counted
-                                                    from the ideal edge
-   2    FM32 with the I/O ready change below,       Stopped in clock tree synthesis. The port
-        ports timed against ``clk_port``            clock was not aligned, because the flow
-                                                    variable meant to do it was not taken up,
-                                                    so the ports were timed as in run 1. Setup
-                                                    after the post-tree repair -5.7 ps on
-                                                    seven endpoints (worst mem_wuser), hold
-                                                    -674 ps on 65,424 endpoints (worst
-                                                    u_mem.u_rd.r_data_q[210] from mem_rdata)
-   3    FM32 of this release, ports timed against   Stopped after the floorplan, in which the
-        ``clk_port`` aligned by a hook before       hook ran, to leave memory to the
-        each step                                   equivalence check below
-   4    As run 3                                    Stopped in clock tree synthesis. The tree
-                                                    reached the registers 562 to 696 ps after
-                                                    the port edge, and ``clk_port`` took an
-                                                    early latency of 332 ps and a late one of
-                                                    673 ps, one pair for both corners. Setup
-                                                    after the post-tree repair -257.7 ps on
-                                                    39 endpoints (worst apb_prdata[5]), hold
-                                                    -287 ps at the start of hold repair and
-                                                    -221 ps after 24 of its passes (worst
-                                                    u_ingress.u_dat_fifo.slot_q, then the
-                                                    io_rdata and APB outputs)
-   ===  ==========================================  ==========================================
+.. table:: Layout sign-off figures (``make pnr-fm32``, ``make pnr-lp64``)
 
-In run 1 the worst endpoint after placement was io_awready (-246 ps before
-repair). In the RTL, AWREADY depends on ARVALID and ARREADY on AWVALID in the
-same cycle when one I/O slot is left, so the path runs from an input port to an
-output port and has only the cycle less both port budgets. Run 2 was made on a
-netlist in which the two readies take turns cycle by cycle and look at no
-valid. That change is not in this release, because ``top/io_random`` seed 2
-failed with it in the second simulator (a SnpRespData whose state and data
-differ from the model's at cycle 14,863), where the release RTL passes.
+   ================================  ==================================  ==================================
+   Figure                            FM32, attempt 3                     LP64, attempt 2
+   ================================  ==================================  ==================================
+   Signal nets                       493,871                             515,902
+   Unrouted signal nets              0                                   0
+   Router DRC violations             0                                   0
+   Worst setup slack, WC             +221.5 ps                           +152.4 ps
+   Worst hold slack, WC              +64.4 ps                            +83.3 ps
+   Worst setup slack, BC             +783.5 ps                           +756.2 ps
+   Worst hold slack, BC              +12.4 ps                            +13.4 ps
+   Clock insertion delay, WC         486.5 to 635.1 ps                   443.9 to 575.9 ps
+   Clock skew, WC                    148.6 ps                            132.0 ps
+   Clock insertion delay, BC         296.1 to 389.3 ps                   264.5 to 342.7 ps
+   Clock skew, BC                    93.2 ps                             78.1 ps
+   Standard cells                    519,675                             542,211
+   Standard cell area                57,963 um2                          59,814 um2
+   Macros and their area             37, 97,156 um2                      37, 97,156 um2
+   Core area                         344,070 um2                         346,609 um2
+   Utilization                       45.1%                               45.3%
+   Flow time, four threads           1,608 s                             1,941 s
+   ================================  ==================================  ==================================
 
-Aligning the port clock halved the hold failure but did not remove it, and it
-cost setup at the ports, because one early and one late latency serve both
-corners, so each port check pairs the tree of one corner with the latency
-taken from the other. Either the port clock needs a latency per corner, or
-every port needs a register at the block edge with port delays that include
-the neighbour's tree.
+Both builds meet every sign-off figure. The worst paths are these. At WC,
+setup is worst from the memory port's ready inputs (``mem_wready`` into the
+write buffer's RAM output register on FM32, ``mem_arready`` into the read
+unit's head line register on LP64), and hold is worst from ``slice_id`` to the
+P2 operation register on FM32 and from a data buffer macro to its read
+register on LP64. At BC, hold is worst into a data buffer macro from its skid
+register on both builds. The timing of the final report is taken on the
+parasitics extracted from the routed wires.
 
-No run has reached routing, so no figure of routed nets, router DRC, final
-slack, area or utilization exists for this release, and ``syn/pnr_signoff.tcl``
-and ``syn/pnr_report.py`` have not yet run on a finished layout. They were
-tried by hand on the placed design of run 4, where they read every net as
-unrouted and a slack for each check and corner. ``make pnr`` fails until the
-figures of a routed design are read and met.
+The attempts before these are given in the table below. Attempt 1 of FM32
+was made before the hold buffers were let through the list of barred cells.
+Attempt 2 of FM32 took the RTL of this release with hold repair aiming 20 ps
+above zero, and missed hold at BC on an input port path, which led to the
+margin of 40 ps. A run of LP64 on the RTL of this release with the 20 ps
+margin was stopped by a shutdown of the machine before it finished, and left
+no figures.
+
+.. table:: Earlier layout attempts (``make pnr``)
+
+   ==========  ====================  ==================  ==================  ============================
+   Attempt     RTL                   Setup WC / BC       Hold WC / BC        Result
+   ==========  ====================  ==================  ==================  ============================
+   FM32, 1     before the queue      +239.7 / +805.0 ps  -7.7 / -26.9 ps     Missed hold at both corners
+   FM32, 2     this release          +288.3 / +814.8 ps  +11.5 / -4.3 ps     Missed hold at BC, from
+                                                                             ``slice_id[2]`` to
+                                                                             ``u_dir_pipe.p2_op[79]``
+   LP64, 1     before the queue      +212.1 / +793.9 ps  +42.5 / +9.0 ps     Met
+   ==========  ====================  ==================  ==================  ============================
 
 ``make equiv`` proves the routed netlist of each build (``6_final.v``) equal
 to its RTL. The reference is written by the synthesis tool from the RTL with
 the macros as library cells, so they are compared at their pins, and the stages
 kept by ``make synth`` guide the search. Because the reference holds x
 constants, which synthesis may give any value, an x of the reference matches
-any value of the netlist. No routed netlist exists yet, so the target has not
-run on one. It was run by hand, through the equivalence script in ``tools/``, on the synthesized
-netlists of this release. The FM32 netlist was proved equivalent in about 3
-minutes on four threads, with registers matched freely rather than one to one
-and the 37 macros compared at their pins. The checker's guard against pulses
-on clocks and resets is best effort only, which matters little in a design
-with one clock and a synchronous reset. The LP64 netlist was proved equivalent
-in the same way, also in about 3 minutes on four threads.
+any value of the netlist. Registers are matched freely rather than one to one.
+The checker's guard against pulses on clocks and resets is best effort only,
+which matters little in a design with one clock and a synchronous reset.
 
 Verification
 ============
@@ -209,37 +217,55 @@ gives what each one covers and its result on this release.
    Target             Content and result
    =================  ==================================================================================
    ``make lint``      Verilator ``-Wall`` with and without the bound checkers, and slang, on the FM32
-                      and LP64 builds. No warning; each waiver in the source carries its reason
-   ``make elab``      The synthesis tool's lint of the whole design with the chip rules, on both
-                      builds: no latch, loop, undriven or multiply driven net
+                      and LP64 builds. No warning. Each waiver in the source carries its reason
+   ``make elab``      The synthesis tool's lint of the whole design on both builds, which refuses
+                      latches, combinational loops and undriven or multiply driven nets
    ``make test``      The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
                       and of hk_dir_pipe, and the top-level testbench against the C reference model on
                       both builds, on fixed seeds under Verilator, with a subset also under the second
-                      simulator. In a clean clone, all 218 runs passed, and no test is listed as a
-                      known failure
+                      simulator. The list holds 209 entries. The new tests of this release are the
+                      recall queue tests (``victim_storm``, the rewritten ``maint_walk_bound``, unit
+                      ``tracker/queue``), the reset tests (``reset_mid``, ``reset_live``,
+                      ``reset_credits``, ``reset_first``) and the slot-turn test ``io_turns``, each on
+                      both builds
    ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
                       the Verilator runs of ``make test`` on both builds (section 4.1). FM32 reaches
-                      99.7% of lines and 98.7% of branches, LP64 99.2% and 97.5%. Every cover point
-                      is hit on both builds
+                      @COV_FM32@, LP64 @COV_LP64@. @COV_POINTS_RESULT@
    ``make formal``    SymbiYosys proofs of tracker allocation, credit grants, wait-list order, the
-                      issue and head bounds, the committed directory entry and the read drop port
-                      (section 5), each for every depth. All ten tasks passed
+                      issue and head bounds, the recall queue's order, promptness and one-pass rule, the
+                      committed directory entry and the read drop port (section 5), each for every
+                      depth. All thirteen tasks passed
    ``make mutants``   63 one-line deliberate faults applied to copies of the RTL
                       (``dv/mutants/mutants.tsv``), drawn so that each unit's share of the rows is
                       within one row of its share of the logic lines. 57 are killed, 56 by their
                       tests and row 46 by the drop proof (``make formal-race-drop``), 4 are proved
                       equal to their unit from reset (rows 28, 31 and 44 by the equivalence check,
                       row 52 by the open-tool proof of ``make mutant-prove``), 2 are waived (rows 2
-                      and 3), and none is open. Each mutant copy now holds the register header of
-                      ``sw/``, without which ``maint_regs`` failed in every copy, so row 57 names
-                      ``maint_errors``, the test that kills it
+                      and 3), and none is open. Each mutant copy holds the register header of
+                      ``sw/``, which the maintenance tests need
    =================  ==================================================================================
 
-One run of ``.ci/run`` in a clean clone on eight cores took 63 minutes, above
-the half-hour aim: ``make lint`` and ``make elab`` about 2, ``make test`` 31
-(most of it the build of the two top-level testbenches, whose largest
-generated file compiles alone), ``make coverage`` and ``make formal`` about 1
-each with four proof jobs in parallel, and ``make mutants`` 30.
+Continuous integration aims at half an hour for the whole of ``.ci/run``, as
+the requirements set once every unit runs at the top level, and a run must
+also end within 45 minutes on eight cores. The previous release took 63
+minutes on eight cores, half of it in the build of the two top-level
+testbenches, whose largest generated function (the initial block that holds
+every test task) compiled alone, and most of the rest in the mutant stage.
+Three changes were made. Verilator's output is now split so that the
+generated files compile in parallel, and the files that hold a coroutine of
+over 20,000 lines are compiled without optimization (``dv/tb_build.mk``).
+Every mutant copy compiles through one compiler cache, filled once by a build
+of the unmutated testbenches, so a mutant recompiles only the few generated
+files that its line changes. Lint, elaboration and the proofs run beside
+``make test``.
+
+Each stage of ``.ci/run`` prints its wall-clock time in a line that begins
+with ``==``. The table below gives the stage times of the run of this release
+on eight cores, and the time of the whole run. Lint, elaboration and the proofs
+run beside ``make test`` and ``make coverage``, so the whole run is shorter
+than the sum of the stages.
+
+@CI_STAGE_TIMES@
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64
 on the LP64 build), a network model that delays and reorders every message,
@@ -258,20 +284,25 @@ recalled with its dirty data in memory. The maintenance tests check every
 register, every error class's log record and the interrupt.
 
 The protocol models (``make model``, outside continuous integration) are
-described in ``doc/models.rst``. The pipeline model now follows the RTL's
-stages, with the victim search made in P4 and registered for P5, and ``make
-model`` was rerun on both sharer encodings and on a two-way and a one-way
-pipeline. No check found an error, but on a loaded machine some runs exceeded
-the 300 s limit (``doc/models.rst``, section 5).
+described in Hokitika-HN Protocol Models. The pipeline model follows the RTL's
+stages, with the victim search made in P4 and registered for P5. Its last
+complete run of ``make model`` passed every check on both sharer encodings and
+on a two-way and a one-way pipeline (Hokitika-HN Protocol Models, section 5).
+They do not model the recall queue, whose order and promptness are proved by
+the queue tasks of section 5.
 
-The synthesized netlist is simulated by ``make gl`` (outside continuous
-integration), in the second simulator with the kit's cell models and no timing.
+The synthesized and the routed netlists are simulated by ``make gl`` (outside
+continuous integration), in the second simulator with the PDK's cell models and
+no timing. The routed netlist is the one that ``make pnr`` leaves, and the
+targets of the routed netlist fail when it is not there.
 ``make gl-reset-fm32`` and ``make gl-reset-lp64`` start the netlist from
 unknown values with every input known and idle, hold reset for 8 cycles and
 check that each control output is known in every one of the 600 cycles after
 it: the link credits and valid, every AXI valid and ready, ``mem_wlast``,
-``io_rlast``, APB PREADY and PSLVERR, and ``irq``. The outputs in the table below may stay
-unknown after reset, and are reported without being checked.
+``io_rlast``, APB PREADY and PSLVERR, and ``irq``. ``make gl-routed-reset-fm32``
+and ``make gl-routed-reset-lp64`` make the same check on the routed netlist.
+The outputs in the table below may stay unknown after reset, and are reported
+without being checked.
 
 .. table:: Outputs that may stay unknown after reset
 
@@ -293,20 +324,46 @@ RTL holds 0 or 1, data fields only while their channel is valid. The netlist
 does not drive the testbench, because the reference model needs the directory
 commits that only the RTL shows. As long as the outputs agree, the run is the
 one the netlist would make. A netlist copy with one register input changed by
-hand was caught by this comparison.
+hand was caught by this comparison. ``make gl-routed-smoke-fm32`` and ``make
+gl-routed-smoke-lp64`` run the same comparison with the routed netlist.
 
-The table below gives the results of these runs on the netlists of this
+The table below gives the results of these runs, and of the equivalence check
+of each routed netlist with its RTL (section 3), on the netlists of this
 release.
 
-.. table:: Netlist simulation
+.. table:: Netlist checks
 
-   ==================  ==========================================  ==========================================
-   Target              FM32                                        LP64
-   ==================  ==========================================  ==========================================
-   ``make gl-reset``   Passed, the outputs of the table above      Passed, the outputs of the table above
-                       unknown, all others known                   unknown, all others known
-   ``make gl-smoke``   Passed, no output differed from the RTL     Passed, no output differed from the RTL
-   ==================  ==========================================  ==========================================
+   ===============================  ============================  ================================
+   Target                           Netlist                       Result
+   ===============================  ============================  ================================
+   ``make gl-reset-fm32``           FM32, synthesized             Passed
+   ``make gl-smoke-fm32``           FM32, synthesized             Passed, 0 mismatches
+   ``make gl-routed-reset-fm32``    FM32, routed                  Passed
+   ``make gl-routed-smoke-fm32``    FM32, routed                  Passed, 0 mismatches
+   ``make equiv-fm32``              FM32, routed against RTL      Equivalent, exit 0, 1,258 s on two threads
+   ``make gl-reset-lp64``           LP64, synthesized             @GL_RESET_LP64@
+   ``make gl-smoke-lp64``           LP64, synthesized             @GL_SMOKE_LP64@
+   ``make gl-routed-reset-lp64``    LP64, routed                  @GL_ROUTED_RESET_LP64@
+   ``make gl-routed-smoke-lp64``    LP64, routed                  @GL_ROUTED_SMOKE_LP64@
+   ``make equiv-lp64``              LP64, routed against RTL      @EQUIV_LP64@
+   ===============================  ============================  ================================
+
+The table below lists the runs that were not made on the tree of this
+release, with the reason for each.
+
+.. table:: Runs not made
+
+   =====================================  ================================================================
+   Run                                    Reason
+   =====================================  ================================================================
+   ``make model``                         Outside continuous integration, and not run again for this
+                                          release. Its last complete run is given above
+   Bounds of the queue proofs set to 3    The check that a bound does not hold vacuously was made by hand
+                                          on the tracker proofs only (section 5)
+   Mutant rows built as in ``make test``  The mutant builds use other Verilator optimization options, and
+                                          13 rows were built both ways and compared (section 6)
+   @RUNS_NOT_MADE@
+   =====================================  ================================================================
 
 
 Coverage
@@ -351,8 +408,8 @@ in a clean clone after ``make test``.
    =====  ====  ========================  ========================  ======
    Build  Runs  Lines                     Branches                  Target
    =====  ====  ========================  ========================  ======
-   FM32   108   2,617 of 2,626 (99.7%)    1,156 of 1,171 (98.7%)    90%
-   LP64   84    2,776 of 2,799 (99.2%)    1,186 of 1,216 (97.5%)    90%
+   FM32   117   @COV_FM32_LINES@          @COV_FM32_BRANCHES@       90%
+   LP64   91    @COV_LP64_LINES@          @COV_LP64_BRANCHES@       90%
    =====  ====  ========================  ========================  ======
 
 The table below gives the figures of each design file, measured by ``make
@@ -361,46 +418,47 @@ coverage``. Files that hold only continuous assignments and instances (such as
 
 .. table:: Line and branch coverage by file
 
-   ========================  ==========  ==========  ==========  ==========
-   File                      FM32 lines  FM32 arms   LP64 lines  LP64 arms
-   ========================  ==========  ==========  ==========  ==========
-   hk_atomic.sv                  100.0%      100.0%      100.0%      100.0%
-   hk_atomic_alu.sv              100.0%      100.0%      100.0%      100.0%
-   hk_dbuf.sv                    100.0%       97.2%      100.0%       97.2%
-   hk_dir_pipe.sv                100.0%      100.0%      100.0%      100.0%
-   hk_dir_victim.sv              100.0%      100.0%      100.0%      100.0%
-   hk_dir_write.sv               100.0%      100.0%      100.0%      100.0%
-   hk_egress.sv                  100.0%       97.1%      100.0%       97.1%
-   hk_fifo.sv                    100.0%      100.0%      100.0%      100.0%
-   hk_ingress.sv                 100.0%      100.0%      100.0%      100.0%
-   hk_io.sv                      100.0%      100.0%      100.0%      100.0%
-   hk_io_rd.sv                   100.0%      100.0%      100.0%      100.0%
-   hk_io_wr.sv                   100.0%      100.0%      100.0%      100.0%
-   hk_maint.sv                   100.0%      100.0%      100.0%      100.0%
-   hk_maint_apb.sv               100.0%      100.0%      100.0%      100.0%
-   hk_maint_log.sv               100.0%      100.0%      100.0%      100.0%
-   hk_maint_scrub.sv             100.0%       83.3%      100.0%       83.3%
-   hk_maint_walk.sv               98.4%       96.9%       98.4%       96.9%
-   hk_mem.sv                     100.0%      100.0%      100.0%      100.0%
-   hk_mem_rd.sv                  100.0%      100.0%      100.0%      100.0%
-   hk_mem_wbuf.sv                100.0%      100.0%      100.0%      100.0%
-   hk_race_check.sv              100.0%       96.9%      100.0%       96.9%
-   hk_race_decide.sv              96.6%       95.2%      100.0%       95.2%
-   hk_race_effect.sv             100.0%      100.0%      100.0%      100.0%
-   hk_race_pick.sv               100.0%      100.0%      100.0%      100.0%
-   hk_race_progress.sv           100.0%      100.0%      100.0%      100.0%
-   hk_race_queue.sv              100.0%      100.0%      100.0%      100.0%
-   hk_race_send.sv               100.0%      100.0%      100.0%      100.0%
-   hk_race_slot.sv               100.0%      100.0%      100.0%      100.0%
-   hk_retry.sv                   100.0%      100.0%      100.0%      100.0%
-   hk_secded_dec.sv              100.0%      100.0%      100.0%      100.0%
-   hk_snoop.sv                    95.2%       84.6%       95.2%       84.6%
-   hk_sram.sv                    100.0%      100.0%      100.0%      100.0%
-   hk_tracker.sv                 100.0%       99.1%       98.8%       96.3%
-   hk_tracker_issue.sv           100.0%      100.0%      100.0%      100.0%
-   hk_tracker_recall.sv          100.0%      100.0%      100.0%      100.0%
-   hk_pkg.sv                          -           -       92.5%       73.3%
-   ========================  ==========  ==========  ==========  ==========
+   ====================  =================================  =================================  =================================  =================================
+   File                  FM32 lines                         FM32 arms                          LP64 lines                         LP64 arms
+   ====================  =================================  =================================  =================================  =================================
+   hk_atomic.sv          @FM32_LINES:hk_atomic.sv@          @FM32_ARMS:hk_atomic.sv@           @LP64_LINES:hk_atomic.sv@          @LP64_ARMS:hk_atomic.sv@
+   hk_atomic_alu.sv      @FM32_LINES:hk_atomic_alu.sv@      @FM32_ARMS:hk_atomic_alu.sv@       @LP64_LINES:hk_atomic_alu.sv@      @LP64_ARMS:hk_atomic_alu.sv@
+   hk_dbuf.sv            @FM32_LINES:hk_dbuf.sv@            @FM32_ARMS:hk_dbuf.sv@             @LP64_LINES:hk_dbuf.sv@            @LP64_ARMS:hk_dbuf.sv@
+   hk_dir_pipe.sv        @FM32_LINES:hk_dir_pipe.sv@        @FM32_ARMS:hk_dir_pipe.sv@         @LP64_LINES:hk_dir_pipe.sv@        @LP64_ARMS:hk_dir_pipe.sv@
+   hk_dir_victim.sv      @FM32_LINES:hk_dir_victim.sv@      @FM32_ARMS:hk_dir_victim.sv@       @LP64_LINES:hk_dir_victim.sv@      @LP64_ARMS:hk_dir_victim.sv@
+   hk_dir_write.sv       @FM32_LINES:hk_dir_write.sv@       @FM32_ARMS:hk_dir_write.sv@        @LP64_LINES:hk_dir_write.sv@       @LP64_ARMS:hk_dir_write.sv@
+   hk_egress.sv          @FM32_LINES:hk_egress.sv@          @FM32_ARMS:hk_egress.sv@           @LP64_LINES:hk_egress.sv@          @LP64_ARMS:hk_egress.sv@
+   hk_fifo.sv            @FM32_LINES:hk_fifo.sv@            @FM32_ARMS:hk_fifo.sv@             @LP64_LINES:hk_fifo.sv@            @LP64_ARMS:hk_fifo.sv@
+   hk_ingress.sv         @FM32_LINES:hk_ingress.sv@         @FM32_ARMS:hk_ingress.sv@          @LP64_LINES:hk_ingress.sv@         @LP64_ARMS:hk_ingress.sv@
+   hk_io.sv              @FM32_LINES:hk_io.sv@              @FM32_ARMS:hk_io.sv@               @LP64_LINES:hk_io.sv@              @LP64_ARMS:hk_io.sv@
+   hk_io_rd.sv           @FM32_LINES:hk_io_rd.sv@           @FM32_ARMS:hk_io_rd.sv@            @LP64_LINES:hk_io_rd.sv@           @LP64_ARMS:hk_io_rd.sv@
+   hk_io_wr.sv           @FM32_LINES:hk_io_wr.sv@           @FM32_ARMS:hk_io_wr.sv@            @LP64_LINES:hk_io_wr.sv@           @LP64_ARMS:hk_io_wr.sv@
+   hk_maint.sv           @FM32_LINES:hk_maint.sv@           @FM32_ARMS:hk_maint.sv@            @LP64_LINES:hk_maint.sv@           @LP64_ARMS:hk_maint.sv@
+   hk_maint_apb.sv       @FM32_LINES:hk_maint_apb.sv@       @FM32_ARMS:hk_maint_apb.sv@        @LP64_LINES:hk_maint_apb.sv@       @LP64_ARMS:hk_maint_apb.sv@
+   hk_maint_log.sv       @FM32_LINES:hk_maint_log.sv@       @FM32_ARMS:hk_maint_log.sv@        @LP64_LINES:hk_maint_log.sv@       @LP64_ARMS:hk_maint_log.sv@
+   hk_maint_scrub.sv     @FM32_LINES:hk_maint_scrub.sv@     @FM32_ARMS:hk_maint_scrub.sv@      @LP64_LINES:hk_maint_scrub.sv@     @LP64_ARMS:hk_maint_scrub.sv@
+   hk_maint_walk.sv      @FM32_LINES:hk_maint_walk.sv@      @FM32_ARMS:hk_maint_walk.sv@       @LP64_LINES:hk_maint_walk.sv@      @LP64_ARMS:hk_maint_walk.sv@
+   hk_mem.sv             @FM32_LINES:hk_mem.sv@             @FM32_ARMS:hk_mem.sv@              @LP64_LINES:hk_mem.sv@             @LP64_ARMS:hk_mem.sv@
+   hk_mem_rd.sv          @FM32_LINES:hk_mem_rd.sv@          @FM32_ARMS:hk_mem_rd.sv@           @LP64_LINES:hk_mem_rd.sv@          @LP64_ARMS:hk_mem_rd.sv@
+   hk_mem_wbuf.sv        @FM32_LINES:hk_mem_wbuf.sv@        @FM32_ARMS:hk_mem_wbuf.sv@         @LP64_LINES:hk_mem_wbuf.sv@        @LP64_ARMS:hk_mem_wbuf.sv@
+   hk_race_check.sv      @FM32_LINES:hk_race_check.sv@      @FM32_ARMS:hk_race_check.sv@       @LP64_LINES:hk_race_check.sv@      @LP64_ARMS:hk_race_check.sv@
+   hk_race_decide.sv     @FM32_LINES:hk_race_decide.sv@     @FM32_ARMS:hk_race_decide.sv@      @LP64_LINES:hk_race_decide.sv@     @LP64_ARMS:hk_race_decide.sv@
+   hk_race_effect.sv     @FM32_LINES:hk_race_effect.sv@     @FM32_ARMS:hk_race_effect.sv@      @LP64_LINES:hk_race_effect.sv@     @LP64_ARMS:hk_race_effect.sv@
+   hk_race_pick.sv       @FM32_LINES:hk_race_pick.sv@       @FM32_ARMS:hk_race_pick.sv@        @LP64_LINES:hk_race_pick.sv@       @LP64_ARMS:hk_race_pick.sv@
+   hk_race_progress.sv   @FM32_LINES:hk_race_progress.sv@   @FM32_ARMS:hk_race_progress.sv@    @LP64_LINES:hk_race_progress.sv@   @LP64_ARMS:hk_race_progress.sv@
+   hk_race_queue.sv      @FM32_LINES:hk_race_queue.sv@      @FM32_ARMS:hk_race_queue.sv@       @LP64_LINES:hk_race_queue.sv@      @LP64_ARMS:hk_race_queue.sv@
+   hk_race_send.sv       @FM32_LINES:hk_race_send.sv@       @FM32_ARMS:hk_race_send.sv@        @LP64_LINES:hk_race_send.sv@       @LP64_ARMS:hk_race_send.sv@
+   hk_race_slot.sv       @FM32_LINES:hk_race_slot.sv@       @FM32_ARMS:hk_race_slot.sv@        @LP64_LINES:hk_race_slot.sv@       @LP64_ARMS:hk_race_slot.sv@
+   hk_reset.sv           @FM32_LINES:hk_reset.sv@           @FM32_ARMS:hk_reset.sv@            @LP64_LINES:hk_reset.sv@           @LP64_ARMS:hk_reset.sv@
+   hk_retry.sv           @FM32_LINES:hk_retry.sv@           @FM32_ARMS:hk_retry.sv@            @LP64_LINES:hk_retry.sv@           @LP64_ARMS:hk_retry.sv@
+   hk_secded_dec.sv      @FM32_LINES:hk_secded_dec.sv@      @FM32_ARMS:hk_secded_dec.sv@       @LP64_LINES:hk_secded_dec.sv@      @LP64_ARMS:hk_secded_dec.sv@
+   hk_snoop.sv           @FM32_LINES:hk_snoop.sv@           @FM32_ARMS:hk_snoop.sv@            @LP64_LINES:hk_snoop.sv@           @LP64_ARMS:hk_snoop.sv@
+   hk_sram.sv            @FM32_LINES:hk_sram.sv@            @FM32_ARMS:hk_sram.sv@             @LP64_LINES:hk_sram.sv@            @LP64_ARMS:hk_sram.sv@
+   hk_tracker.sv         @FM32_LINES:hk_tracker.sv@         @FM32_ARMS:hk_tracker.sv@          @LP64_LINES:hk_tracker.sv@         @LP64_ARMS:hk_tracker.sv@
+   hk_tracker_issue.sv   @FM32_LINES:hk_tracker_issue.sv@   @FM32_ARMS:hk_tracker_issue.sv@    @LP64_LINES:hk_tracker_issue.sv@   @LP64_ARMS:hk_tracker_issue.sv@
+   hk_tracker_recall.sv  @FM32_LINES:hk_tracker_recall.sv@  @FM32_ARMS:hk_tracker_recall.sv@   @LP64_LINES:hk_tracker_recall.sv@  @LP64_ARMS:hk_tracker_recall.sv@
+   hk_pkg.sv             @FM32_LINES:hk_pkg.sv@             @FM32_ARMS:hk_pkg.sv@              @LP64_LINES:hk_pkg.sv@             @LP64_ARMS:hk_pkg.sv@
+   ====================  =================================  =================================  =================================  =================================
 
 The cover points are concurrent ``cover property`` statements in testbench
 modules bound into the design (``dv/tb/hk_tb_cov_*.sv``) and in the bound
@@ -421,131 +479,132 @@ coverage``. A dash marks a point that the build does not have.
 
 .. table:: Cover points
 
-   ============================================================  ==========  ==========
-   Cover point                                                   FM32        LP64
-   ============================================================  ==========  ==========
-   hk_io_chk.c_all_slots                                         125,333     124,783
-   hk_race_chk.c_forward                                         73,295      59,564
-   hk_race_chk.c_install                                         943         893
-   hk_race_chk.c_replay                                          3,754       4,041
-   hk_race_chk.c_two_releases                                    5,020       3,591
-   hk_tb_cov_log.c_double_bit_group0                             6           6
-   hk_tb_cov_log.c_double_bit_group1                             2           2
-   hk_tb_cov_log.c_double_bit_group2                             1           1
-   hk_tb_cov_log.c_double_bit_group3                             2           2
-   hk_tb_cov_log.c_log_corr                                      10          10
-   hk_tb_cov_log.c_log_fence                                     2           2
-   hk_tb_cov_log.c_log_mem_rd                                    1,713       879
-   hk_tb_cov_log.c_log_mem_wr                                    337         154
-   hk_tb_cov_log.c_log_poison                                    298         143
-   hk_tb_cov_log.c_log_proto                                     230         230
-   hk_tb_cov_log.c_log_uncorr                                    11          11
-   hk_tb_cov_log.c_proto_opcode                                  2           2
-   hk_tb_cov_log.c_proto_owner                                   11          11
-   hk_tb_cov_log.c_proto_sender                                  7           7
-   hk_tb_cov_log.c_proto_slice                                   2           2
-   hk_tb_cov_log.c_proto_stray                                   208         208
-   hk_tb_cov_log.c_single_bit_group0                             4           4
-   hk_tb_cov_log.c_single_bit_group1                             3           3
-   hk_tb_cov_log.c_single_bit_group2                             1           1
-   hk_tb_cov_log.c_single_bit_group3                             2           2
-   hk_tb_cov_race.c_atomic_add                                   2,928       1,961
-   hk_tb_cov_race.c_atomic_cas                                   3,009       2,018
-   hk_tb_cov_race.c_atomic_coarse                                -           408
-   hk_tb_cov_race.c_atomic_e                                     8,872       5,983
-   hk_tb_cov_race.c_atomic_fenced                                2           3
-   hk_tb_cov_race.c_atomic_i                                     5,141       3,568
-   hk_tb_cov_race.c_atomic_s                                     6,738       4,242
-   hk_tb_cov_race.c_atomic_smax                                  2,961       2,066
-   hk_tb_cov_race.c_atomic_smin                                  2,965       2,024
-   hk_tb_cov_race.c_atomic_swap                                  3,056       2,001
-   hk_tb_cov_race.c_atomic_umax                                  3,015       2,172
-   hk_tb_cov_race.c_atomic_umin                                  2,808       1,947
-   hk_tb_cov_race.c_claim_install                                943         893
-   hk_tb_cov_race.c_claim_queued                                 943         893
-   hk_tb_cov_race.c_clean_unique_coarse                          -           175
-   hk_tb_cov_race.c_clean_unique_e                               1,008       791
-   hk_tb_cov_race.c_clean_unique_i                               249         137
-   hk_tb_cov_race.c_clean_unique_s                               1,665       761
-   hk_tb_cov_race.c_coarse_to_pointer                            -           2,631
-   hk_tb_cov_race.c_drop_wait_other_done                         126         102
-   hk_tb_cov_race.c_drop_wait_own_done                           27          14
-   hk_tb_cov_race.c_evict_coarse                                 -           169
-   hk_tb_cov_race.c_evict_e                                      4,007       3,487
-   hk_tb_cov_race.c_evict_i                                      382         344
-   hk_tb_cov_race.c_evict_s                                      1,628       904
-   hk_tb_cov_race.c_fenced_miss                                  36          37
-   hk_tb_cov_race.c_io_fenced_miss                               6           6
-   hk_tb_cov_race.c_pointer_to_coarse                            -           2,978
-   hk_tb_cov_race.c_read_shared_coarse                           -           2,707
-   hk_tb_cov_race.c_read_shared_e                                41,714      33,881
-   hk_tb_cov_race.c_read_shared_i                                36,228      30,923
-   hk_tb_cov_race.c_read_shared_s                                31,007      24,048
-   hk_tb_cov_race.c_read_unique_coarse                           -           1,936
-   hk_tb_cov_race.c_read_unique_e                                29,690      24,086
-   hk_tb_cov_race.c_read_unique_i                                18,264      15,022
-   hk_tb_cov_race.c_read_unique_s                                23,183      17,191
-   hk_tb_cov_race.c_recall_trackers_busy                         164         617
-   hk_tb_cov_race.c_set_full_claim                               1,056       950
-   hk_tb_cov_race.c_victim                                       1,938       1,976
-   hk_tb_cov_race.c_victim_with_waiting_request                  64          67
-   hk_tb_cov_race.c_walk_recall_queued                           218         188
-   hk_tb_cov_race.c_write_back_coarse                            -           35
-   hk_tb_cov_race.c_write_back_e                                 2,451       1,980
-   hk_tb_cov_race.c_write_back_i                                 162         93
-   hk_tb_cov_race.c_write_back_s                                 492         316
-   hk_tb_cov_retry.c_credited_admit                              156,537     149,381
-   hk_tb_cov_retry.c_grant_sent                                  156,577     149,420
-   hk_tb_cov_retry.c_retry_sent                                  157,970     152,618
-   hk_tb_cov_retry.c_trackers_full                               10,193      20,725
-   hk_tb_cov_top.c_err_queue_overflow                            1           1
-   hk_tb_cov_top.c_io_read_bad_burst                             17          23
-   hk_tb_cov_top.c_io_read_slverr                                114         235
-   hk_tb_cov_top.c_io_write_bad_burst                            12          6
-   hk_tb_cov_top.c_io_write_slverr                               19          13
-   hk_tb_cov_top.c_irq                                           14          14
-   hk_tb_cov_top.c_mem_read_error                                2,286       1,169
-   hk_tb_cov_top.c_mem_write_error                               337         154
-   hk_tb_cov_top.c_model_acks_before_data                        23,658      20,463
-   hk_tb_cov_top.c_model_bad_request                             4           4
-   hk_tb_cov_top.c_model_clean_unique_after_invalidation         1,820       1,515
-   hk_tb_cov_top.c_model_clean_unique_coarse                     -           175
-   hk_tb_cov_top.c_model_coarse_acks_before_data                 -           187
-   hk_tb_cov_top.c_model_coarse_atomic                           -           382
-   hk_tb_cov_top.c_model_coarse_conversion                       -           2,978
-   hk_tb_cov_top.c_model_coarse_invalidation                     -           2,609
-   hk_tb_cov_top.c_model_coarse_recall                           -           116
-   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack                 16,107      11,565
-   hk_tb_cov_top.c_model_credited_request                        141,131     134,596
-   hk_tb_cov_top.c_model_dirty_snoop_data                        1,369       1,135
-   hk_tb_cov_top.c_model_dropped_stray                           215         215
-   hk_tb_cov_top.c_model_evict_coarse                            -           140
-   hk_tb_cov_top.c_model_evict_stale                             2,017       1,625
-   hk_tb_cov_top.c_model_fenced_miss                             26          28
-   hk_tb_cov_top.c_model_forward_to_pending_write_back           1,608       1,238
-   hk_tb_cov_top.c_model_grant                                   156,573     149,417
-   hk_tb_cov_top.c_model_grant_before_retry                      499         491
-   hk_tb_cov_top.c_model_invalidation_to_pending_drop            2,290       1,879
-   hk_tb_cov_top.c_model_io_dirty_merge                          55          51
-   hk_tb_cov_top.c_model_io_fenced_miss                          4           4
-   hk_tb_cov_top.c_model_io_poison_error                         2           2
-   hk_tb_cov_top.c_model_io_read_error                           2           2
-   hk_tb_cov_top.c_model_io_refused_burst                        29          29
-   hk_tb_cov_top.c_model_io_snoop_copy                           894         817
-   hk_tb_cov_top.c_model_io_write_invalidation                   1,765       1,540
-   hk_tb_cov_top.c_model_memory_read_error                       465         248
-   hk_tb_cov_top.c_model_pointer_return                          -           2,609
-   hk_tb_cov_top.c_model_poisoned_response                       9,908       4,515
-   hk_tb_cov_top.c_model_read_from_owner                         11          11
-   hk_tb_cov_top.c_model_retry                                   157,965     152,613
-   hk_tb_cov_top.c_model_write_back_coarse                       -           23
-   hk_tb_cov_top.c_model_write_back_from_sharer                  86          61
-   hk_tb_cov_top.c_model_write_back_stale                        1,047       752
-   hk_tb_cov_trk.c_claim_head_released                           57          33
-   hk_tb_cov_trk.c_claim_head_released_request                   2           1
-   hk_tb_cov_trk.c_io_ahead_of_request                           231         234
-   hk_tb_cov_trk.c_io_write_ahead_same_line                      3           4
-   ============================================================  ==========  ==========
+   =====================================================  ==================================================================  ==================================================================
+   Cover point                                            FM32                                                                LP64
+   =====================================================  ==================================================================  ==================================================================
+   hk_io_chk.c_all_slots                                  @FM32_COUNT:hk_io_chk.c_all_slots@                                  @LP64_COUNT:hk_io_chk.c_all_slots@
+   hk_io_chk.c_last_slot_both_wait                        @FM32_COUNT:hk_io_chk.c_last_slot_both_wait@                        @LP64_COUNT:hk_io_chk.c_last_slot_both_wait@
+   hk_race_chk.c_forward                                  @FM32_COUNT:hk_race_chk.c_forward@                                  @LP64_COUNT:hk_race_chk.c_forward@
+   hk_race_chk.c_install                                  @FM32_COUNT:hk_race_chk.c_install@                                  @LP64_COUNT:hk_race_chk.c_install@
+   hk_race_chk.c_replay                                   @FM32_COUNT:hk_race_chk.c_replay@                                   @LP64_COUNT:hk_race_chk.c_replay@
+   hk_race_chk.c_two_releases                             @FM32_COUNT:hk_race_chk.c_two_releases@                             @LP64_COUNT:hk_race_chk.c_two_releases@
+   hk_tb_cov_log.c_double_bit_group0                      @FM32_COUNT:hk_tb_cov_log.c_double_bit_group0@                      @LP64_COUNT:hk_tb_cov_log.c_double_bit_group0@
+   hk_tb_cov_log.c_double_bit_group1                      @FM32_COUNT:hk_tb_cov_log.c_double_bit_group1@                      @LP64_COUNT:hk_tb_cov_log.c_double_bit_group1@
+   hk_tb_cov_log.c_double_bit_group2                      @FM32_COUNT:hk_tb_cov_log.c_double_bit_group2@                      @LP64_COUNT:hk_tb_cov_log.c_double_bit_group2@
+   hk_tb_cov_log.c_double_bit_group3                      @FM32_COUNT:hk_tb_cov_log.c_double_bit_group3@                      @LP64_COUNT:hk_tb_cov_log.c_double_bit_group3@
+   hk_tb_cov_log.c_log_corr                               @FM32_COUNT:hk_tb_cov_log.c_log_corr@                               @LP64_COUNT:hk_tb_cov_log.c_log_corr@
+   hk_tb_cov_log.c_log_fence                              @FM32_COUNT:hk_tb_cov_log.c_log_fence@                              @LP64_COUNT:hk_tb_cov_log.c_log_fence@
+   hk_tb_cov_log.c_log_mem_rd                             @FM32_COUNT:hk_tb_cov_log.c_log_mem_rd@                             @LP64_COUNT:hk_tb_cov_log.c_log_mem_rd@
+   hk_tb_cov_log.c_log_mem_wr                             @FM32_COUNT:hk_tb_cov_log.c_log_mem_wr@                             @LP64_COUNT:hk_tb_cov_log.c_log_mem_wr@
+   hk_tb_cov_log.c_log_poison                             @FM32_COUNT:hk_tb_cov_log.c_log_poison@                             @LP64_COUNT:hk_tb_cov_log.c_log_poison@
+   hk_tb_cov_log.c_log_proto                              @FM32_COUNT:hk_tb_cov_log.c_log_proto@                              @LP64_COUNT:hk_tb_cov_log.c_log_proto@
+   hk_tb_cov_log.c_log_uncorr                             @FM32_COUNT:hk_tb_cov_log.c_log_uncorr@                             @LP64_COUNT:hk_tb_cov_log.c_log_uncorr@
+   hk_tb_cov_log.c_proto_opcode                           @FM32_COUNT:hk_tb_cov_log.c_proto_opcode@                           @LP64_COUNT:hk_tb_cov_log.c_proto_opcode@
+   hk_tb_cov_log.c_proto_owner                            @FM32_COUNT:hk_tb_cov_log.c_proto_owner@                            @LP64_COUNT:hk_tb_cov_log.c_proto_owner@
+   hk_tb_cov_log.c_proto_sender                           @FM32_COUNT:hk_tb_cov_log.c_proto_sender@                           @LP64_COUNT:hk_tb_cov_log.c_proto_sender@
+   hk_tb_cov_log.c_proto_slice                            @FM32_COUNT:hk_tb_cov_log.c_proto_slice@                            @LP64_COUNT:hk_tb_cov_log.c_proto_slice@
+   hk_tb_cov_log.c_proto_stray                            @FM32_COUNT:hk_tb_cov_log.c_proto_stray@                            @LP64_COUNT:hk_tb_cov_log.c_proto_stray@
+   hk_tb_cov_log.c_single_bit_group0                      @FM32_COUNT:hk_tb_cov_log.c_single_bit_group0@                      @LP64_COUNT:hk_tb_cov_log.c_single_bit_group0@
+   hk_tb_cov_log.c_single_bit_group1                      @FM32_COUNT:hk_tb_cov_log.c_single_bit_group1@                      @LP64_COUNT:hk_tb_cov_log.c_single_bit_group1@
+   hk_tb_cov_log.c_single_bit_group2                      @FM32_COUNT:hk_tb_cov_log.c_single_bit_group2@                      @LP64_COUNT:hk_tb_cov_log.c_single_bit_group2@
+   hk_tb_cov_log.c_single_bit_group3                      @FM32_COUNT:hk_tb_cov_log.c_single_bit_group3@                      @LP64_COUNT:hk_tb_cov_log.c_single_bit_group3@
+   hk_tb_cov_race.c_atomic_add                            @FM32_COUNT:hk_tb_cov_race.c_atomic_add@                            @LP64_COUNT:hk_tb_cov_race.c_atomic_add@
+   hk_tb_cov_race.c_atomic_cas                            @FM32_COUNT:hk_tb_cov_race.c_atomic_cas@                            @LP64_COUNT:hk_tb_cov_race.c_atomic_cas@
+   hk_tb_cov_race.c_atomic_coarse                         -                                                                   @LP64_COUNT:hk_tb_cov_race.c_atomic_coarse@
+   hk_tb_cov_race.c_atomic_e                              @FM32_COUNT:hk_tb_cov_race.c_atomic_e@                              @LP64_COUNT:hk_tb_cov_race.c_atomic_e@
+   hk_tb_cov_race.c_atomic_fenced                         @FM32_COUNT:hk_tb_cov_race.c_atomic_fenced@                         @LP64_COUNT:hk_tb_cov_race.c_atomic_fenced@
+   hk_tb_cov_race.c_atomic_i                              @FM32_COUNT:hk_tb_cov_race.c_atomic_i@                              @LP64_COUNT:hk_tb_cov_race.c_atomic_i@
+   hk_tb_cov_race.c_atomic_s                              @FM32_COUNT:hk_tb_cov_race.c_atomic_s@                              @LP64_COUNT:hk_tb_cov_race.c_atomic_s@
+   hk_tb_cov_race.c_atomic_smax                           @FM32_COUNT:hk_tb_cov_race.c_atomic_smax@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_smax@
+   hk_tb_cov_race.c_atomic_smin                           @FM32_COUNT:hk_tb_cov_race.c_atomic_smin@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_smin@
+   hk_tb_cov_race.c_atomic_swap                           @FM32_COUNT:hk_tb_cov_race.c_atomic_swap@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_swap@
+   hk_tb_cov_race.c_atomic_umax                           @FM32_COUNT:hk_tb_cov_race.c_atomic_umax@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_umax@
+   hk_tb_cov_race.c_atomic_umin                           @FM32_COUNT:hk_tb_cov_race.c_atomic_umin@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_umin@
+   hk_tb_cov_race.c_claim_install                         @FM32_COUNT:hk_tb_cov_race.c_claim_install@                         @LP64_COUNT:hk_tb_cov_race.c_claim_install@
+   hk_tb_cov_race.c_claim_queued                          @FM32_COUNT:hk_tb_cov_race.c_claim_queued@                          @LP64_COUNT:hk_tb_cov_race.c_claim_queued@
+   hk_tb_cov_race.c_clean_unique_coarse                   -                                                                   @LP64_COUNT:hk_tb_cov_race.c_clean_unique_coarse@
+   hk_tb_cov_race.c_clean_unique_e                        @FM32_COUNT:hk_tb_cov_race.c_clean_unique_e@                        @LP64_COUNT:hk_tb_cov_race.c_clean_unique_e@
+   hk_tb_cov_race.c_clean_unique_i                        @FM32_COUNT:hk_tb_cov_race.c_clean_unique_i@                        @LP64_COUNT:hk_tb_cov_race.c_clean_unique_i@
+   hk_tb_cov_race.c_clean_unique_s                        @FM32_COUNT:hk_tb_cov_race.c_clean_unique_s@                        @LP64_COUNT:hk_tb_cov_race.c_clean_unique_s@
+   hk_tb_cov_race.c_coarse_to_pointer                     -                                                                   @LP64_COUNT:hk_tb_cov_race.c_coarse_to_pointer@
+   hk_tb_cov_race.c_drop_wait_other_done                  @FM32_COUNT:hk_tb_cov_race.c_drop_wait_other_done@                  @LP64_COUNT:hk_tb_cov_race.c_drop_wait_other_done@
+   hk_tb_cov_race.c_drop_wait_own_done                    @FM32_COUNT:hk_tb_cov_race.c_drop_wait_own_done@                    @LP64_COUNT:hk_tb_cov_race.c_drop_wait_own_done@
+   hk_tb_cov_race.c_evict_coarse                          -                                                                   @LP64_COUNT:hk_tb_cov_race.c_evict_coarse@
+   hk_tb_cov_race.c_evict_e                               @FM32_COUNT:hk_tb_cov_race.c_evict_e@                               @LP64_COUNT:hk_tb_cov_race.c_evict_e@
+   hk_tb_cov_race.c_evict_i                               @FM32_COUNT:hk_tb_cov_race.c_evict_i@                               @LP64_COUNT:hk_tb_cov_race.c_evict_i@
+   hk_tb_cov_race.c_evict_s                               @FM32_COUNT:hk_tb_cov_race.c_evict_s@                               @LP64_COUNT:hk_tb_cov_race.c_evict_s@
+   hk_tb_cov_race.c_fenced_miss                           @FM32_COUNT:hk_tb_cov_race.c_fenced_miss@                           @LP64_COUNT:hk_tb_cov_race.c_fenced_miss@
+   hk_tb_cov_race.c_io_fenced_miss                        @FM32_COUNT:hk_tb_cov_race.c_io_fenced_miss@                        @LP64_COUNT:hk_tb_cov_race.c_io_fenced_miss@
+   hk_tb_cov_race.c_pointer_to_coarse                     -                                                                   @LP64_COUNT:hk_tb_cov_race.c_pointer_to_coarse@
+   hk_tb_cov_race.c_read_shared_coarse                    -                                                                   @LP64_COUNT:hk_tb_cov_race.c_read_shared_coarse@
+   hk_tb_cov_race.c_read_shared_e                         @FM32_COUNT:hk_tb_cov_race.c_read_shared_e@                         @LP64_COUNT:hk_tb_cov_race.c_read_shared_e@
+   hk_tb_cov_race.c_read_shared_i                         @FM32_COUNT:hk_tb_cov_race.c_read_shared_i@                         @LP64_COUNT:hk_tb_cov_race.c_read_shared_i@
+   hk_tb_cov_race.c_read_shared_s                         @FM32_COUNT:hk_tb_cov_race.c_read_shared_s@                         @LP64_COUNT:hk_tb_cov_race.c_read_shared_s@
+   hk_tb_cov_race.c_read_unique_coarse                    -                                                                   @LP64_COUNT:hk_tb_cov_race.c_read_unique_coarse@
+   hk_tb_cov_race.c_read_unique_e                         @FM32_COUNT:hk_tb_cov_race.c_read_unique_e@                         @LP64_COUNT:hk_tb_cov_race.c_read_unique_e@
+   hk_tb_cov_race.c_read_unique_i                         @FM32_COUNT:hk_tb_cov_race.c_read_unique_i@                         @LP64_COUNT:hk_tb_cov_race.c_read_unique_i@
+   hk_tb_cov_race.c_read_unique_s                         @FM32_COUNT:hk_tb_cov_race.c_read_unique_s@                         @LP64_COUNT:hk_tb_cov_race.c_read_unique_s@
+   hk_tb_cov_race.c_recall_trackers_busy                  @FM32_COUNT:hk_tb_cov_race.c_recall_trackers_busy@                  @LP64_COUNT:hk_tb_cov_race.c_recall_trackers_busy@
+   hk_tb_cov_race.c_set_full_claim                        @FM32_COUNT:hk_tb_cov_race.c_set_full_claim@                        @LP64_COUNT:hk_tb_cov_race.c_set_full_claim@
+   hk_tb_cov_race.c_victim                                @FM32_COUNT:hk_tb_cov_race.c_victim@                                @LP64_COUNT:hk_tb_cov_race.c_victim@
+   hk_tb_cov_race.c_victim_with_waiting_request           @FM32_COUNT:hk_tb_cov_race.c_victim_with_waiting_request@           @LP64_COUNT:hk_tb_cov_race.c_victim_with_waiting_request@
+   hk_tb_cov_race.c_walk_recall_queued                    @FM32_COUNT:hk_tb_cov_race.c_walk_recall_queued@                    @LP64_COUNT:hk_tb_cov_race.c_walk_recall_queued@
+   hk_tb_cov_race.c_write_back_coarse                     -                                                                   @LP64_COUNT:hk_tb_cov_race.c_write_back_coarse@
+   hk_tb_cov_race.c_write_back_e                          @FM32_COUNT:hk_tb_cov_race.c_write_back_e@                          @LP64_COUNT:hk_tb_cov_race.c_write_back_e@
+   hk_tb_cov_race.c_write_back_i                          @FM32_COUNT:hk_tb_cov_race.c_write_back_i@                          @LP64_COUNT:hk_tb_cov_race.c_write_back_i@
+   hk_tb_cov_race.c_write_back_s                          @FM32_COUNT:hk_tb_cov_race.c_write_back_s@                          @LP64_COUNT:hk_tb_cov_race.c_write_back_s@
+   hk_tb_cov_retry.c_credited_admit                       @FM32_COUNT:hk_tb_cov_retry.c_credited_admit@                       @LP64_COUNT:hk_tb_cov_retry.c_credited_admit@
+   hk_tb_cov_retry.c_grant_sent                           @FM32_COUNT:hk_tb_cov_retry.c_grant_sent@                           @LP64_COUNT:hk_tb_cov_retry.c_grant_sent@
+   hk_tb_cov_retry.c_retry_sent                           @FM32_COUNT:hk_tb_cov_retry.c_retry_sent@                           @LP64_COUNT:hk_tb_cov_retry.c_retry_sent@
+   hk_tb_cov_retry.c_trackers_full                        @FM32_COUNT:hk_tb_cov_retry.c_trackers_full@                        @LP64_COUNT:hk_tb_cov_retry.c_trackers_full@
+   hk_tb_cov_top.c_err_queue_overflow                     @FM32_COUNT:hk_tb_cov_top.c_err_queue_overflow@                     @LP64_COUNT:hk_tb_cov_top.c_err_queue_overflow@
+   hk_tb_cov_top.c_io_read_bad_burst                      @FM32_COUNT:hk_tb_cov_top.c_io_read_bad_burst@                      @LP64_COUNT:hk_tb_cov_top.c_io_read_bad_burst@
+   hk_tb_cov_top.c_io_read_slverr                         @FM32_COUNT:hk_tb_cov_top.c_io_read_slverr@                         @LP64_COUNT:hk_tb_cov_top.c_io_read_slverr@
+   hk_tb_cov_top.c_io_write_bad_burst                     @FM32_COUNT:hk_tb_cov_top.c_io_write_bad_burst@                     @LP64_COUNT:hk_tb_cov_top.c_io_write_bad_burst@
+   hk_tb_cov_top.c_io_write_slverr                        @FM32_COUNT:hk_tb_cov_top.c_io_write_slverr@                        @LP64_COUNT:hk_tb_cov_top.c_io_write_slverr@
+   hk_tb_cov_top.c_irq                                    @FM32_COUNT:hk_tb_cov_top.c_irq@                                    @LP64_COUNT:hk_tb_cov_top.c_irq@
+   hk_tb_cov_top.c_mem_read_error                         @FM32_COUNT:hk_tb_cov_top.c_mem_read_error@                         @LP64_COUNT:hk_tb_cov_top.c_mem_read_error@
+   hk_tb_cov_top.c_mem_write_error                        @FM32_COUNT:hk_tb_cov_top.c_mem_write_error@                        @LP64_COUNT:hk_tb_cov_top.c_mem_write_error@
+   hk_tb_cov_top.c_model_acks_before_data                 @FM32_COUNT:hk_tb_cov_top.c_model_acks_before_data@                 @LP64_COUNT:hk_tb_cov_top.c_model_acks_before_data@
+   hk_tb_cov_top.c_model_bad_request                      @FM32_COUNT:hk_tb_cov_top.c_model_bad_request@                      @LP64_COUNT:hk_tb_cov_top.c_model_bad_request@
+   hk_tb_cov_top.c_model_clean_unique_after_invalidation  @FM32_COUNT:hk_tb_cov_top.c_model_clean_unique_after_invalidation@  @LP64_COUNT:hk_tb_cov_top.c_model_clean_unique_after_invalidation@
+   hk_tb_cov_top.c_model_clean_unique_coarse              -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_clean_unique_coarse@
+   hk_tb_cov_top.c_model_coarse_acks_before_data          -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_acks_before_data@
+   hk_tb_cov_top.c_model_coarse_atomic                    -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_atomic@
+   hk_tb_cov_top.c_model_coarse_conversion                -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_conversion@
+   hk_tb_cov_top.c_model_coarse_invalidation              -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_invalidation@
+   hk_tb_cov_top.c_model_coarse_recall                    -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_recall@
+   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack          @FM32_COUNT:hk_tb_cov_top.c_model_comp_ack_before_fwd_ack@          @LP64_COUNT:hk_tb_cov_top.c_model_comp_ack_before_fwd_ack@
+   hk_tb_cov_top.c_model_credited_request                 @FM32_COUNT:hk_tb_cov_top.c_model_credited_request@                 @LP64_COUNT:hk_tb_cov_top.c_model_credited_request@
+   hk_tb_cov_top.c_model_dirty_snoop_data                 @FM32_COUNT:hk_tb_cov_top.c_model_dirty_snoop_data@                 @LP64_COUNT:hk_tb_cov_top.c_model_dirty_snoop_data@
+   hk_tb_cov_top.c_model_dropped_stray                    @FM32_COUNT:hk_tb_cov_top.c_model_dropped_stray@                    @LP64_COUNT:hk_tb_cov_top.c_model_dropped_stray@
+   hk_tb_cov_top.c_model_evict_coarse                     -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_evict_coarse@
+   hk_tb_cov_top.c_model_evict_stale                      @FM32_COUNT:hk_tb_cov_top.c_model_evict_stale@                      @LP64_COUNT:hk_tb_cov_top.c_model_evict_stale@
+   hk_tb_cov_top.c_model_fenced_miss                      @FM32_COUNT:hk_tb_cov_top.c_model_fenced_miss@                      @LP64_COUNT:hk_tb_cov_top.c_model_fenced_miss@
+   hk_tb_cov_top.c_model_forward_to_pending_write_back    @FM32_COUNT:hk_tb_cov_top.c_model_forward_to_pending_write_back@    @LP64_COUNT:hk_tb_cov_top.c_model_forward_to_pending_write_back@
+   hk_tb_cov_top.c_model_grant                            @FM32_COUNT:hk_tb_cov_top.c_model_grant@                            @LP64_COUNT:hk_tb_cov_top.c_model_grant@
+   hk_tb_cov_top.c_model_grant_before_retry               @FM32_COUNT:hk_tb_cov_top.c_model_grant_before_retry@               @LP64_COUNT:hk_tb_cov_top.c_model_grant_before_retry@
+   hk_tb_cov_top.c_model_invalidation_to_pending_drop     @FM32_COUNT:hk_tb_cov_top.c_model_invalidation_to_pending_drop@     @LP64_COUNT:hk_tb_cov_top.c_model_invalidation_to_pending_drop@
+   hk_tb_cov_top.c_model_io_dirty_merge                   @FM32_COUNT:hk_tb_cov_top.c_model_io_dirty_merge@                   @LP64_COUNT:hk_tb_cov_top.c_model_io_dirty_merge@
+   hk_tb_cov_top.c_model_io_fenced_miss                   @FM32_COUNT:hk_tb_cov_top.c_model_io_fenced_miss@                   @LP64_COUNT:hk_tb_cov_top.c_model_io_fenced_miss@
+   hk_tb_cov_top.c_model_io_poison_error                  @FM32_COUNT:hk_tb_cov_top.c_model_io_poison_error@                  @LP64_COUNT:hk_tb_cov_top.c_model_io_poison_error@
+   hk_tb_cov_top.c_model_io_read_error                    @FM32_COUNT:hk_tb_cov_top.c_model_io_read_error@                    @LP64_COUNT:hk_tb_cov_top.c_model_io_read_error@
+   hk_tb_cov_top.c_model_io_refused_burst                 @FM32_COUNT:hk_tb_cov_top.c_model_io_refused_burst@                 @LP64_COUNT:hk_tb_cov_top.c_model_io_refused_burst@
+   hk_tb_cov_top.c_model_io_snoop_copy                    @FM32_COUNT:hk_tb_cov_top.c_model_io_snoop_copy@                    @LP64_COUNT:hk_tb_cov_top.c_model_io_snoop_copy@
+   hk_tb_cov_top.c_model_io_write_invalidation            @FM32_COUNT:hk_tb_cov_top.c_model_io_write_invalidation@            @LP64_COUNT:hk_tb_cov_top.c_model_io_write_invalidation@
+   hk_tb_cov_top.c_model_memory_read_error                @FM32_COUNT:hk_tb_cov_top.c_model_memory_read_error@                @LP64_COUNT:hk_tb_cov_top.c_model_memory_read_error@
+   hk_tb_cov_top.c_model_pointer_return                   -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_pointer_return@
+   hk_tb_cov_top.c_model_poisoned_response                @FM32_COUNT:hk_tb_cov_top.c_model_poisoned_response@                @LP64_COUNT:hk_tb_cov_top.c_model_poisoned_response@
+   hk_tb_cov_top.c_model_read_from_owner                  @FM32_COUNT:hk_tb_cov_top.c_model_read_from_owner@                  @LP64_COUNT:hk_tb_cov_top.c_model_read_from_owner@
+   hk_tb_cov_top.c_model_retry                            @FM32_COUNT:hk_tb_cov_top.c_model_retry@                            @LP64_COUNT:hk_tb_cov_top.c_model_retry@
+   hk_tb_cov_top.c_model_write_back_coarse                -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_write_back_coarse@
+   hk_tb_cov_top.c_model_write_back_from_sharer           @FM32_COUNT:hk_tb_cov_top.c_model_write_back_from_sharer@           @LP64_COUNT:hk_tb_cov_top.c_model_write_back_from_sharer@
+   hk_tb_cov_top.c_model_write_back_stale                 @FM32_COUNT:hk_tb_cov_top.c_model_write_back_stale@                 @LP64_COUNT:hk_tb_cov_top.c_model_write_back_stale@
+   hk_tb_cov_trk.c_claim_head_released                    @FM32_COUNT:hk_tb_cov_trk.c_claim_head_released@                    @LP64_COUNT:hk_tb_cov_trk.c_claim_head_released@
+   hk_tb_cov_trk.c_claim_head_released_request            @FM32_COUNT:hk_tb_cov_trk.c_claim_head_released_request@            @LP64_COUNT:hk_tb_cov_trk.c_claim_head_released_request@
+   hk_tb_cov_trk.c_io_ahead_of_request                    @FM32_COUNT:hk_tb_cov_trk.c_io_ahead_of_request@                    @LP64_COUNT:hk_tb_cov_trk.c_io_ahead_of_request@
+   hk_tb_cov_trk.c_io_write_ahead_same_line               @FM32_COUNT:hk_tb_cov_trk.c_io_write_ahead_same_line@               @LP64_COUNT:hk_tb_cov_trk.c_io_write_ahead_same_line@
+   =====================================================  ==================================================================  ==================================================================
 
 Every exclusion is one line of ``dv/coverage_waivers.txt`` with its reason, and
 a waiver that matches nothing fails the check. The table below lists them.
@@ -567,66 +626,83 @@ Formal proofs
 =============
 
 The proofs run under ``make formal`` with SymbiYosys and the slang front end
-of Yosys, one task per property group, each with a time limit of 480 seconds.
-A failed, undecided or timed-out task fails the target. The tracker proofs
-take the shipped hk_tracker, hk_tracker_issue and hk_retry in the reduced
-build selected by ``HK_FORMAL_SMALL`` (4 agents, 4 trackers of which 1 is a
-recall tracker, at most 2 retried requests per agent, so a grant FIFO of 8).
-The harness ``dv/formal/hk_tracker_fv.sv`` drives the tracker ports on two
-lines and compares them with ``rtl/chk/hk_tracker_ref.sv``, a reference of the
+of Yosys, one task per property group. Each task has a time limit of 480
+seconds, set in its ``.sby`` file, except the drop task, whose limit is 300
+seconds, and the make target stops any task after 600 seconds. A failed,
+undecided or timed-out task fails the target. The tracker proofs take the
+shipped hk_tracker, hk_tracker_issue and hk_retry in the reduced build
+selected by ``HK_FORMAL_SMALL`` (4 agents, 4 trackers of which 1 is a recall
+tracker, at most 2 retried requests per agent, so a grant FIFO of 8). The
+harness ``dv/formal/hk_tracker_fv.sv`` drives the tracker ports on two lines
+and compares them with ``rtl/chk/hk_tracker_ref.sv``, a reference of the
 trackers, wait lists and grant queue built from port events only. The two
-issue tasks take hk_tracker_issue alone in ``dv/formal/hk_tracker_issue_fv.sv``.
-The entry proofs take hk_race_decide at full size in both builds. The drop
-proof takes the shipped hk_race_effect in the reduced build, with the P5 drop,
-the drop requests and the read progress free, and checks the assertions of
-its bound checker (``rtl/chk/hk_race_effect_chk.sv``).
+issue tasks take hk_tracker_issue alone in
+``dv/formal/hk_tracker_issue_fv.sv``, and the three queue tasks take
+hk_tracker_recall alone in ``dv/formal/hk_tracker_recall_fv.sv``, with the
+passes, decisions and releases of the reserved trackers free within the rules
+of the pipeline and hk_race. The entry proofs take hk_race_decide at full size
+in both builds. The drop proof takes the shipped hk_race_effect in the reduced
+build, with the P5 drop, the drop requests and the read progress free, and
+checks the assertions of its bound checker
+(``rtl/chk/hk_race_effect_chk.sv``).
 
-Every task proves its property for every depth from reset. The alloc, issue
-and drop tasks use the property-directed reachability engine of abc. The other
-tracker tasks use k-induction at depth 2, with strengthening invariants
+Every task proves its property for every depth from reset. The alloc, issue,
+queue and drop tasks use the property-directed reachability engine of abc. The
+other tracker tasks use k-induction at depth 2, with strengthening invariants
 written as assertions in the harness and proved together with the property.
-The table below gives each property, its method and its result. The times are
-the wall-clock times of one ``make -j 4 formal`` run, which took 120 seconds
-in all.
+The table below gives each property, its method and its result. Each time is
+the wall-clock time of the task under ``make -j 4 formal``, which runs four
+tasks at a time as continuous integration does. The time of the whole target
+is its stage time in section 4.
 
 .. table:: Formal properties
 
-   ================  ==========================================================  ==================  ======  ========
-   Task              Property                                                    Method              Result  Time
-   ================  ==========================================================  ==================  ======  ========
-   tracker alloc     Every allocation takes a free tracker of its class, the     abc pdr             Proved  32 s
-                     two allocations of a cycle differ, and each is announced
-                     once. The valid trackers and their lines equal the
-                     reference's, so no tracker is lost or held twice. The free
-                     general count equals the free general trackers, and the
-                     reservations never exceed it
-   tracker           The head of the grant FIFO receives its CreditGrant within  k-induction         Proved  55 s
-   grant_wait        20 cycles in which a general tracker is free beyond the     (bitwuzla)
-                     reservations and the response channel is ready
-   tracker           Every CreditGrant goes to the requester of the oldest       k-induction         Proved  30 s
-   grant_order       Retry not yet answered, and no grant is sent without a      (bitwuzla)
-                     Retry
-   tracker order     Only a tracker with nothing ahead of it on its line looks   k-induction         Proved  79 s
-                     up. Requests are queued in arrival order and a queued       (yices)
-                     recall directly behind the line's active transaction. An
-                     early lookup is killed exactly when its request is not the
-                     head, and every lookup carries its tracker's line and kind
-   tracker head      A head that waits for its lookup is taken within            k-induction         Proved  87 s
-                     2 x NUM_TRK + 4 cycles (12 here) in which the pipeline      (yices)
-                     takes the offered lookup
-   tracker issue     A ready tracker is taken within 12 cycles in which the      abc pdr             Proved  86 s
-                     offer moves
-   tracker           At most 2 x NUM_TRK lookups (8 here) are issued past a      abc pdr             Proved  54 s
-   issue_pass        ready tracker
-   entry fm32,       An entry written in E has the requester as its only owner   k-induction,        Proved  1 s, 3 s
-   entry lp64        and an empty sharer field, an S entry has sharers and no    depth 1
-                     owner, an I entry is empty, and the LP64 field stays well   (no state)
-                     formed, given a well-formed hit entry
-   race drop         A P5 drop is sent in the next cycle. A waiting drop whose   abc pdr             Proved  1 s
-                     read is still live leaves only by being sent, and a drop
-                     is sent from the wait register only for a read that is
-                     live and not finishing in that cycle
-   ================  ==========================================================  ==================  ======  ========
+   ===================  ==========================================================  ==================  ======  ========
+   Task                 Property                                                    Method              Result  Time
+   ===================  ==========================================================  ==================  ======  ========
+   tracker alloc        Every allocation takes a free tracker of its class, the     abc pdr             Proved  32 s
+                        two allocations of a cycle differ, and each is announced
+                        once. The valid trackers and their lines equal the
+                        reference's, so no tracker is lost or held twice. The free
+                        general count equals the free general trackers, and the
+                        reservations never exceed it
+   tracker grant_wait   The head of the grant FIFO receives its CreditGrant within  k-induction         Proved  55 s
+                        20 cycles in which a general tracker is free beyond the     (bitwuzla)
+                        reservations and the response channel is ready
+   tracker grant_order  Every CreditGrant goes to the requester of the oldest       k-induction         Proved  30 s
+                        Retry not yet answered, and no grant is sent without a      (bitwuzla)
+                        Retry
+   tracker order        Only a tracker with nothing ahead of it on its line looks   k-induction         Proved  79 s
+                        up. Requests are queued in arrival order and a queued       (yices)
+                        recall directly behind the line's active transaction. An
+                        early lookup is killed exactly when its request is not the
+                        head, and every lookup carries its tracker's line and kind
+   tracker head         A head that waits for its lookup is taken within            k-induction         Proved  87 s
+                        2 x NUM_TRK + 4 cycles (12 here) in which the pipeline      (yices)
+                        takes the offered lookup
+   tracker issue        A ready tracker is taken within 12 cycles in which the      abc pdr             Proved  86 s
+                        offer moves
+   tracker issue_pass   At most 2 x NUM_TRK lookups (8 here) are issued past a      abc pdr             Proved  54 s
+                        ready tracker
+   queue order          While a ticket waits and its operation can proceed, no      abc pdr             Proved  @T_QO@
+                        more trackers are given to other tickets than the places
+                        ahead of it: the older tickets when it started to wait
+                        and each pass-on of an older ticket since
+   queue prompt         While a reserved tracker is free beyond those given and a   abc pdr             Proved  @T_QP@
+                        ticket that can proceed holds none, a tracker is given
+                        within 3 cycles
+   queue pass           A tracker held when a pass enters P3 is used or passed on   abc pdr             Proved  @T_QS@
+                        by that pass, so no gift is held past 6 cycles when the
+                        harness gives its holder a pass within 2
+   entry fm32, lp64     An entry written in E has the requester as its only owner   k-induction,        Proved  1 s, 3 s
+                        and an empty sharer field, an S entry has sharers and no    depth 1
+                        owner, an I entry is empty, and the LP64 field stays well   (no state)
+                        formed, given a well-formed hit entry
+   race drop            A P5 drop is sent in the next cycle. A waiting drop whose   abc pdr             Proved  1 s
+                        read is still live leaves only by being sent, and a drop
+                        is sent from the wait register only for a read that is
+                        live and not finishing in that cycle
+   ===================  ==========================================================  ==================  ======  ========
 
 The invariants state the design in the specification's terms. For the grant
 tasks, the reference queue of unanswered Retries equals the grants waiting in
@@ -660,40 +736,51 @@ of the trackers: a tracker is ready only while valid, is not released while
 ready, stays ready until it is taken, and only free trackers are allocated. A
 waiting head is a ready tracker, so its count never exceeds the issue count.
 
-Each bound was also checked to fail when lowered to 3: the grant bound at
-step 11, the head bound at step 8 with the issue bound kept at 12, the issue
-bound at step 7 and the pass bound at step 12. The entry proof fails when the
-owner comparison is inverted, and the drop proof fails on mutant rows 43 and
-46 and on a planted fault for each of its three properties. None of them holds
-vacuously. These checks were run by hand and are not part of ``make formal``,
-except the drop proof's run on row 46, which ``make mutants`` repeats.
+To show that no bound holds vacuously, each tracker proof with a bound was run
+again with the bound parameter of its harness set to 3 in place of its value
+(20, 12, 12 and 8). Each then failed with a counterexample: the grant bound at
+step 11, the head bound at step 8 with the issue bound it takes as given kept
+at 12, the issue bound at step 7 and the pass bound at step 12. The entry
+proof fails when the owner comparison is inverted, and the drop proof fails on
+mutant rows 43 and 46 and on a planted fault for each of its three properties.
+These checks were run by hand and are not part of ``make formal``, except the
+drop proof's run on row 46, which ``make mutants`` repeats. The three queue
+tasks were not checked in this way.
 
 The harness assumes what the specification and the interfaces require of the
 other units. The table below lists the assumptions.
 
 .. table:: Formal assumptions
 
-   ===========================  ====================================================================
-   Source                       Assumption
-   ===========================  ====================================================================
-   Agents (rules 1 and 7)       A request with ``credit`` set comes only from an agent with an
-                                unspent CreditGrant and a retried request, and an agent has at most
-                                2 retried requests
-   Ingress and I/O unit         A request or I/O operation is held unchanged until it is taken. An
-                                I/O read's tracker is freed only after its release
-   Pipeline                     A lookup is taken only when offered, and at most one per cycle. The
-                                recall, claim and walk lines are the victim line given a cycle
-                                earlier, and at most one of the three is asked for per cycle
-   hk_race                      A hold, replay, park or install pass names a tracker taken by the
-                                pipeline at least a cycle earlier, one such decision per cycle,
-                                and an install pass may hold the way of its claiming miss in the
-                                same cycle. A refused claim may be replayed in the cycle of the
-                                claim. A release names a head that is active or decided, and two
-                                releases differ
-   Trackers (issue tasks only)  A tracker is ready only while valid, is not released while ready,
-                                stays ready until taken and is not ready after, and only free
-                                trackers are allocated. The head task proves these of hk_tracker
-   ===========================  ====================================================================
+   ==================================  ====================================================================
+   Source                              Assumption
+   ==================================  ====================================================================
+   Agents (rules 1 and 7)              A request with ``credit`` set comes only from an agent with an
+                                       unspent CreditGrant and a retried request, and an agent has at most
+                                       2 retried requests
+   Ingress and I/O unit                A request or I/O operation is held unchanged until it is taken. An
+                                       I/O read's tracker is freed only after its release
+   Pipeline                            A lookup is taken only when offered, and at most one per cycle. The
+                                       recall, claim and walk lines are the victim line given a cycle
+                                       earlier, and at most one of the three is asked for per cycle
+   hk_race                             A hold, replay, park or install pass names a tracker taken by the
+                                       pipeline at least a cycle earlier, one such decision per cycle,
+                                       and an install pass may hold the way of its claiming miss in the
+                                       same cycle. A refused claim may be replayed in the cycle of the
+                                       claim. A release names a head that is active or decided, and two
+                                       releases differ
+   Trackers (issue tasks only)         A tracker is ready only while valid, is not released while ready,
+                                       stays ready until taken and is not ready after, and only free
+                                       trackers are allocated. The head task proves these of hk_tracker
+   Pipeline and hk_race (queue tasks)  An operation has one pass in flight at a time and none while its
+                                       tracker is parked, and a tracker is parked only in the first two
+                                       cycles after a decision that parks it. A decision that allocates
+                                       or takes the tracker port needs a recall tracker, one that parks
+                                       needs none, and a pass holding a tracker gets no tracker port. A
+                                       reserved tracker is released only while busy, and not in the
+                                       cycle after a pass held the releases. In the pass task, the holder
+                                       of a given tracker passes within 2 cycles
+   ==================================  ====================================================================
 
 The same properties and the assumptions on the other units are concurrent
 assertions in ``rtl/chk/hk_tracker_chk.sv`` (through the same reference module,
@@ -733,127 +820,127 @@ a weakness found by review, with its reason.
    3    LP64 misses the fairness target: ``top64/fairness``, with all 64 agents, measures 62
         against the required 32. With one request per agent on the line and grants in age
         order, the specification's bound for 64 agents is 63, so the design is not changed.
-   4    Two changes were made for the worst paths of the previous release: the hk_race send
-        picks now choose a registered winner per group of eight trackers, and the victim
-        line is searched in P4 with the P5 decisions formed from registers (the response
-        sender check is registered as well). Those paths left the worst ten, and both
-        variants meet the clock at the layout estimate, but the worst endpoint before repair
-        is -676 ps in FM32 and -919 ps in LP64 (``make synth``, section 2), on other paths.
-        No layout has reached routing, so no path is shown to close.
-   5    A queued walk recall holds its recall tracker from the moment it is queued, not only
-        from when it reaches the head of its line. The walk's claim bounds the wait of a
-        walk pass (specification, section 16.7), but victim recalls and claims of agent
-        misses are given recall trackers in the order their passes reach the decision stage,
-        so one among many has a bound only against the walk, not against the others. A walk
-        pass refused because its line's head is released, or a request for its line
-        allocated, in its decision cycle adds 24 cycles, and nothing limits how often that
-        coincidence repeats.
-   6    The sender checks on responses and data keep, for an invalidation of several
+   4    The layouts meet sign-off with 12.4 ps (FM32) and 13.4 ps (LP64) of hold
+        slack at BC (``make pnr``). Hold is repaired on estimated wires before detailed
+        routing and not again after it, so the margin of 40 ps stands in for a repair on
+        routed wires. The macros have one Liberty view, used at both corners. No DRC or
+        LVS of the merged layout was run beyond the router's own DRC
+   5    The sender checks on responses and data keep, for an invalidation of several
         sharers, the groups of agents it went to, not each agent. A stray answer from an
         agent in a snooped group, or a second answer from a snooped agent, is taken and can
         end the wait early. Only an agent that breaks the protocol sends one.
-   7    The layout (``make pnr``) was run four times on FM32 at full size and did not reach
-        routing (section 3), LP64 was not laid out, and ``make equiv`` has not run on a
-        routed netlist. The best figures after the clock tree are setup -5.7 ps (run 2, on a
-        netlist with one I/O change not in this release) and hold -221 ps (run 4).
-   8    With the ports timed against the ideal clock, hold fails by up to 674 ps on about
-        65,000 endpoints behind the input ports after the clock tree (``make pnr``, runs 1
-        and 2), and repair cannot pad them. The tree reaches the registers 490 to 750 ps
-        after the port edge. With the ports timed against ``clk_port``, aligned with the
-        tree (run 4), hold still fails by 221 ps after 24 repair passes and setup by 257.7
-        ps at the ports, because one latency pair serves both corners (section 3).
-   9    Two input-to-output paths remain at the I/O port: ARVALID to AWREADY and AWVALID to
-        ARREADY when one slot is left. Readies that ignore the valids (the last slot offered
-        to one channel, the offer passing to a channel left waiting) were tried again. They
-        pass every FM32 I/O and maintenance test and ``top64/io_reset``, whose model error
-        with them was traced to the reference model's SnpCopy binding and mended there, but
-        with them ``top64/io_random`` seed 1 no longer reaches its dirty-merge goal, so that
-        change is not in this release.
-   10   The tracker proofs hold for every depth, but only at the reduced sizes (4 agents, 4
+   6    The tracker proofs hold for every depth, but only at the reduced sizes (4 agents, 4
         trackers, two lines), so the full-size head bound of 132 cycles and the issue bound
         of 128 lookups are checked only by the assertions in simulation. The proofs leave
         the ack counters out (section 5).
-   11   The cycle in which the trackers take an operation is not seen at the ports, so the
+   7    The cycle in which the trackers take an operation is not seen at the ports, so the
         reference model keeps an agent request and an I/O operation on one line unordered
         until a commit shows their order. A fault that lets an I/O operation pass an agent
         request that the trackers had already taken, with entries and data that fit the
         other order, would not be caught.
-   12   ``top/io_order_race`` never has the I/O write commit first after the ReadUnique was
+   8    ``top/io_order_race`` never has the I/O write commit first after the ReadUnique was
         accepted. ``top/io_order_backlog``, which keeps agent requests waiting in the
         inbound request buffer, reaches that case in 6 and 9 of 72 rounds (seeds 1 and 2)
         and ``top64/io_order_backlog`` in 9 of 72. The cover point
         ``hk_tb_cov_trk.c_io_write_ahead_same_line`` sees only the head of the buffer. Its
         LP64 count (section 4.1) comes from other tests, because the LP64 backlog runs never
         had the ReadUnique at the head when the write took the port.
-   13   ``top/maint_walk_bound`` takes A and L of the walk pass bound from above out of the
-        port traffic, the commits and the ticket monitor: a transaction from its acceptance,
-        a recall from its commit, each to its last message or the memory write of its dirty
-        data, plus 4 cycles to the release, and the waits of the transaction's own ticket
-        are taken off A. A still includes the time requests wait for a claim in the full
-        set, so the bound is loose: seeds 1 and 2 give A of 741 and 1,092 cycles and walk
-        pass bounds of 977 and 1,318 against worst waits of at least 156 and 172 cycles. The
-        registers are sampled about every six cycles and the verdict takes the lower end of
-        each wait. The scrub runs through the sweep, but the agents leave pipeline slots
-        free, so the longest walk pass seen by ``a_walk_granted`` was 25 cycles and the
-        40-cycle walk pass of the specification (section 16.7) is not reached by any test.
-   14   The pipeline model checks only that the pipeline can drain. A copy without the busy-
-        way mask fails only on the claim covers it no longer reaches, so the model does not
-        show that a miss in a full set stops replaying. Review row 6 rests on
+   9    ``top/maint_walk_bound`` takes A and L of the walk pass bound out of the port
+        traffic, the commits and the ticket monitor: a transaction from its acceptance, a
+        recall from its commit, each to its last message or the memory write of its dirty
+        data, plus 4 cycles to the release, with the waits of the transaction's own ticket
+        taken off A. A still includes the time requests wait for a claim in the full set,
+        so the testbench's bound is loose: seeds 1 and 2 give A of 741 and 1,092 cycles and
+        walk pass bounds of 977 and 1,318 against worst waits of at least 156 and 172
+        cycles. The tracker checker's A, taken inside the tracker, is tighter. The agents
+        leave pipeline slots free, so the longest walk pass seen by ``a_walk_granted`` was
+        25 cycles, and the 40-cycle walk pass of Hokitika-HN Interface Specification,
+        section 16.7, is reached by no test. The proofs of the queue (``make formal``,
+        queue tasks) hold at the reduced size only.
+   10   The walk takes its recall trackers through the recall queue with one ticket, which
+        waits in age order with the tickets of victim recalls and claims and has no priority
+        over them. A walk pass can wait behind up to 56 older tickets and the trackers they
+        pass on, each wait within the bound of Hokitika-HN Interface Specification, section
+        16.7, so a sweep over full sets under steady miss traffic can take far longer than
+        the same sweep alone. ``a_walk_granted`` checks each walk pass wait against that
+        bound.
+   11   The pipeline model checks only that the pipeline can drain. A copy without the
+        busy-way mask fails only on the claim covers it no longer reaches, so the model does
+        not show that a miss in a full set stops replaying. Review row 6 rests on
         ``top/set_full`` alone.
-   15   The random I/O master never has two writes with different IDs outstanding to one
+   12   The random I/O master never has two writes with different IDs outstanding to one
         line. Their order is free, and when neither snoops, nothing at the ports shows which
         went first, so the reference model could not check the final value.
-   16   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
+   13   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
         that has not shown a lookup, in AR order. A read that looked up without a snoop
         shows it only by its data, so until then it is checked against any value the line
         held unowned while it was outstanding. When the read bound to a copy returns data
         that also fits such a value, the copy may pass to the next read of the line in AR
-        order, which takes it only if nothing else explains its data. The model took this
-        rule after a change of I/O arbitration timing, not in this release, raised a false
-        error in ``top64/io_reset``.
-   17   During a walk, the reference model cannot tell a walk recall from an Atomic that
+        order, which takes it only if nothing else explains its data. A fault that swaps the
+        data of two reads of one line is therefore not caught when the data of each read fit
+        a value that it may return.
+   14   During a walk, the reference model cannot tell a walk recall from an Atomic that
         hits the same line, because both commit state I and snoop every holder. It takes the
         walk's recall, and leaves such recalls out of the ``WALK_RECALLS`` bound and out of
         the check that every walk recall has ended at DONE. It also stamps a fence when the
         test injects the upset, where the design stamps it when a pass finds it, so the
         fence tests let a pass find each upset before the next FLUSH_DONE write.
-   18   ``top/claim_release`` reaches counterexample 13 of the pipeline model (a claim whose
+   15   ``top/claim_release`` reaches counterexample 13 of the pipeline model (a claim whose
         line's head is released in the claim's P5 cycle while P1 allocates a request for
         that line) in one of its 72 rounds on each seed. A change of a few cycles in the
         pipeline would move the case off the test's grid of offsets, which
         ``hk_tb_cov_trk.c_claim_head_released_request`` would then show as a cover point
         never hit. No test makes the same coincidence with a walk pass.
-   19   The equivalence check from reset (``make mutant-equiv``) gives no proof on
+   16   The equivalence check from reset (``make mutant-equiv``) gives no proof on
         hk_tracker, even against an unchanged copy: it reports a difference at
-        ``ent_atom_op``, which comes straight from a data register without reset. The
-        changes of this release to hk_tracker were shown by an identical synthesized
-        netlist, and its mutant rows are killed by tests.
-   20   Mutant row 52 is proved equal by an open-tool flow (``make mutant-prove``) because
+        ``ent_atom_op``, which comes straight from a data register without reset. No
+        hk_tracker mutant can therefore be closed as equivalent. Its rows are killed by
+        tests, except row 2, which is waived.
+   17   Mutant row 52 is proved equal by an open-tool flow (``make mutant-prove``) because
         the equivalence check gave no answer on hk_mem_rd. That flow reads the FM32 build
         only, sets undefined constants to zero in both copies, and needs a hint naming the
         register that differs and the condition under which it must agree (bypass_beat while
         bypass_valid is set). The hint is checked, not assumed, and without it the flow
         gives no answer.
-   21   The walk-claim assertions of ``rtl/chk/hk_tracker_chk.sv`` count the victims' turn
-        the same way hk_tracker_recall does, so they check the implementation against its
-        own shape rather than against the victim bound of the specification.
-   22   Two helper pairs are still written twice: the group-first and index functions of
+   18   Two helper pairs are still written twice: the group-first and index functions of
         hk_race_pick and hk_race_queue (the copy in hk_race_pick carries mutant row 44, so
         it stays in its file), and ``sharers_ok`` in ``dv/formal/hk_dir_entry_fv.sv`` and
         ``rtl/chk/hk_dir_pipe_chk.sv``.
-   23   ``top/victim_storm`` and ``top64/victim_storm`` fail on their listed seeds 1 and 2
+   19   Outbound credit returns pass two registers before the credit counters, so that a
+        return made in the first cycle after rst_n rises is counted. Every outbound credit
+        is therefore counted two cycles after its return, which matters only to a mesh that
+        gives the home few credits. After rst_n is sampled low the units run for two more
+        edges with their ports gated, and all they do then is discarded at the reset.
+   20   The I/O and APB checkers are off while their port is gated around a reset, so the
+        other side's handshakes in those cycles are not checked.
+   21   The reference model marks a waiting request that a later request on its line
+        overtook with the sequence number of that later request, and clears the marks of a
+        lookup that proves to be an I/O operation's. I/O entries carry sequence number 0, as
+        does the first agent request of a run, so an I/O lookup on that request's line can
+        clear a mark that the request made, and a commit out of order behind it without a
+        Retry would then not be caught.
+   22   Every APB access takes exactly one wait state, writes included, so each access holds
+        the bus for three cycles.
+   23   ``top64/io_random`` seed 1 reaches its dirty-merge goal with a single merge, so a
+        small change of timing could lose it.
+   24   The build of the top-level testbenches compiles the files that hold a coroutine of
+        over 20,000 lines without optimization, found by the generated file names of
+        Verilator 5.052. Another Verilator version may name them otherwise. The mutant
+        builds use other Verilator optimization options than ``make test`` (13 rows were
+        compared, not all).
+   25   ``top/victim_storm`` and ``top64/victim_storm`` fail on their listed seeds 1 and 2
         with "no ticket holder waited for a claim in a fully claimed set": in none of the
         three rounds does a late miss that holds a ticket find its set fully claimed, so
         the pass-on of a parked ticket holder is not reached there. Seed 3 reaches it in one
         round on each build. The recall queue bound is met on all three seeds.
-   24   ``top/reset_live_stall`` and ``top64/reset_live_stall`` fail with reference model
+   26   ``top/reset_live_stall`` and ``top64/reset_live_stall`` fail with reference model
         errors in the traffic before a reset, not at the reset itself. They hold I/O R and
         B, then memory W and AW, for up to 4,000 cycles while agents and the I/O master
         keep issuing. FM32 seeds 1, 2 and 12 stop in that stall (an AtomicResult with a
         tracker and old word other than the model's, a commit to I that no accepted
         request explains, a memory write that no transaction queued), and seed 11 in the
         traffic after the second reset (I/O R data of a read that the model bound to a
-        SnpCopy, as in issue 16). Holding B or W alone, as ``reset_live`` does without
+        SnpCopy, as in issue 13). Holding B or W alone, as ``reset_live`` does without
         B, gave no error on those seeds. With other choices of the transfers that
         complete at edge 0, seeds 2, 11 and 12 still fail at the same cycles. Whether the
         design or the model is at fault has not been found. ``top64/reset_live`` seed 1,

@@ -341,11 +341,11 @@ release.
    ``make gl-routed-reset-fm32``    FM32, routed                  Passed
    ``make gl-routed-smoke-fm32``    FM32, routed                  Passed, 0 mismatches
    ``make equiv-fm32``              FM32, routed against RTL      Equivalent, exit 0, 1,258 s on two threads
-   ``make gl-reset-lp64``           LP64, synthesized             @GL_RESET_LP64@
-   ``make gl-smoke-lp64``           LP64, synthesized             @GL_SMOKE_LP64@
-   ``make gl-routed-reset-lp64``    LP64, routed                  @GL_ROUTED_RESET_LP64@
-   ``make gl-routed-smoke-lp64``    LP64, routed                  @GL_ROUTED_SMOKE_LP64@
-   ``make equiv-lp64``              LP64, routed against RTL      @EQUIV_LP64@
+   ``make gl-reset-lp64``           LP64, synthesized             Passed
+   ``make gl-smoke-lp64``           LP64, synthesized             Passed, 0 mismatches
+   ``make gl-routed-reset-lp64``    LP64, routed                  Passed
+   ``make gl-routed-smoke-lp64``    LP64, routed                  Passed, 0 mismatches
+   ``make equiv-lp64``              LP64, routed against RTL      Equivalent, exit 0, 332 s on two threads
    ===============================  ============================  ================================
 
 The table below lists the runs that were not made on the tree of this

@@ -113,7 +113,7 @@ the routed netlists.
 | Clock skew, WC / BC | 148.6 / 93.2 ps | 132.0 / 78.1 ps | `make pnr` |
 | Standard cells | 519,675 | 542,211 | `make pnr` |
 | Core area, utilization | 344,070 um2, 45.1% | 346,609 um2, 45.3% | `make pnr` |
-| Routed netlist equal to RTL | proved | @EQUIV_LP64_README@ | `make equiv` |
+| Routed netlist equal to RTL | proved | proved | `make equiv` |
 
 ## Repository
 

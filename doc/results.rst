@@ -946,4 +946,12 @@ a weakness found by review, with its reason.
         design or the model is at fault has not been found. ``top64/reset_live`` seed 1,
         which holds no B, also fails after its third reset (cycle 6940, a SnpRespData
         whose state and data differ from the model's), while seed 2 passes.
+   27   Two seeds outside the test list fail on I/O read data through the reference model's
+        binding of a SnpCopy to one of two outstanding reads of a line (issue 13):
+        ``top64/io_reset`` seed 7 (beat 6 of read id 4 at cycle 8312, after the model gave
+        the copy to that read) and ``top/io_random`` seed 24 (cycle 5392, no candidate value
+        for read id 4). Neither shows a wrong value from the design, and neither has been
+        traced to its cause.
+   28   ``top64/victim_storm`` runs 32 agents with few sharers, so it gives the same results
+        as ``top/victim_storm`` and does not exercise the LP64 sharer format.
    ===  ====================================================================================

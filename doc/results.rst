@@ -810,9 +810,11 @@ a weakness found by review, with its reason.
         shows it only by its data, so until then it is checked against any value the line
         held unowned while it was outstanding. When the read bound to a copy returns data
         that also fits such a value, the copy may pass to the next read of the line in AR
-        order, which takes it only if nothing else explains its data. The model took this
-        rule after a change of I/O arbitration timing, not in this release, raised a false
-        error in ``top64/io_reset``.
+        order, which takes it only if nothing else explains its data. A later read of the
+        line that has already returned, without a copy, data that the copy holds may also
+        have been its reader, and the read bound to the copy may then return a value it
+        sampled. The model took this rule after a change of I/O arbitration timing, not in
+        this release, raised a false error in ``top64/io_reset``.
    17   During a walk, the reference model cannot tell a walk recall from an Atomic that
         hits the same line, because both commit state I and snoop every holder. It takes the
         walk's recall, and leaves such recalls out of the ``WALK_RECALLS`` bound and out of
@@ -843,17 +845,17 @@ a weakness found by review, with its reason.
         hk_race_pick and hk_race_queue (the copy in hk_race_pick carries mutant row 44, so
         it stays in its file), and ``sharers_ok`` in ``dv/formal/hk_dir_entry_fv.sv`` and
         ``rtl/chk/hk_dir_pipe_chk.sv``.
-   23   ``top/reset_live_stall`` and ``top64/reset_live_stall`` fail with reference model
-        errors in the traffic before a reset, not at the reset itself. They hold I/O R and
-        B, then memory W and AW, for up to 4,000 cycles while agents and the I/O master
-        keep issuing. FM32 seeds 1, 2 and 12 stop in that stall (an AtomicResult with a
-        tracker and old word other than the model's, a commit to I that no accepted
-        request explains, a memory write that no transaction queued), and seed 11 in the
-        traffic after the second reset (I/O R data of a read that the model bound to a
-        SnpCopy, as in issue 16). Holding B or W alone, as ``reset_live`` does without
-        B, gave no error on those seeds. With other choices of the transfers that
-        complete at edge 0, seeds 2, 11 and 12 still fail at the same cycles. Whether the
-        design or the model is at fault has not been found. ``top64/reset_live`` seed 1,
-        which holds no B, also fails after its third reset (cycle 6940, a SnpRespData
-        whose state and data differ from the model's), while seed 2 passes.
+   23   ``top/reset_live_stall`` and ``top64/reset_live_stall`` hold I/O R and B, then
+        memory W and AW, for up to 4,000 cycles while agents and the I/O master keep
+        issuing. The memory write and the B response of an I/O write are then seen long
+        after later operations on its line, so the reference model takes three more rules.
+        An agent request whose response comes from a tracker other than the lookup bound to
+        it gives that lookup to an I/O write of the line. When a write shows its lookup,
+        the older writes with its ID that could have looked up without a snoop or an entry
+        change are applied first. A memory write that fits the write bound to the line's
+        lookup, merged on the line as it stands, moves that lookup to the next write with
+        its ID. A write that changes no byte may also go ahead of an agent request that
+        has returned its data. These rules widen what the model accepts: a design that let
+        a write pass an older one with its ID that changes no entry, or that answered with
+        the wrong tracker while an I/O write waited on the line, would not be caught.
    ===  ====================================================================================

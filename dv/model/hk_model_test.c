@@ -2702,6 +2702,43 @@ static void sc_io_write_before_evict(void) {
   read_miss_v(1, RS, 3, 32, l, &vw);
 }
 
+// An older write with ID 5 to an uncached line looks up without a snoop, and
+// its memory write and B are held. The commit of the next write with that ID
+// shows that the older one had looked up. With bad set, memory gets a value
+// the older write never made.
+static void io_same_id_unseen(int bad) {
+  unsigned long long la = lineaddr(600, 29);
+  unsigned long long lb = lineaddr(601, 29);
+  line_t va = pattern(60);
+  line_t vb = pattern(61);
+  read_miss(0, RU, 1, 5, lb);
+  io_aw(5, la << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&va);
+  io_aw(5, lb << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&vb);
+  commit(lb, I, 0, 0, 30);
+  tick();
+  snp_inv(0, 30, lb);
+  snp_resp(0, 30, lb);
+  tick();
+  mem_write(la, bad ? &vb : &va, 0);
+  mem_write(lb, &vb, 0);
+  io_b(5, 0);
+  tick();
+  io_b(5, 0);
+  tick();
+}
+
+static void sc_io_same_id_unseen(void) {
+  io_same_id_unseen(0);
+}
+
+static void bad_io_same_id_unseen_data(void) {
+  io_same_id_unseen(1);
+}
+
 // A ReadUnique accepted well before an I/O write to its line still waits in
 // the inbound request buffer when the write takes the request port, so the
 // write commits first and the ReadUnique then misses and reads its data.
@@ -2917,6 +2954,8 @@ static const scenario_t scenarios[] = {
   {"io_fenced_and_crossing",        sc_io_fenced_and_crossing,        1, 32},
   {"io_write_before_evict",         sc_io_write_before_evict,         1, 32},
   {"io_write_overtakes_request",    sc_io_write_overtakes_request,    1, 32},
+  {"io_same_id_unseen",             sc_io_same_id_unseen,             1, 32},
+  {"bad_io_same_id_unseen_data",    bad_io_same_id_unseen_data,       0, 32},
   {"bad_io_stale_read",             bad_io_stale_read,                0, 32},
   {"bad_io_read_order",             bad_io_read_order,                0, 32},
   {"bad_io_copy_twice",             bad_io_copy_twice,                0, 32},

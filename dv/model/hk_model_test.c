@@ -2739,6 +2739,44 @@ static void bad_io_same_id_unseen_data(void) {
   io_same_id_unseen(1);
 }
 
+// An I/O write and an Atomic wait on a shared line. Both commit I and snoop
+// every sharer, so the model first binds the commit to the Atomic. With the
+// write's memory write held, the AtomicResult from another tracker shows that
+// the lookup was the write's and that the Atomic found the written line.
+static void sc_io_write_before_atomic(void) {
+  unsigned long long l = lineaddr(602, 29);
+  line_t v0 = initial(l);
+  line_t vw = pattern(62);
+  line_t va = vw;
+  uint64_t opnd[4] = {5, 0, 0, 0};
+  uint64_t res[4] = {0, 0, 0, 0};
+  hdr_t h;
+  read_miss(0, RS, 1, 5, l);
+  share_clean(0, 1, 2, 6, l, &v0);
+  io_aw(3, l << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&vw);
+  h = mk(AT, 2, 0, 4, 0, l);
+  h.atom_op = 0;
+  msg(2, HOME, h, opnd);
+  commit(l, I, 0, 0, 22);
+  tick();
+  snp_inv(0, 22, l);
+  snp_inv(1, 22, l);
+  snp_resp(1, 22, l);
+  snp_resp(0, 22, l);
+  tick();
+  res[0] = vw.w[0];
+  msg(HOME, 2, mk(ATOMIC_RESULT, 0, 2, 4, 23, l), res);
+  tick();
+  va.w[0] += 5;
+  mem_write(l, &vw, 0);
+  mem_write(l, &va, 0);
+  io_b(3, 0);
+  tick();
+  read_miss_v(4, RS, 3, 24, l, &va);
+}
+
 // A ReadUnique accepted well before an I/O write to its line still waits in
 // the inbound request buffer when the write takes the request port, so the
 // write commits first and the ReadUnique then misses and reads its data.
@@ -2954,6 +2992,7 @@ static const scenario_t scenarios[] = {
   {"io_fenced_and_crossing",        sc_io_fenced_and_crossing,        1, 32},
   {"io_write_before_evict",         sc_io_write_before_evict,         1, 32},
   {"io_write_overtakes_request",    sc_io_write_overtakes_request,    1, 32},
+  {"io_write_before_atomic",        sc_io_write_before_atomic,        1, 32},
   {"io_same_id_unseen",             sc_io_same_id_unseen,             1, 32},
   {"bad_io_same_id_unseen_data",    bad_io_same_id_unseen_data,       0, 32},
   {"bad_io_stale_read",             bad_io_stale_read,                0, 32},

@@ -2702,6 +2702,81 @@ static void sc_io_write_before_evict(void) {
   read_miss_v(1, RS, 3, 32, l, &vw);
 }
 
+// An older write with ID 5 to an uncached line looks up without a snoop, and
+// its memory write and B are held. The commit of the next write with that ID
+// shows that the older one had looked up. With bad set, memory gets a value
+// the older write never made.
+static void io_same_id_unseen(int bad) {
+  unsigned long long la = lineaddr(600, 29);
+  unsigned long long lb = lineaddr(601, 29);
+  line_t va = pattern(60);
+  line_t vb = pattern(61);
+  read_miss(0, RU, 1, 5, lb);
+  io_aw(5, la << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&va);
+  io_aw(5, lb << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&vb);
+  commit(lb, I, 0, 0, 30);
+  tick();
+  snp_inv(0, 30, lb);
+  snp_resp(0, 30, lb);
+  tick();
+  mem_write(la, bad ? &vb : &va, 0);
+  mem_write(lb, &vb, 0);
+  io_b(5, 0);
+  tick();
+  io_b(5, 0);
+  tick();
+}
+
+static void sc_io_same_id_unseen(void) {
+  io_same_id_unseen(0);
+}
+
+static void bad_io_same_id_unseen_data(void) {
+  io_same_id_unseen(1);
+}
+
+// An I/O write and an Atomic wait on a shared line. Both commit I and snoop
+// every sharer, so the model first binds the commit to the Atomic. With the
+// write's memory write held, the AtomicResult from another tracker shows that
+// the lookup was the write's and that the Atomic found the written line.
+static void sc_io_write_before_atomic(void) {
+  unsigned long long l = lineaddr(602, 29);
+  line_t v0 = initial(l);
+  line_t vw = pattern(62);
+  line_t va = vw;
+  uint64_t opnd[4] = {5, 0, 0, 0};
+  uint64_t res[4] = {0, 0, 0, 0};
+  hdr_t h;
+  read_miss(0, RS, 1, 5, l);
+  share_clean(0, 1, 2, 6, l, &v0);
+  io_aw(3, l << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&vw);
+  h = mk(AT, 2, 0, 4, 0, l);
+  h.atom_op = 0;
+  msg(2, HOME, h, opnd);
+  commit(l, I, 0, 0, 22);
+  tick();
+  snp_inv(0, 22, l);
+  snp_inv(1, 22, l);
+  snp_resp(1, 22, l);
+  snp_resp(0, 22, l);
+  tick();
+  res[0] = vw.w[0];
+  msg(HOME, 2, mk(ATOMIC_RESULT, 0, 2, 4, 23, l), res);
+  tick();
+  va.w[0] += 5;
+  mem_write(l, &vw, 0);
+  mem_write(l, &va, 0);
+  io_b(3, 0);
+  tick();
+  read_miss_v(4, RS, 3, 24, l, &va);
+}
+
 // A ReadUnique accepted well before an I/O write to its line still waits in
 // the inbound request buffer when the write takes the request port, so the
 // write commits first and the ReadUnique then misses and reads its data.
@@ -2917,6 +2992,9 @@ static const scenario_t scenarios[] = {
   {"io_fenced_and_crossing",        sc_io_fenced_and_crossing,        1, 32},
   {"io_write_before_evict",         sc_io_write_before_evict,         1, 32},
   {"io_write_overtakes_request",    sc_io_write_overtakes_request,    1, 32},
+  {"io_write_before_atomic",        sc_io_write_before_atomic,        1, 32},
+  {"io_same_id_unseen",             sc_io_same_id_unseen,             1, 32},
+  {"bad_io_same_id_unseen_data",    bad_io_same_id_unseen_data,       0, 32},
   {"bad_io_stale_read",             bad_io_stale_read,                0, 32},
   {"bad_io_read_order",             bad_io_read_order,                0, 32},
   {"bad_io_copy_twice",             bad_io_copy_twice,                0, 32},

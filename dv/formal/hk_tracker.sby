@@ -11,8 +11,10 @@
 # allocation properties of the alloc task as given. The issue tasks take
 # hk_tracker_issue alone, and the head task takes the issue bound as given
 # and proves the obligations it rests on. The queue tasks take
-# hk_tracker_recall alone, with the reserved trackers' lifetime and the pass
-# after a gift bounded by the harness.
+# hk_tracker_recall alone. The pass and wait tasks bound the time from a gift
+# to the decision of the pass that takes it, and the wait task also bounds the
+# life of a busy reserved tracker. The wait task carries the order task's
+# properties, on which its own invariant rests.
 
 [tasks]
 alloc
@@ -25,6 +27,8 @@ issue_pass
 queue_order
 queue_prompt
 queue_pass
+queue_count
+queue_wait
 
 [options]
 timeout 480
@@ -45,6 +49,8 @@ issue_pass: abc pdr
 queue_order: abc pdr
 queue_prompt: abc pdr
 queue_pass: abc pdr
+queue_count: abc pdr
+queue_wait: abc pdr
 
 [script]
 alloc: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_ALLOC -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
@@ -61,12 +67,16 @@ order: prep -top hk_tracker_fv
 head: prep -top hk_tracker_fv
 queue_order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_ORDER -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
 queue_prompt: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_PROMPT -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
-queue_pass: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_PASS -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
+queue_pass: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_PASS -D FV_PASS_DUE -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
+queue_count: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_COUNT -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
+queue_wait: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_WAIT -D FV_QUEUE_ORDER -D FV_PASS_DUE -D FV_BUSY_DUE -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
 issue: prep -top hk_tracker_issue_fv
 issue_pass: prep -top hk_tracker_issue_fv
 queue_order: prep -top hk_tracker_recall_fv
 queue_prompt: prep -top hk_tracker_recall_fv
 queue_pass: prep -top hk_tracker_recall_fv
+queue_count: prep -top hk_tracker_recall_fv
+queue_wait: prep -top hk_tracker_recall_fv
 
 [files]
 rtl rtl

@@ -5,7 +5,9 @@
 module hk_tracker_recall_fv
   import hk_pkg::*;
 #(
-    parameter int PASS_MAX = 6
+    parameter int PASS_MAX = 6,
+    parameter int BUSY_MAX = 8,
+    parameter int ROUND    = PASS_MAX + BUSY_MAX + 3
 ) (
     input logic clk,
 
@@ -14,7 +16,7 @@ module hk_tracker_recall_fv
     input logic                      gen_ok,
     input logic                      pend_v,
     input logic [NUM_RECALL_TRK-1:0] rel_in,
-    input logic [   NUM_GEN_TRK-1:0] parked,
+    input logic [   NUM_GEN_TRK-1:0] wake,
 
     // Passes in P2 and decisions in P5
     input logic q_valid,
@@ -27,20 +29,98 @@ module hk_tracker_recall_fv
     input logic park
 );
 
+  function automatic int count_rsv(logic [NUM_RECALL_TRK-1:0] x);
+    int n;
+    n = 0;
+    for (int i = 0; i < NUM_RECALL_TRK; i++) n += int'(x[i]);
+    return n;
+  endfunction
+
+  function automatic int count_tkt(tkt_mask_t x);
+    int n;
+    n = 0;
+    for (int i = 0; i < NUM_TICKET; i++) n += int'(x[i]);
+    return n;
+  endfunction
+
   // ---- Reset ------------------------------------------------------------------
   logic rst_n = 1'b0;
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
+  // ---- Pass stages ------------------------------------------------------------
+  // The harness keeps its own copy of each pass's ticket from P2 to the cycle
+  // after its decision.
+  tkt_t q_tkt;
+  logic pass_v;
+  logic h3_v;
+  tkt_t h3_tkt;
+  logic h4_v;
+  tkt_t h4_tkt;
+  logic h5_v;
+  tkt_t h5_tkt;
+  logic ev_v;
+  tkt_t ev_tkt;
+  logic ev_park;
+  logic ev_asg;
+
+  assign q_tkt  = q_walk ? tkt_t'(TKT_WALK) : tkt_t'(q_tid);
+  assign pass_v = q_valid & (q_req | q_walk);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      h3_v <= 1'b0;
+      h4_v <= 1'b0;
+      h5_v <= 1'b0;
+      ev_v <= 1'b0;
+    end else begin
+      h3_v <= pass_v;
+      h4_v <= h3_v;
+      h5_v <= h4_v;
+      ev_v <= h5_v;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    h3_tkt  <= q_tkt;
+    h4_tkt  <= h3_tkt;
+    h5_tkt  <= h4_tkt;
+    ev_tkt  <= h5_tkt;
+    ev_park <= park;
+  end
+
+  // ---- Parked misses ----------------------------------------------------------
+  // A miss is parked from the second cycle after the decision that parks it
+  // until the cycle after its wake-up. A wake-up of its set in the cycle after
+  // that decision leaves it ready, as in the trackers.
+  logic [NUM_GEN_TRK-1:0] parked;
+  logic [NUM_GEN_TRK-1:0] park_ev;
+  logic [NUM_GEN_TRK-1:0] wake_m;
+
+  always_comb begin
+    for (int i = 0; i < NUM_GEN_TRK; i++) begin
+      park_ev[i] = ev_v && ev_park && int'(ev_tkt) == i;
+    end
+  end
+
+  assign wake_m = wake & parked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) parked <= '0;
+    else parked <= (parked | park_ev) & ~wake;
+  end
+
   // ---- Reserved trackers ------------------------------------------------------
   // A busy one is released at any time, but not in a cycle whose releases a
-  // pass holding a tracker holds. The proofs need no bound on its life.
+  // pass holding a tracker holds.
   localparam int REL_PORTS = 2;
+  localparam int BUSY_W = $clog2(BUSY_MAX + 2);
 
   logic      [NUM_RECALL_TRK-1:0] rsv_busy;
+  logic      [        BUSY_W-1:0] busy_age [NUM_RECALL_TRK];
   tid_mask_t                      free_m;
-  logic                           rel_valid[REL_PORTS];
-  tid_t                           rel_tid  [REL_PORTS];
+  logic                           rel_valid[     REL_PORTS];
+  tid_t                           rel_tid  [     REL_PORTS];
 
   assign free_m = {~rsv_busy, gen_free};
 
@@ -67,6 +147,7 @@ module hk_tracker_recall_fv
       .rst_n    (rst_n),
       .free_m   (free_m),
       .parked_m (parked),
+      .wake_m   (wake_m),
       .gen_ok   (gen_ok),
       .pend_v   (pend_v),
       .rel_valid(rel_valid),
@@ -100,84 +181,101 @@ module hk_tracker_recall_fv
     end
   end
 
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RECALL_TRK; r++) begin
+      if (!rst_n || !rsv_busy[r] || rel_in[r]) busy_age[r] <= '0;
+      else if (int'(busy_age[r]) <= BUSY_MAX) busy_age[r] <= busy_age[r] + 1'b1;
+    end
+  end
+
+  // ---- Tickets and gifts --------------------------------------------------------
+  // Tickets and gifts follow the queue's monitor pulses. A ticket holds its
+  // gift until it ends or passes it on, and used marks a gift whose tracker
+  // its pass has allocated, in the cycle before the ticket ends.
+  tkt_mask_t held;
+  tkt_mask_t given;
+  tkt_mask_t used;
+  tkt_mask_t stop;
+  tkt_mask_t wait_m;
+  logic      h4_held;
+  logic      h4_asg;
+  logic      h5_held;
+  logic      h5_asg;
+
+  assign stop   = tkt_mask_t'(parked | park_ev);
+  assign wait_m = held & ~given & ~stop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held    <= '0;
+      given   <= '0;
+      used    <= '0;
+      h4_held <= 1'b0;
+      h4_asg  <= 1'b0;
+      h5_held <= 1'b0;
+      h5_asg  <= 1'b0;
+      ev_asg  <= 1'b0;
+    end else begin
+      held <= (held | u_recall.tkt_take_m) & ~u_recall.tkt_end_m;
+      given <= (given | u_recall.tkt_give_m) & ~u_recall.tkt_end_m & ~u_recall.tkt_pass_m;
+      used <= (used | tkt_bit(
+          rec_alloc && h5_v && h5_asg, h5_tkt
+      )) & ~u_recall.tkt_end_m & ~u_recall.tkt_pass_m;
+      h4_held <= h3_v && held[h3_tkt];
+      h4_asg <= h3_v && held[h3_tkt] && given[h3_tkt];
+      h5_held <= h4_held;
+      h5_asg <= h4_asg;
+      ev_asg <= h5_asg;
+    end
+  end
+
   // ---- Passes ------------------------------------------------------------------
   // A ticket's operation has one pass in flight at a time, and none while it
-  // is parked. The pass after a gift decides within PASS_MAX cycles of it.
+  // is parked.
   localparam int GIVEN_W = $clog2(PASS_MAX + 2);
 
-  tkt_t                    q_tkt;
   tkt_mask_t               flight_m;
   logic      [GIVEN_W-1:0] given_age[NUM_TICKET];
   tkt_mask_t               overdue;
 
-  assign q_tkt = q_walk ? tkt_t'(TKT_WALK) : tkt_t'(q_tid);
   assign flight_m = tkt_bit(
-      u_recall.s3_v, u_recall.s3_tkt
+      h3_v, h3_tkt
   ) | tkt_bit(
-      u_recall.s4_v, u_recall.s4_tkt
+      h4_v, h4_tkt
   ) | tkt_bit(
-      u_recall.s5_v, u_recall.s5_tkt
+      h5_v, h5_tkt
   ) | tkt_bit(
-      u_recall.ev_v, u_recall.ev_tkt
+      ev_v, ev_tkt
   );
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < NUM_TICKET; t++) begin
-      if (!rst_n || !u_recall.tkt_asg[t]) given_age[t] <= '0;
+      if (!rst_n || !given[t]) given_age[t] <= '0;
       else if (int'(given_age[t]) <= PASS_MAX) given_age[t] <= given_age[t] + 1'b1;
     end
   end
 
   always_comb begin
     for (int t = 0; t < NUM_TICKET; t++) begin
-      overdue[t] = u_recall.tkt_asg[t] && !flight_m[t] && int'(given_age[t]) >= PASS_MAX - 4;
+      overdue[t] = given[t] && !flight_m[t] && int'(given_age[t]) >= PASS_MAX - 4;
     end
   end
 
-  // Parking follows a decision that parks, in its first or second cycle
-  logic [NUM_GEN_TRK-1:0] parked_q;
-  logic [NUM_GEN_TRK-1:0] park_ev;
-  logic [NUM_GEN_TRK-1:0] park_ev_q;
-
-  always_comb begin
-    for (int i = 0; i < NUM_GEN_TRK; i++) begin
-      park_ev[i] = u_recall.ev_v && u_recall.ev_park && int'(u_recall.ev_tkt) == i;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      parked_q  <= '0;
-      park_ev_q <= '0;
-    end else begin
-      parked_q  <= parked;
-      park_ev_q <= park_ev;
-    end
-  end
-
-  m_parked_rise :
-  assume property (@(posedge clk) (parked & ~parked_q & ~park_ev & ~park_ev_q) == '0);
-  m_parked_reset :
-  assume property (@(posedge clk) rst_n || parked == '0);
   m_pass_kind :
   assume property (@(posedge clk) !(q_req && q_walk) && (!q_req || int'(q_tid) < NUM_GEN_TRK));
   m_pass_one :
-  assume property (@(posedge clk) !q_valid || !(q_req || q_walk) || !flight_m[q_tkt]);
+  assume property (@(posedge clk) !pass_v || !flight_m[q_tkt]);
   m_pass_parked :
   assume property (@(posedge clk) !q_valid || !q_req || !parked[q_tid[TKT_W-1:0]]);
-`ifdef FV_QUEUE_PASS
-  m_pass_due :
-  assume property (@(posedge clk)
-    overdue == '0 || (q_valid && (q_req || q_walk) && overdue[q_tkt]));
-`endif
 
   m_decide :
   assume property (@(posedge clk)
-    u_recall.s5_v ? ((!fit || need) && (!port || (need && !fit))
-                     && (!park || (!need && !fit && !port)))
-                  : !(fit || port || need || park));
+    h5_v ? ((!fit || need) && (!port || (need && !fit)) && (!park || (!need && !fit && !port)))
+         : !(fit || port || need || park));
+  m_park_miss :
+  assume property (@(posedge clk) !park || int'(h5_tkt) < NUM_GEN_TRK);
   m_held_port :
-  assume property (@(posedge clk) !(u_recall.s5_asg && (port || pend_v)));
+  assume property (@(posedge clk) !(h5_asg && (port || pend_v)));
 
   logic rel_hold_q;
 
@@ -189,20 +287,96 @@ module hk_tracker_recall_fv
   m_release :
   assume property (@(posedge clk) (rel_in & ~rsv_busy) == '0 && (!rel_hold_q || rel_in == '0));
 
+  // The pass after a gift decides within PASS_MAX cycles of it, and a busy
+  // reserved tracker is released after at most BUSY_MAX cycles, one more
+  // when that cycle's releases are held.
+`ifdef FV_PASS_DUE
+  m_pass_due :
+  assume property (@(posedge clk) overdue == '0 || (pass_v && overdue[q_tkt]));
+`endif
+`ifdef FV_BUSY_DUE
+  logic [NUM_RECALL_TRK-1:0] busy_due;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RECALL_TRK; r++) begin
+      busy_due[r] = rsv_busy[r] && int'(busy_age[r]) >= BUSY_MAX - 1 && !rel_hold_q;
+    end
+  end
+
+  m_busy_due :
+  assume property (@(posedge clk) (busy_due & ~rel_in) == '0);
+`endif
+
+  // ---- Reserved tracker count -----------------------------------------------------
+  // The free reserved trackers less the tickets holding a gift is what the
+  // queue may still give or allocate without a ticket. Every gift not yet
+  // allocated is a free tracker. A reserved tracker goes only to the pass of
+  // the ticket it was given to, or to a pass without a ticket while no ticket
+  // that can proceed waits, and never to a busy one.
+`ifdef FV_QUEUE_COUNT
+  int                          free_n;
+  int                          given_n;
+  int                          unused_n;
+  logic                        owner_ok;
+  logic                        rsv_ok;
+  logic      [NUM_GEN_TRK-1:0] parked_q;
+  tkt_mask_t                   counted_m;
+  logic                        free_rule;
+  logic                        avail_ok;
+
+  assign free_n   = count_rsv(~rsv_busy);
+  assign given_n  = count_tkt(given);
+  assign unused_n = count_tkt(given & ~used);
+
+  assign owner_ok = !rec_alloc || (h5_held ? h5_asg && !rec_gen : wait_m == '0);
+
+  // The exact rule for a pass without a ticket counts every held ticket
+  // without a tracker but those of misses parked in this cycle and the last.
+  always_ff @(posedge clk) begin
+    if (!rst_n) parked_q <= '0;
+    else parked_q <= parked;
+  end
+
+  assign counted_m = held & ~given & ~tkt_mask_t'(parked & parked_q);
+  assign free_rule = counted_m == '0 && !pend_v && (free_n - given_n > 0 || gen_ok);
+  assign avail_ok = !h5_v || (h5_held ? avail == h5_asg
+                                      : avail == free_rule && (!avail || rec_gen == (free_n - given_n <= 0)));
+
+  always_comb begin
+    rsv_ok = !rec_alloc || rec_gen;
+    for (int r = 0; r < NUM_RECALL_TRK; r++) begin
+      if (int'(rec_tid) == NUM_GEN_TRK + r && !rsv_busy[r]) rsv_ok = 1'b1;
+    end
+  end
+
+  p_spare :
+  assert property (@(posedge clk) !rst_n || int'(u_recall.spare) == free_n - given_n);
+  p_given_free :
+  assert property (@(posedge clk) !rst_n || unused_n <= free_n);
+  p_owner :
+  assert property (@(posedge clk) !rst_n || owner_ok);
+  p_avail :
+  assert property (@(posedge clk) !rst_n || avail_ok);
+  p_rsv_free :
+  assert property (@(posedge clk) !rst_n || rsv_ok);
+
+  a_held :
+  assert property (@(posedge clk) !rst_n || (held == u_recall.tkt_v && given == u_recall.tkt_asg));
+`endif
+
   // ---- One pass ---------------------------------------------------------------------
   // A tracker held when the pass entered P3 is used or passed on by that pass,
   // and a gift never waits past one pass.
 `ifdef FV_QUEUE_PASS
   p_one_pass :
   assert property (@(posedge clk)
-    !rst_n || !(u_recall.ev_v && u_recall.ev_asg)
-    || u_recall.tkt_end_m[u_recall.ev_tkt] || u_recall.tkt_pass_m[u_recall.ev_tkt]);
+    !rst_n || !(ev_v && ev_asg) || u_recall.tkt_end_m[ev_tkt] || u_recall.tkt_pass_m[ev_tkt]);
   logic given_late;
 
   always_comb begin
     given_late = 1'b0;
     for (int t = 0; t < NUM_TICKET; t++) begin
-      if (u_recall.tkt_asg[t] && int'(given_age[t]) > PASS_MAX) given_late = 1'b1;
+      if (given[t] && int'(given_age[t]) > PASS_MAX) given_late = 1'b1;
     end
   end
 
@@ -210,122 +384,186 @@ module hk_tracker_recall_fv
   assert property (@(posedge clk) !rst_n || !given_late);
 `endif
 
-  // ---- Bound ------------------------------------------------------------------------
-  // The bound of ceil(k / 8) rounds rests on two properties, which hold at
-  // any lifetimes. Order: while a ticket waits and can proceed, no more
-  // trackers are given to other tickets than the places ahead of it, which
-  // are the older tickets at the start of the wait and each pass-on of an
-  // older ticket during it. Promptness: while a reserved tracker is free
-  // beyond those given and a ticket that can proceed holds none, a tracker is
-  // given within GIFT_MAX cycles. With each reserved tracker back within a
-  // round (A + L for a busy one, one pass and A + L for a given one), the
-  // ticket's gift follows within ceil(k / NUM_RECALL_TRK) rounds. One ticket,
-  // chosen freely in the reset cycle, is watched.
-  localparam int GIFT_MAX = 3;
-  localparam int POS_MAX = NUM_TICKET + 2;
-  localparam int POS_W = $clog2(POS_MAX + 2);
-  localparam int IDLE_W = $clog2(GIFT_MAX + 2);
+  // ---- Watched ticket ----------------------------------------------------------------
+  // One ticket, chosen freely in the reset cycle, is watched. Its wait starts
+  // when it is taken, when it passes a tracker on, and when it can proceed
+  // again after a park. Its position is 1 plus the tickets taken before it
+  // and still held at the start, plus 1 for each tracker one of them passes
+  // on during the wait. ahead is the position less the trackers given to
+  // older tickets since the start, counting a gift in the start cycle.
+  localparam int AHEAD_MAX = NUM_TICKET + NUM_RECALL_TRK;
+  localparam int AHEAD_W = $clog2(AHEAD_MAX + 2);
 
-  tkt_t                   watch;
-  tkt_mask_t              held;
-  tkt_mask_t              older;
-  logic                   waiting;
-  logic                   start;
-  logic                   stop_q;
-  logic      [   POS_W:0] pos_start;
-  logic      [ POS_W-1:0] pos;
-  logic      [ POS_W-1:0] gifts;
-  logic      [IDLE_W-1:0] idle;
+  tkt_t                    watch;
+  tkt_mask_t               watch_m;
+  tkt_mask_t               older;
+  tkt_mask_t               start_older;
+  logic                    waiting;
+  logic                    start;
+  logic                    begin_wait;
+  logic                    stop_q;
+  logic                    older_pass;
+  logic                    older_gift;
+  logic      [AHEAD_W-1:0] pos_start;
+  logic      [AHEAD_W-1:0] ahead;
+  int                      owed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) watch <= q_tkt;
   end
 
-  // Holders and the tickets taken before the watched one, from the pulses
+  assign watch_m = tkt_bit(1'b1, watch);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held   <= '0;
       older  <= '0;
       stop_q <= 1'b0;
     end else begin
-      held   <= (held | u_recall.tkt_take_m) & ~u_recall.tkt_end_m;
-      stop_q <= u_recall.tkt_stop_m[watch];
+      stop_q <= held[watch] && stop[watch];
       if (u_recall.tkt_take_m[watch]) older <= held & ~u_recall.tkt_end_m;
       else older <= older & ~u_recall.tkt_end_m;
     end
   end
 
   assign start = u_recall.tkt_take_m[watch] || u_recall.tkt_pass_m[watch]
-      || (held[watch] && stop_q && !u_recall.tkt_stop_m[watch]);
+      || (held[watch] && stop_q && !stop[watch]);
+  assign begin_wait = start && !u_recall.tkt_give_m[watch] && !u_recall.tkt_end_m[watch]
+      && !stop[watch];
+  assign start_older = (u_recall.tkt_take_m[watch] ? held : older) & ~watch_m;
+  assign older_pass = (u_recall.tkt_pass_m & older) != '0;
+  assign older_gift = (u_recall.tkt_give_m & (waiting ? older : start_older)) != '0;
 
   always_comb begin
-    pos_start = (POS_W + 1)'(1);
+    pos_start = AHEAD_W'(1);
     for (int j = 0; j < NUM_TICKET; j++) begin
-      if (tkt_t'(j) != watch && held[j] && (u_recall.tkt_take_m[watch] || older[j]))
-        pos_start = pos_start + 1'b1;
+      if (start_older[j] && held[j]) pos_start = pos_start + 1'b1;
     end
+    owed = count_tkt(older & held & ~given);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waiting <= 1'b0;
-      pos     <= '0;
-      gifts   <= '0;
-    end else if (u_recall.tkt_give_m[watch] || u_recall.tkt_end_m[watch]
-                 || u_recall.tkt_stop_m[watch]) begin
+      ahead   <= '0;
+    end else if (u_recall.tkt_give_m[watch] || u_recall.tkt_end_m[watch] || stop[watch]) begin
       waiting <= 1'b0;
     end else if (start) begin
       waiting <= 1'b1;
-      pos     <= POS_W'(pos_start);
-      gifts   <= '0;
-    end else if (waiting) begin
-      if ((u_recall.tkt_pass_m & older) != '0 && int'(pos) <= POS_MAX) pos <= pos + 1'b1;
-      if (u_recall.tkt_give_m != '0 && int'(gifts) <= POS_MAX) gifts <= gifts + 1'b1;
+      ahead   <= pos_start - AHEAD_W'(older_gift);
+    end else if (waiting && ahead != '1) begin
+      ahead <= ahead + AHEAD_W'(older_pass) - AHEAD_W'(older_gift);
     end
   end
 
-  // Cycles in a row with a spare reserved tracker, a ticket that can proceed
-  // without one, and no gift
+  // ---- Order ---------------------------------------------------------------------------
+  // While the watched ticket waits, no more trackers go to older tickets than
+  // the places ahead of it, and none goes to a younger one while it can take
+  // a gift. The invariants tie the pulses to the queue, the older tickets to
+  // the queue's own, and each older ticket without a tracker to a place.
+`ifdef FV_QUEUE_ORDER
+  tkt_mask_t watch_row;
+  logic      young_gift;
+
+  always_comb begin
+    watch_row = '0;
+    for (int t = 0; t < NUM_TICKET; t++) if (tkt_t'(t) == watch) watch_row = u_recall.older[t];
+  end
+
+  assign young_gift = (u_recall.tkt_give_m & ~older & ~watch_m) != '0;
+
+  p_order :
+  assert property (@(posedge clk) !rst_n || !waiting || ahead != '0);
+  p_no_young :
+  assert property (@(posedge clk)
+    !rst_n || !waiting || u_recall.tkt_end_m[watch] || stop[watch] || !young_gift);
+
+  a_tickets :
+  assert property (@(posedge clk) !rst_n || (held == u_recall.tkt_v && given == u_recall.tkt_asg));
+  a_older :
+  assert property (@(posedge clk)
+    !rst_n || !waiting || (older & held) == (watch_row & u_recall.tkt_v));
+  a_waiting :
+  assert property (@(posedge clk) !rst_n || !waiting || (held[watch] && !given[watch]));
+  a_owed :
+  assert property (@(posedge clk) !rst_n || !waiting || int'(ahead) > owed);
+  a_ahead :
+  assert property (@(posedge clk) !rst_n || !waiting || int'(ahead) <= AHEAD_MAX);
+`endif
+
+  // ---- Promptness ---------------------------------------------------------------------
+  // While a reserved tracker is free beyond those given and a ticket that can
+  // proceed holds none, a tracker is given within GIFT_MAX cycles.
+`ifdef FV_QUEUE_PROMPT
+  localparam int GIFT_MAX = 3;
+  localparam int IDLE_W = $clog2(GIFT_MAX + 2);
+
+  logic [IDLE_W-1:0] idle;
+
   always_ff @(posedge clk) begin
     if (!rst_n || !u_recall.spare_any || u_recall.cand_m == '0 || u_recall.give) idle <= '0;
     else if (int'(idle) <= GIFT_MAX) idle <= idle + 1'b1;
   end
 
-`ifdef FV_QUEUE_ORDER
-  p_order :
-  assert property (@(posedge clk)
-    !rst_n || !waiting || int'(pos) > POS_MAX || int'(gifts) < int'(pos));
+  p_prompt :
+  assert property (@(posedge clk) !rst_n || int'(idle) < GIFT_MAX);
+`endif
 
-  // Strengthening invariants: the pulses track the queue, the older tickets
-  // are the queue's own, and each older ticket without a tracker still owes
-  // a place.
-  int        owed;
-  tkt_mask_t watch_row;
+  // ---- Bounded wait --------------------------------------------------------------------
+  // The watched ticket is given a tracker within ceil(k / NUM_RECALL_TRK)
+  // rounds of ROUND cycles of the start of its wait, k being its position.
+  // The budget counts the cycles left, and gap counts the cycles since the
+  // start or the last gift to an older ticket. A round is the pass that uses
+  // a gift, the busy life of the tracker, one cycle to count it free and two
+  // cycles in which the head's pass is in P3 or P4.
+`ifdef FV_QUEUE_WAIT
+  if (NUM_RECALL_TRK != 1) begin : g_one_reserved
+    $error("the wait invariant counts one gift per round, which needs one reserved tracker");
+  end
+
+  localparam int BUDGET_MAX = AHEAD_MAX * ROUND;
+  localparam int BUDGET_W = $clog2(BUDGET_MAX + ROUND + 2);
+  localparam int GAP_W = $clog2(ROUND + 2);
+
+  function automatic int rounds(int k);
+    return (k + NUM_RECALL_TRK - 1) / NUM_RECALL_TRK;
+  endfunction
+
+  logic [BUDGET_W-1:0] budget;
+  logic [BUDGET_W-1:0] budget_next;
+  logic [   GAP_W-1:0] gap;
 
   always_comb begin
-    watch_row = '0;
-    for (int t = 0; t < NUM_TICKET; t++) if (tkt_t'(t) == watch) watch_row = u_recall.older[t];
-    owed = 0;
-    for (int j = 0; j < NUM_TICKET; j++) begin
-      if (older[j] && held[j] && !u_recall.tkt_asg[j]) owed++;
+    budget_next = budget;
+    if (budget != '0) budget_next = budget_next - 1'b1;
+    if (older_pass && int'(budget_next) + ROUND <= BUDGET_MAX) begin
+      budget_next = budget_next + BUDGET_W'(ROUND);
+    end else if (older_pass) begin
+      budget_next = BUDGET_W'(BUDGET_MAX);
     end
   end
 
-  a_held :
-  assert property (@(posedge clk) !rst_n || held == u_recall.tkt_v);
-  a_older :
-  assert property (@(posedge clk)
-    !rst_n || !waiting || (older & held) == (watch_row & u_recall.tkt_v));
-  a_waiting :
-  assert property (@(posedge clk) !rst_n || !waiting || (held[watch] && !u_recall.tkt_asg[watch]));
-  a_owed :
-  assert property (@(posedge clk)
-    !rst_n || !waiting || int'(pos) > POS_MAX || int'(gifts) + owed < int'(pos));
-`endif
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      budget <= '0;
+    end else if (begin_wait) begin
+      budget <= BUDGET_W'(rounds(int'(pos_start)) * ROUND);
+    end else if (waiting) begin
+      budget <= budget_next;
+    end
+  end
 
-`ifdef FV_QUEUE_PROMPT
-  p_prompt :
-  assert property (@(posedge clk) !rst_n || int'(idle) < GIFT_MAX);
+  always_ff @(posedge clk) begin
+    if (!rst_n || begin_wait || (waiting && older_gift)) gap <= '0;
+    else if (waiting && int'(gap) <= ROUND) gap <= gap + 1'b1;
+  end
+
+  p_wait :
+  assert property (@(posedge clk) !rst_n || !waiting || budget != '0);
+  p_round :
+  assert property (@(posedge clk) !rst_n || !waiting || int'(gap) < ROUND);
+  a_budget :
+  assert property (@(posedge clk)
+    !rst_n || !waiting || int'(budget) + int'(gap) >= int'(ahead) * ROUND);
 `endif
 
 endmodule

@@ -645,8 +645,10 @@ the walk has one ticket of its own (56), so the queue holds at most 57 tickets.
 A pass is refused for want of a recall tracker when it needs one, nothing else
 refuses it and no recall tracker is available to it. An operation that holds
 no ticket takes one when a pass of its operation is refused for want of a
-recall tracker, and it becomes the youngest ticket in the queue. The operation
-keeps its ticket across its later passes.
+recall tracker, and it becomes the youngest ticket in the queue. The ticket is
+taken in the cycle after the decision of that pass and is held from the next
+cycle to the cycle in which it ends. The operation keeps its ticket across its
+later passes.
 
 The two lifetimes below set the bounds of this section and of section 16.7. L
 is the longest life of a recall tracker, from its allocation on an idle line or
@@ -664,10 +666,20 @@ Gifts
 A ticket's operation can proceed except while it is a miss that waits for a
 claim in its set to resolve, from the cycle after the decision of the pass that
 finds every usable way of its set held and claimed to the wake-up after which
-it looks up again. The walk's operation can always proceed.
+it looks up again. The miss is parked from the second cycle after that decision
+to the wake-up, unless its set is woken in the first, and it makes no pass while
+it is parked. The walk's operation can always proceed. An operation has one
+pass at a time in stages P2 to P5 and the cycle after the decision.
 
-In each cycle, when a reserved tracker is free and is not held for a ticket, it
-is given to the oldest ticket that holds no tracker and whose operation can
+A ticket holds a tracker from the cycle after the gift to the cycle in which it
+passes the tracker on or ends. The spare count is the number of free reserved
+trackers less the number of tickets that hold a tracker. A ticket that uses its
+tracker ends in the cycle after that decision, so in that cycle the tracker is
+counted as both busy and held, and the spare count is one lower than the
+number of free reserved trackers held for no ticket.
+
+In each cycle in which the spare count is above zero, a reserved tracker is
+given to the oldest held ticket that holds no tracker and whose operation can
 proceed. At most one tracker is given in each cycle, and none to a ticket that
 ends in that cycle. A tracker is not given to a ticket whose pass is in stage
 P3 or P4. In those two cycles the gift waits and does not pass to a younger
@@ -679,13 +691,24 @@ for want of one. The ticket uses the tracker, passes it on or
 ends by the cycle after the decision of the first pass of its operation that
 enters stage P3 after the gift, which is called one pass below.
 
-An operation without a ticket is given a recall tracker at its pass only when
-every ticket whose operation can proceed holds a tracker. It then takes a
-reserved tracker if one is free beyond those held for tickets, or else a free
-general tracker if no credit grant is owed and a general tracker is free
+A pass of an operation without a ticket is given a recall tracker when, in its
+decision cycle, every held ticket holds a tracker, not counting a ticket whose
+miss is parked in that cycle and in the cycle before, and a tracker is free for
+it. It takes a reserved tracker if the spare count is above zero, or else a
+free general tracker if no credit grant is owed and a general tracker is free
 (section 10). A pending request pulse owns the allocation port for one cycle,
 so a pass without a ticket is refused for want of a recall tracker in the cycle
-after a recall and a request were allocated together.
+after a recall and a request were allocated together. In every other case it is
+refused for want of a recall tracker.
+
+The queue forms these conditions from registers a cycle after the decisions
+that change them, to keep the decision stage short. Two cases follow from this,
+and the bound below allows for both. A pass without a ticket can be refused in
+the first two cycles after the decision that parks a waiting miss, even when
+that miss holds the only ticket without a tracker. A pass without a ticket that
+is refused holds its ticket only from the second cycle after its decision, so a
+pass without a ticket that decides in the next cycle can be given a reserved
+tracker ahead of it.
 
 Ends and pass-ons
 ~~~~~~~~~~~~~~~~~
@@ -695,13 +718,16 @@ or of a pass that no longer needs a recall tracker (the line hit, a way became
 empty, the miss was poisoned in a fenced set, or the walk found no way left to
 take in its set). A tracker held for a ticket that ends unused is free again.
 
-A ticket that holds a tracker passes it on in the cycle after the decision of a
-pass that does not use it, and keeps its place in the queue. This happens when
-the miss parks because every usable way of its set is held and claimed, when
-the snoop unit cannot take the pass's snoop job, when the victim line is held
-by a tracker that the busy-way mask did not show, and when the claimed line has
-no transaction at its head. The ticket is given a tracker again, in its place,
-when it can proceed.
+A ticket passes its tracker on in the cycle after the decision of a pass that
+held the tracker when it entered stage P3 and did not use it, or of a pass that
+parks the miss, and it keeps its place in the queue. This happens when the miss
+parks because every usable way of its set is held and claimed, when the snoop
+unit cannot take the pass's snoop job, when the victim line is held by a
+tracker that the busy-way mask did not show, and when the claimed line has no
+transaction at its head. A tracker given while a pass of the operation is in
+stage P5 or in the cycle after is kept for the next pass, unless the pass in
+flight parks the miss. The ticket is given a tracker again, in its place, when
+it can proceed.
 
 Request port
 ~~~~~~~~~~~~

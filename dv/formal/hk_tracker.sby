@@ -11,10 +11,12 @@
 # allocation properties of the alloc task as given. The issue tasks take
 # hk_tracker_issue alone, and the head task takes the issue bound as given
 # and proves the obligations it rests on. The queue tasks take
-# hk_tracker_recall alone. The pass and wait tasks bound the time from a gift
-# to the decision of the pass that takes it, and the wait task also bounds the
-# life of a busy reserved tracker. The wait task carries the order task's
-# properties, on which its own invariant rests.
+# hk_tracker_recall alone. The pass and round tasks bound the time from a gift
+# to the decision of the pass that takes it, and the round task also bounds
+# the life of a busy reserved tracker. The round task takes the properties of
+# the count, order, pass and prompt tasks as given, and the wait task those of
+# the order and round tasks, which is sound because those tasks prove them for
+# every depth under the same or fewer assumptions.
 
 [tasks]
 alloc
@@ -28,6 +30,7 @@ queue_order
 queue_prompt
 queue_pass
 queue_count
+queue_round
 queue_wait
 
 [options]
@@ -50,6 +53,7 @@ queue_order: abc pdr
 queue_prompt: abc pdr
 queue_pass: abc pdr
 queue_count: abc pdr
+queue_round: abc pdr
 queue_wait: abc pdr
 
 [script]
@@ -69,13 +73,15 @@ queue_order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_Q
 queue_prompt: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_PROMPT -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
 queue_pass: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_PASS -D FV_PASS_DUE -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
 queue_count: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_COUNT -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
-queue_wait: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_WAIT -D FV_QUEUE_ORDER -D FV_PASS_DUE -D FV_BUSY_DUE -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
+queue_round: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_ROUND -D FV_COUNT_GIVEN -D FV_ORDER_GIVEN -D FV_PASS_GIVEN -D FV_PROMPT_GIVEN -D FV_PASS_DUE -D FV_BUSY_DUE -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
+queue_wait: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_WAIT -D FV_ROUND_GIVEN -D FV_ORDER_GIVEN -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
 issue: prep -top hk_tracker_issue_fv
 issue_pass: prep -top hk_tracker_issue_fv
 queue_order: prep -top hk_tracker_recall_fv
 queue_prompt: prep -top hk_tracker_recall_fv
 queue_pass: prep -top hk_tracker_recall_fv
 queue_count: prep -top hk_tracker_recall_fv
+queue_round: prep -top hk_tracker_recall_fv
 queue_wait: prep -top hk_tracker_recall_fv
 
 [files]

@@ -312,8 +312,16 @@ module hk_tracker_recall_fv
   // queue may still give or allocate without a ticket. Every gift not yet
   // allocated is a free tracker. A reserved tracker goes only to the pass of
   // the ticket it was given to, or to a pass without a ticket while no ticket
-  // that can proceed waits, and never to a busy one.
+  // that can proceed waits, and never to a busy one. The count, pass, order
+  // and prompt properties are proved by their own tasks and taken as given
+  // by the round and wait tasks.
 `ifdef FV_QUEUE_COUNT
+`define FV_COUNT_CHECK assert
+`elsif FV_COUNT_GIVEN
+`define FV_COUNT_CHECK assume
+`endif
+
+`ifdef FV_COUNT_CHECK
   int                          free_n;
   int                          given_n;
   int                          unused_n;
@@ -340,7 +348,7 @@ module hk_tracker_recall_fv
   assign counted_m = held & ~given & ~tkt_mask_t'(parked & parked_q);
   assign free_rule = counted_m == '0 && !pend_v && (free_n - given_n > 0 || gen_ok);
   assign avail_ok = !h5_v || (h5_held ? avail == h5_asg
-                                      : avail == free_rule && (!avail || rec_gen == (free_n - given_n <= 0)));
+      : avail == free_rule && (!avail || rec_gen == (free_n - given_n <= 0)));
 
   always_comb begin
     rsv_ok = !rec_alloc || rec_gen;
@@ -350,26 +358,35 @@ module hk_tracker_recall_fv
   end
 
   p_spare :
-  assert property (@(posedge clk) !rst_n || int'(u_recall.spare) == free_n - given_n);
+  `FV_COUNT_CHECK property (@(posedge clk)
+    !rst_n || int'(u_recall.spare) == free_n - given_n);
   p_given_free :
-  assert property (@(posedge clk) !rst_n || unused_n <= free_n);
+  `FV_COUNT_CHECK property (@(posedge clk) !rst_n || unused_n <= free_n);
   p_owner :
-  assert property (@(posedge clk) !rst_n || owner_ok);
+  `FV_COUNT_CHECK property (@(posedge clk) !rst_n || owner_ok);
   p_avail :
-  assert property (@(posedge clk) !rst_n || avail_ok);
+  `FV_COUNT_CHECK property (@(posedge clk) !rst_n || avail_ok);
   p_rsv_free :
-  assert property (@(posedge clk) !rst_n || rsv_ok);
+  `FV_COUNT_CHECK property (@(posedge clk) !rst_n || rsv_ok);
 
   a_held :
-  assert property (@(posedge clk) !rst_n || (held == u_recall.tkt_v && given == u_recall.tkt_asg));
+  `FV_COUNT_CHECK property (@(posedge clk)
+    !rst_n || (held == u_recall.tkt_v && given == u_recall.tkt_asg));
+`undef FV_COUNT_CHECK
 `endif
 
   // ---- One pass ---------------------------------------------------------------------
   // A tracker held when the pass entered P3 is used or passed on by that pass,
   // and a gift never waits past one pass.
 `ifdef FV_QUEUE_PASS
+`define FV_PASS_CHECK assert
+`elsif FV_PASS_GIVEN
+`define FV_PASS_CHECK assume
+`endif
+
+`ifdef FV_PASS_CHECK
   p_one_pass :
-  assert property (@(posedge clk)
+  `FV_PASS_CHECK property (@(posedge clk)
     !rst_n || !(ev_v && ev_asg) || u_recall.tkt_end_m[ev_tkt] || u_recall.tkt_pass_m[ev_tkt]);
   logic given_late;
 
@@ -381,7 +398,8 @@ module hk_tracker_recall_fv
   end
 
   p_given :
-  assert property (@(posedge clk) !rst_n || !given_late);
+  `FV_PASS_CHECK property (@(posedge clk) !rst_n || !given_late);
+`undef FV_PASS_CHECK
 `endif
 
   // ---- Watched ticket ----------------------------------------------------------------
@@ -461,6 +479,12 @@ module hk_tracker_recall_fv
   // a gift. The invariants tie the pulses to the queue, the older tickets to
   // the queue's own, and each older ticket without a tracker to a place.
 `ifdef FV_QUEUE_ORDER
+`define FV_ORDER_CHECK assert
+`elsif FV_ORDER_GIVEN
+`define FV_ORDER_CHECK assume
+`endif
+
+`ifdef FV_ORDER_CHECK
   tkt_mask_t watch_row;
   logic      young_gift;
 
@@ -472,28 +496,30 @@ module hk_tracker_recall_fv
   assign young_gift = (u_recall.tkt_give_m & ~older & ~watch_m) != '0;
 
   p_order :
-  assert property (@(posedge clk) !rst_n || !waiting || ahead != '0);
+  `FV_ORDER_CHECK property (@(posedge clk) !rst_n || !waiting || ahead != '0);
   p_no_young :
-  assert property (@(posedge clk)
+  `FV_ORDER_CHECK property (@(posedge clk)
     !rst_n || !waiting || u_recall.tkt_end_m[watch] || stop[watch] || !young_gift);
 
   a_tickets :
-  assert property (@(posedge clk) !rst_n || (held == u_recall.tkt_v && given == u_recall.tkt_asg));
+  `FV_ORDER_CHECK property (@(posedge clk)
+    !rst_n || (held == u_recall.tkt_v && given == u_recall.tkt_asg));
   a_older :
-  assert property (@(posedge clk)
+  `FV_ORDER_CHECK property (@(posedge clk)
     !rst_n || !waiting || (older & held) == (watch_row & u_recall.tkt_v));
   a_waiting :
-  assert property (@(posedge clk) !rst_n || !waiting || (held[watch] && !given[watch]));
+  `FV_ORDER_CHECK property (@(posedge clk)
+    !rst_n || !waiting || (held[watch] && !given[watch]));
   a_owed :
-  assert property (@(posedge clk) !rst_n || !waiting || int'(ahead) > owed);
+  `FV_ORDER_CHECK property (@(posedge clk) !rst_n || !waiting || int'(ahead) > owed);
   a_ahead :
-  assert property (@(posedge clk) !rst_n || !waiting || int'(ahead) <= AHEAD_MAX);
+  `FV_ORDER_CHECK property (@(posedge clk) !rst_n || !waiting || int'(ahead) <= AHEAD_MAX);
+`undef FV_ORDER_CHECK
 `endif
 
   // ---- Promptness ---------------------------------------------------------------------
   // While a reserved tracker is free beyond those given and a ticket that can
   // proceed holds none, a tracker is given within GIFT_MAX cycles.
-`ifdef FV_QUEUE_PROMPT
   localparam int GIFT_MAX = 3;
   localparam int IDLE_W = $clog2(GIFT_MAX + 2);
 
@@ -504,17 +530,76 @@ module hk_tracker_recall_fv
     else if (int'(idle) <= GIFT_MAX) idle <= idle + 1'b1;
   end
 
+`ifdef FV_QUEUE_PROMPT
+`define FV_PROMPT_CHECK assert
+`elsif FV_PROMPT_GIVEN
+`define FV_PROMPT_CHECK assume
+`endif
+
+`ifdef FV_PROMPT_CHECK
   p_prompt :
-  assert property (@(posedge clk) !rst_n || int'(idle) < GIFT_MAX);
+  `FV_PROMPT_CHECK property (@(posedge clk) !rst_n || int'(idle) < GIFT_MAX);
+`undef FV_PROMPT_CHECK
+`endif
+
+  // ---- Rounds -------------------------------------------------------------------------
+  // While the watched ticket waits, a tracker is given to an older ticket or
+  // to it within ROUND cycles of the start or of the last gift. A round is
+  // the pass that takes a gift, the busy life of the tracker, one cycle to
+  // count it free and two cycles in which the head's pass is in P3 or P4.
+  // gap counts the cycles since the start or the last gift. The invariants
+  // bound it by the age of a held gift, by the age of a busy tracker plus one
+  // pass, and by both lifetimes plus the cycles a spare tracker has waited.
+  localparam int GAP_W = $clog2(ROUND + 2);
+
+  logic [GAP_W-1:0] gap;
+  logic             gap_given_ok;
+  logic             gap_busy_ok;
+  logic             gap_spare_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || begin_wait || (waiting && older_gift)) gap <= '0;
+    else if (waiting && int'(gap) <= ROUND) gap <= gap + 1'b1;
+  end
+
+  always_comb begin
+    gap_given_ok = 1'b1;
+    for (int t = 0; t < NUM_TICKET; t++) begin
+      if (given[t] && int'(gap) > int'(given_age[t])) gap_given_ok = 1'b0;
+    end
+    gap_busy_ok = 1'b1;
+    for (int r = 0; r < NUM_RECALL_TRK; r++) begin
+      if (rsv_busy[r] && int'(gap) > int'(busy_age[r]) + PASS_MAX) gap_busy_ok = 1'b0;
+    end
+    gap_spare_ok = !u_recall.spare_any || int'(gap) <= PASS_MAX + BUSY_MAX + int'(idle);
+  end
+
+`ifdef FV_QUEUE_ROUND
+`define FV_ROUND_CHECK assert
+`elsif FV_ROUND_GIVEN
+`define FV_ROUND_CHECK assume
+`endif
+
+`ifdef FV_ROUND_CHECK
+  p_round :
+  `FV_ROUND_CHECK property (@(posedge clk) !rst_n || !waiting || int'(gap) < ROUND);
+`undef FV_ROUND_CHECK
+`endif
+
+`ifdef FV_QUEUE_ROUND
+  a_gap_given :
+  assert property (@(posedge clk) !rst_n || !waiting || gap_given_ok);
+  a_gap_busy :
+  assert property (@(posedge clk) !rst_n || !waiting || gap_busy_ok);
+  a_gap_spare :
+  assert property (@(posedge clk) !rst_n || !waiting || gap_spare_ok);
 `endif
 
   // ---- Bounded wait --------------------------------------------------------------------
   // The watched ticket is given a tracker within ceil(k / NUM_RECALL_TRK)
   // rounds of ROUND cycles of the start of its wait, k being its position.
-  // The budget counts the cycles left, and gap counts the cycles since the
-  // start or the last gift to an older ticket. A round is the pass that uses
-  // a gift, the busy life of the tracker, one cycle to count it free and two
-  // cycles in which the head's pass is in P3 or P4.
+  // The budget counts the cycles left. It saturates at BUDGET_MAX, which only
+  // makes the check stricter.
 `ifdef FV_QUEUE_WAIT
   if (NUM_RECALL_TRK != 1) begin : g_one_reserved
     $error("the wait invariant counts one gift per round, which needs one reserved tracker");
@@ -522,7 +607,6 @@ module hk_tracker_recall_fv
 
   localparam int BUDGET_MAX = AHEAD_MAX * ROUND;
   localparam int BUDGET_W = $clog2(BUDGET_MAX + ROUND + 2);
-  localparam int GAP_W = $clog2(ROUND + 2);
 
   function automatic int rounds(int k);
     return (k + NUM_RECALL_TRK - 1) / NUM_RECALL_TRK;
@@ -530,7 +614,6 @@ module hk_tracker_recall_fv
 
   logic [BUDGET_W-1:0] budget;
   logic [BUDGET_W-1:0] budget_next;
-  logic [   GAP_W-1:0] gap;
 
   always_comb begin
     budget_next = budget;
@@ -552,15 +635,8 @@ module hk_tracker_recall_fv
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || begin_wait || (waiting && older_gift)) gap <= '0;
-    else if (waiting && int'(gap) <= ROUND) gap <= gap + 1'b1;
-  end
-
   p_wait :
   assert property (@(posedge clk) !rst_n || !waiting || budget != '0);
-  p_round :
-  assert property (@(posedge clk) !rst_n || !waiting || int'(gap) < ROUND);
   a_budget :
   assert property (@(posedge clk)
     !rst_n || !waiting || int'(budget) + int'(gap) >= int'(ahead) * ROUND);

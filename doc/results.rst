@@ -587,7 +587,9 @@ tracker tasks use k-induction at depth 2, with strengthening invariants
 written as assertions in the harness and proved together with the property.
 The table below gives each property, its method and its result. The times are
 the wall-clock times of one ``make -j 4 formal`` run, which took 120 seconds
-in all.
+in all, except those of the six queue tasks, which were measured by
+``make formal-tracker-queue_order`` and the like, one or two at a time, on a
+machine shared with other jobs.
 
 .. table:: Formal properties
 
@@ -626,6 +628,24 @@ in all.
                      read is still live leaves only by being sent, and a drop
                      is sent from the wait register only for a read that is
                      live and not finishing in that cycle
+   tracker           While a ticket that can proceed waits, no more trackers     abc pdr             Proved  21 s
+   queue_order       go to older tickets than the places ahead of it, and none
+                     to a younger one
+   tracker           A reserved tracker free beyond those given is given within  abc pdr             Proved  17 s
+   queue_prompt      3 cycles while a ticket that can proceed holds none
+   tracker           A ticket whose pass enters P3 holding a tracker uses it or  abc pdr             Proved  20 s
+   queue_pass        passes it on in the cycle after that pass's decision, and
+                     no ticket holds a tracker for more than 7 cycles
+   tracker           The spare count equals the free reserved trackers less the  abc pdr             Proved  3 s
+   queue_count       tickets holding one, and every unused gift is a free
+                     tracker. A pass takes a reserved tracker only when it is
+                     free, and it is given a tracker exactly when section 10.1
+                     of the specification gives it one
+   tracker           While a ticket waits, a tracker is given to it or to an     abc pdr             Proved  5 s
+   queue_round       older ticket within 17 cycles of the start of the wait or
+                     of the last gift
+   tracker           A ticket in position k is given a tracker within k rounds   abc pdr             Proved  11 s
+   queue_wait        of 17 cycles of the start of its wait
    ================  ==========================================================  ==================  ======  ========
 
 The invariants state the design in the specification's terms. For the grant
@@ -660,13 +680,54 @@ of the trackers: a tracker is ready only while valid, is not released while
 ready, stays ready until it is taken, and only free trackers are allocated. A
 waiting head is a ready tracker, so its count never exceeds the issue count.
 
+The queue tasks take hk_tracker_recall alone in
+``dv/formal/hk_tracker_recall_fv.sv``, with one reserved tracker and four
+tickets (three misses and the walk). The harness keeps its own copy of each
+pass's stages, parks and wakes the misses, and keeps the reserved tracker's
+busy state. It watches one ticket, chosen freely at reset, and counts the
+places ahead of it as the specification (section 10.1) defines them, less the
+gifts to older tickets since its wait started. The count task proves the
+allocation rule of a pass without a ticket exactly, so it checks the two
+refusal cases that the specification states.
+
+The bound is proved in two steps. The round task proves that fewer than 17
+cycles pass between gifts while the watched ticket waits, through three
+invariants on the cycles since the last gift. They never exceed the age of a
+held gift or the age of the busy tracker plus 6, and while the tracker is
+spare they never exceed 14 plus the cycles it has waited for its gift. The
+wait task proves the bound from the round
+bound, with the invariant that the cycles left plus the cycles since the last
+gift are at least 17 times the places ahead. The round of 17 cycles is the
+time from a gift to the decision of the pass that takes it (6 here), the busy
+life of the reserved tracker (8 here), one cycle to count it free and two
+cycles in which the oldest ticket's pass is in P3 or P4. At these lifetimes it
+stands for the round of A + L + 24 cycles of the specification, with A + L as
+the busy life and the pass time of 24 cycles as the time to the deciding pass.
+The round task takes the properties of the count, order, pass and prompt tasks
+as given, and the wait task those of the order and round tasks. This is sound
+because each of those tasks proves them for every depth under the same
+assumptions or fewer. A proof of both steps in one task, without the round
+invariants, passed in 238 and 452 seconds in two runs and was split because
+the second came close to the time limit.
+
 Each bound was also checked to fail when lowered to 3: the grant bound at
 step 11, the head bound at step 8 with the issue bound kept at 12, the issue
 bound at step 7 and the pass bound at step 12. The entry proof fails when the
 owner comparison is inverted, and the drop proof fails on mutant rows 43 and
 46 and on a planted fault for each of its three properties. None of them holds
 vacuously. These checks were run by hand and are not part of ``make formal``,
-except the drop proof's run on row 46, which ``make mutants`` repeats.
+except the drop proof's run on row 46, which ``make mutants`` repeats. The
+queue tasks were run on copies with mutant rows 68 and 69 applied. The count
+task fails on both within seconds (row 68 on the allocation rule and the
+ownership check at step 7, row 69 on the spare count and the allocation rule
+at step 22), and ``make mutants`` repeats those two runs. The other queue tasks
+pass on both rows. The round and wait tasks take the count task's properties
+as given, so they cannot see these faults, but the one-task proof of the bound
+failed on row 68 at step 33 and on row 69 at step 25. With the round lowered
+to 16 cycles the round task fails at step 24, so the round is the least that
+holds. Under the assumptions of the wait task, a wait that reaches 8 cycles
+since the last gift and meets a pass-on was found at step 17, so those
+assumptions do not rule out long waits.
 
 The harness assumes what the specification and the interfaces require of the
 other units. The table below lists the assumptions.
@@ -693,6 +754,19 @@ other units. The table below lists the assumptions.
    Trackers (issue tasks only)  A tracker is ready only while valid, is not released while ready,
                                 stays ready until taken and is not ready after, and only free
                                 trackers are allocated. The head task proves these of hk_tracker
+   Recall queue (queue tasks)   A pass is a miss of a general tracker or the walk. An operation has
+                                one pass at a time from P2 to the cycle after its decision, and a
+                                parked miss makes none. A miss is parked from the second cycle after
+                                the decision that parks it to its wake-up, unless its set is woken
+                                in the first. Only a pass that needs a recall tracker fits or is
+                                refused by the request port, and a parking pass needs none. A pass
+                                holding a tracker is not refused by the port and meets no pending
+                                request pulse and no release in its decision cycle
+   Lifetimes (pass, round)      Once a tracker has been held for a ticket for 2 cycles and no pass
+                                of its operation is in flight, a pass of the operation enters P2,
+                                so the pass that takes a gift decides within 6 cycles of it. In the
+                                round task, a busy reserved tracker is released within 8 cycles, or
+                                9 when its releases are held in the eighth
    ===========================  ====================================================================
 
 The same properties and the assumptions on the other units are concurrent
@@ -846,4 +920,15 @@ a weakness found by review, with its reason.
         hk_race_pick and hk_race_queue (the copy in hk_race_pick carries mutant row 44, so
         it stays in its file), and ``sharers_ok`` in ``dv/formal/hk_dir_entry_fv.sv`` and
         ``rtl/chk/hk_dir_pipe_chk.sv``.
+   23   A pass without a ticket can be refused in the first two cycles after the decision
+        that parks a waiting miss, and a pass without a ticket that is refused can be
+        overtaken by one that decides in the next cycle, because the recall queue forms its
+        conditions from registers (specification, section 10.1). Both are low in severity.
+        The wait bound allows for them, and the RTL is not changed.
+   24   The recall queue's order, round and wait bounds are proved at one reserved tracker
+        and four tickets only, with a gift taken within 6 cycles and a reserved tracker busy
+        for at most 8, and they have no concurrent assertion in
+        ``rtl/chk/hk_tracker_chk.sv``. The count, promptness and one-pass properties have
+        one there. The round and wait tasks rest on the count task, so only the count task
+        catches mutant rows 68 and 69.
    ===  ====================================================================================

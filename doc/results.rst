@@ -358,8 +358,8 @@ release, with the reason for each.
    =====================================  ================================================================
    ``make model``                         Outside continuous integration, and not run again for this
                                           release. Its last complete run is given above
-   Bounds of the queue proofs set to 3    The check that a bound does not hold vacuously was made by hand
-                                          on the tracker proofs only (section 5)
+   Vacuity checks of the queue proofs     Made by hand on copies (mutant rows 68 and 69, a round of 16
+                                          cycles), not by ``make formal`` (section 5)
    Mutant rows built as in ``make test``  The mutant builds use other Verilator optimization options, and
                                           13 rows were built both ways and compared (section 6)
    @RUNS_NOT_MADE@
@@ -637,7 +637,7 @@ harness ``dv/formal/hk_tracker_fv.sv`` drives the tracker ports on two lines
 and compares them with ``rtl/chk/hk_tracker_ref.sv``, a reference of the
 trackers, wait lists and grant queue built from port events only. The two
 issue tasks take hk_tracker_issue alone in
-``dv/formal/hk_tracker_issue_fv.sv``, and the three queue tasks take
+``dv/formal/hk_tracker_issue_fv.sv``, and the six queue tasks take
 hk_tracker_recall alone in ``dv/formal/hk_tracker_recall_fv.sv``, with the
 passes, decisions and releases of the reserved trackers free within the rules
 of the pipeline and hk_race. The entry proofs take hk_race_decide at full size
@@ -652,57 +652,67 @@ other tracker tasks use k-induction at depth 2, with strengthening invariants
 written as assertions in the harness and proved together with the property.
 The table below gives each property, its method and its result. Each time is
 the wall-clock time of the task under ``make -j 4 formal``, which runs four
-tasks at a time as continuous integration does. The time of the whole target
-is its stage time in section 4.
+tasks at a time as continuous integration does, except those of the six queue
+tasks, which were measured by
+``make formal-tracker-queue_order`` and the like, one or two at a time, on a
+machine shared with other jobs.
 
 .. table:: Formal properties
 
-   ===================  ==========================================================  ==================  ======  ========
-   Task                 Property                                                    Method              Result  Time
-   ===================  ==========================================================  ==================  ======  ========
-   tracker alloc        Every allocation takes a free tracker of its class, the     abc pdr             Proved  32 s
-                        two allocations of a cycle differ, and each is announced
-                        once. The valid trackers and their lines equal the
-                        reference's, so no tracker is lost or held twice. The free
-                        general count equals the free general trackers, and the
-                        reservations never exceed it
-   tracker grant_wait   The head of the grant FIFO receives its CreditGrant within  k-induction         Proved  55 s
-                        20 cycles in which a general tracker is free beyond the     (bitwuzla)
-                        reservations and the response channel is ready
-   tracker grant_order  Every CreditGrant goes to the requester of the oldest       k-induction         Proved  30 s
-                        Retry not yet answered, and no grant is sent without a      (bitwuzla)
-                        Retry
-   tracker order        Only a tracker with nothing ahead of it on its line looks   k-induction         Proved  79 s
-                        up. Requests are queued in arrival order and a queued       (yices)
-                        recall directly behind the line's active transaction. An
-                        early lookup is killed exactly when its request is not the
-                        head, and every lookup carries its tracker's line and kind
-   tracker head         A head that waits for its lookup is taken within            k-induction         Proved  87 s
-                        2 x NUM_TRK + 4 cycles (12 here) in which the pipeline      (yices)
-                        takes the offered lookup
-   tracker issue        A ready tracker is taken within 12 cycles in which the      abc pdr             Proved  86 s
-                        offer moves
-   tracker issue_pass   At most 2 x NUM_TRK lookups (8 here) are issued past a      abc pdr             Proved  54 s
-                        ready tracker
-   queue order          While a ticket waits and its operation can proceed, no      abc pdr             Proved  @T_QO@
-                        more trackers are given to other tickets than the places
-                        ahead of it: the older tickets when it started to wait
-                        and each pass-on of an older ticket since
-   queue prompt         While a reserved tracker is free beyond those given and a   abc pdr             Proved  @T_QP@
-                        ticket that can proceed holds none, a tracker is given
-                        within 3 cycles
-   queue pass           A tracker held when a pass enters P3 is used or passed on   abc pdr             Proved  @T_QS@
-                        by that pass, so no gift is held past 6 cycles when the
-                        harness gives its holder a pass within 2
-   entry fm32, lp64     An entry written in E has the requester as its only owner   k-induction,        Proved  1 s, 3 s
-                        and an empty sharer field, an S entry has sharers and no    depth 1
-                        owner, an I entry is empty, and the LP64 field stays well   (no state)
-                        formed, given a well-formed hit entry
-   race drop            A P5 drop is sent in the next cycle. A waiting drop whose   abc pdr             Proved  1 s
-                        read is still live leaves only by being sent, and a drop
-                        is sent from the wait register only for a read that is
-                        live and not finishing in that cycle
-   ===================  ==========================================================  ==================  ======  ========
+   ================  ==========================================================  ==================  ======  ========
+   Task              Property                                                    Method              Result  Time
+   ================  ==========================================================  ==================  ======  ========
+   tracker alloc     Every allocation takes a free tracker of its class, the     abc pdr             Proved  32 s
+                     two allocations of a cycle differ, and each is announced
+                     once. The valid trackers and their lines equal the
+                     reference's, so no tracker is lost or held twice. The free
+                     general count equals the free general trackers, and the
+                     reservations never exceed it
+   tracker           The head of the grant FIFO receives its CreditGrant within  k-induction         Proved  55 s
+   grant_wait        20 cycles in which a general tracker is free beyond the     (bitwuzla)
+                     reservations and the response channel is ready
+   tracker           Every CreditGrant goes to the requester of the oldest       k-induction         Proved  30 s
+   grant_order       Retry not yet answered, and no grant is sent without a      (bitwuzla)
+                     Retry
+   tracker order     Only a tracker with nothing ahead of it on its line looks   k-induction         Proved  79 s
+                     up. Requests are queued in arrival order and a queued       (yices)
+                     recall directly behind the line's active transaction. An
+                     early lookup is killed exactly when its request is not the
+                     head, and every lookup carries its tracker's line and kind
+   tracker head      A head that waits for its lookup is taken within            k-induction         Proved  87 s
+                     2 x NUM_TRK + 4 cycles (12 here) in which the pipeline      (yices)
+                     takes the offered lookup
+   tracker issue     A ready tracker is taken within 12 cycles in which the      abc pdr             Proved  86 s
+                     offer moves
+   tracker           At most 2 x NUM_TRK lookups (8 here) are issued past a      abc pdr             Proved  54 s
+   issue_pass        ready tracker
+   entry fm32,       An entry written in E has the requester as its only owner   k-induction,        Proved  1 s, 3 s
+   entry lp64        and an empty sharer field, an S entry has sharers and no    depth 1
+                     owner, an I entry is empty, and the LP64 field stays well   (no state)
+                     formed, given a well-formed hit entry
+   race drop         A P5 drop is sent in the next cycle. A waiting drop whose   abc pdr             Proved  1 s
+                     read is still live leaves only by being sent, and a drop
+                     is sent from the wait register only for a read that is
+                     live and not finishing in that cycle
+   tracker           While a ticket that can proceed waits, no more trackers     abc pdr             Proved  21 s
+   queue_order       go to older tickets than the places ahead of it, and none
+                     to a younger one
+   tracker           A reserved tracker free beyond those given is given within  abc pdr             Proved  17 s
+   queue_prompt      3 cycles while a ticket that can proceed holds none
+   tracker           A ticket whose pass enters P3 holding a tracker uses it or  abc pdr             Proved  20 s
+   queue_pass        passes it on in the cycle after that pass's decision, and
+                     no ticket holds a tracker for more than 7 cycles
+   tracker           The spare count equals the free reserved trackers less the  abc pdr             Proved  3 s
+   queue_count       tickets holding one, and every unused gift is a free
+                     tracker. A pass takes a reserved tracker only when it is
+                     free, and it is given a tracker exactly when section 10.1
+                     of the specification gives it one
+   tracker           While a ticket waits, a tracker is given to it or to an     abc pdr             Proved  5 s
+   queue_round       older ticket within 17 cycles of the start of the wait or
+                     of the last gift
+   tracker           A ticket in position k is given a tracker within k rounds   abc pdr             Proved  11 s
+   queue_wait        of 17 cycles of the start of its wait
+   ================  ==========================================================  ==================  ======  ========
 
 The invariants state the design in the specification's terms. For the grant
 tasks, the reference queue of unanswered Retries equals the grants waiting in
@@ -744,43 +754,87 @@ at 12, the issue bound at step 7 and the pass bound at step 12. The entry
 proof fails when the owner comparison is inverted, and the drop proof fails on
 mutant rows 43 and 46 and on a planted fault for each of its three properties.
 These checks were run by hand and are not part of ``make formal``, except the
-drop proof's run on row 46, which ``make mutants`` repeats. The three queue
-tasks were not checked in this way.
+drop proof's run on row 46, which ``make mutants`` repeats. The queue tasks were run on copies with mutant rows 68 and 69 applied. The count
+task fails on both within seconds (row 68 on the allocation rule and the
+ownership check at step 7, row 69 on the spare count and the allocation rule
+at step 22), and ``make mutants`` repeats those two runs. The other queue tasks
+pass on both rows. The round and wait tasks take the count task's properties
+as given, so they cannot see these faults, but the one-task proof of the bound
+failed on row 68 at step 33 and on row 69 at step 25. With the round lowered
+to 16 cycles the round task fails at step 24, so the round is the least that
+holds. Under the assumptions of the wait task, a wait that reaches 8 cycles
+since the last gift and meets a pass-on was found at step 17, so those
+assumptions do not rule out long waits.
+
+The queue tasks take hk_tracker_recall alone in
+``dv/formal/hk_tracker_recall_fv.sv``, with one reserved tracker and four
+tickets (three misses and the walk). The harness keeps its own copy of each
+pass's stages, parks and wakes the misses, and keeps the reserved tracker's
+busy state. It watches one ticket, chosen freely at reset, and counts the
+places ahead of it as the specification (section 10.1) defines them, less the
+gifts to older tickets since its wait started. The count task proves the
+allocation rule of a pass without a ticket exactly, so it checks the two
+refusal cases that the specification states.
+
+The bound is proved in two steps. The round task proves that fewer than 17
+cycles pass between gifts while the watched ticket waits, through three
+invariants on the cycles since the last gift. They never exceed the age of a
+held gift or the age of the busy tracker plus 6, and while the tracker is
+spare they never exceed 14 plus the cycles it has waited for its gift. The
+wait task proves the bound from the round
+bound, with the invariant that the cycles left plus the cycles since the last
+gift are at least 17 times the places ahead. The round of 17 cycles is the
+time from a gift to the decision of the pass that takes it (6 here), the busy
+life of the reserved tracker (8 here), one cycle to count it free and two
+cycles in which the oldest ticket's pass is in P3 or P4. At these lifetimes it
+stands for the round of A + L + 24 cycles of the specification, with A + L as
+the busy life and the pass time of 24 cycles as the time to the deciding pass.
+The round task takes the properties of the count, order, pass and prompt tasks
+as given, and the wait task those of the order and round tasks. This is sound
+because each of those tasks proves them for every depth under the same
+assumptions or fewer. A proof of both steps in one task, without the round
+invariants, passed in 238 and 452 seconds in two runs and was split because
+the second came close to the time limit.
 
 The harness assumes what the specification and the interfaces require of the
 other units. The table below lists the assumptions.
 
 .. table:: Formal assumptions
 
-   ==================================  ====================================================================
-   Source                              Assumption
-   ==================================  ====================================================================
-   Agents (rules 1 and 7)              A request with ``credit`` set comes only from an agent with an
-                                       unspent CreditGrant and a retried request, and an agent has at most
-                                       2 retried requests
-   Ingress and I/O unit                A request or I/O operation is held unchanged until it is taken. An
-                                       I/O read's tracker is freed only after its release
-   Pipeline                            A lookup is taken only when offered, and at most one per cycle. The
-                                       recall, claim and walk lines are the victim line given a cycle
-                                       earlier, and at most one of the three is asked for per cycle
-   hk_race                             A hold, replay, park or install pass names a tracker taken by the
-                                       pipeline at least a cycle earlier, one such decision per cycle,
-                                       and an install pass may hold the way of its claiming miss in the
-                                       same cycle. A refused claim may be replayed in the cycle of the
-                                       claim. A release names a head that is active or decided, and two
-                                       releases differ
-   Trackers (issue tasks only)         A tracker is ready only while valid, is not released while ready,
-                                       stays ready until taken and is not ready after, and only free
-                                       trackers are allocated. The head task proves these of hk_tracker
-   Pipeline and hk_race (queue tasks)  An operation has one pass in flight at a time and none while its
-                                       tracker is parked, and a tracker is parked only in the first two
-                                       cycles after a decision that parks it. A decision that allocates
-                                       or takes the tracker port needs a recall tracker, one that parks
-                                       needs none, and a pass holding a tracker gets no tracker port. A
-                                       reserved tracker is released only while busy, and not in the
-                                       cycle after a pass held the releases. In the pass task, the holder
-                                       of a given tracker passes within 2 cycles
-   ==================================  ====================================================================
+   ===========================  ====================================================================
+   Source                       Assumption
+   ===========================  ====================================================================
+   Agents (rules 1 and 7)       A request with ``credit`` set comes only from an agent with an
+                                unspent CreditGrant and a retried request, and an agent has at most
+                                2 retried requests
+   Ingress and I/O unit         A request or I/O operation is held unchanged until it is taken. An
+                                I/O read's tracker is freed only after its release
+   Pipeline                     A lookup is taken only when offered, and at most one per cycle. The
+                                recall, claim and walk lines are the victim line given a cycle
+                                earlier, and at most one of the three is asked for per cycle
+   hk_race                      A hold, replay, park or install pass names a tracker taken by the
+                                pipeline at least a cycle earlier, one such decision per cycle,
+                                and an install pass may hold the way of its claiming miss in the
+                                same cycle. A refused claim may be replayed in the cycle of the
+                                claim. A release names a head that is active or decided, and two
+                                releases differ
+   Trackers (issue tasks only)  A tracker is ready only while valid, is not released while ready,
+                                stays ready until taken and is not ready after, and only free
+                                trackers are allocated. The head task proves these of hk_tracker
+   Recall queue (queue tasks)   A pass is a miss of a general tracker or the walk. An operation has
+                                one pass at a time from P2 to the cycle after its decision, and a
+                                parked miss makes none. A miss is parked from the second cycle after
+                                the decision that parks it to its wake-up, unless its set is woken
+                                in the first. Only a pass that needs a recall tracker fits or is
+                                refused by the request port, and a parking pass needs none. A pass
+                                holding a tracker is not refused by the port and meets no pending
+                                request pulse and no release in its decision cycle
+   Lifetimes (pass, round)      Once a tracker has been held for a ticket for 2 cycles and no pass
+                                of its operation is in flight, a pass of the operation enters P2,
+                                so the pass that takes a gift decides within 6 cycles of it. In the
+                                round task, a busy reserved tracker is released within 8 cycles, or
+                                9 when its releases are held in the eighth
+   ===========================  ====================================================================
 
 The same properties and the assumptions on the other units are concurrent
 assertions in ``rtl/chk/hk_tracker_chk.sv`` (through the same reference module,
@@ -956,4 +1010,15 @@ a weakness found by review, with its reason.
         traced to its cause.
    28   ``top64/victim_storm`` runs 32 agents with few sharers, so it gives the same results
         as ``top/victim_storm`` and does not exercise the LP64 sharer format.
+   29   A pass without a ticket can be refused in the first two cycles after the decision
+        that parks a waiting miss, and a pass without a ticket that is refused can be
+        overtaken by one that decides in the next cycle, because the recall queue forms its
+        conditions from registers (specification, section 10.1). Both are low in severity.
+        The wait bound allows for them, and the RTL is not changed.
+   30   The recall queue's order, round and wait bounds are proved at one reserved tracker
+        and four tickets only, with a gift taken within 6 cycles and a reserved tracker busy
+        for at most 8, and they have no concurrent assertion in
+        ``rtl/chk/hk_tracker_chk.sv``. The count, promptness and one-pass properties have
+        one there. The round and wait tasks rest on the count task, so only the count task
+        catches mutant rows 68 and 69.
    ===  ====================================================================================

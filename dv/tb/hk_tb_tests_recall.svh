@@ -439,77 +439,197 @@ endtask
 // Eight agents keep the general trackers full and credit grants owed while
 // the pool is set, and twelve stream fresh misses into three full sets, which
 // keeps the recall trackers busy with victims. A sweep runs through it all.
-// A set can only be claimed in every way with general trackers among the
-// claims' recall trackers, so each round first holds every way of a hot set
-// with a ReadUnique whose CompAck is parked and, with few requests
-// outstanding and no credit grant owed, claims eleven of them. Four more
-// misses then meet the overload, take tickets and are given trackers, and all
-// but the first find every usable way held and claimed.
+//
+// Each round works on a hot set that the sweep has already left, so that no
+// walk recall queues behind its held lines. With the traffic stopped, twelve
+// agents fill the set and twelve ReadUniques then hold every way, each
+// victimizing one of the fill lines. The CompAcks of the holders and the
+// answers to the victim SnpInvs are parked, so the victim recalls keep their
+// recall trackers, every reserved one among them. Eleven misses then claim
+// eleven ways, and their recall trackers can only be general ones. Four more
+// ReadShareds to victim lines are linked behind the parked recalls, so they
+// look up only when the test lets them. The overload then starts, and the
+// victim recalls of the four lines end one at a time. Each of the four misses
+// finds one usable way unclaimed while older tickets wait, is refused and
+// takes a ticket. When the rest of the victim recalls end, the first of them
+// given a tracker claims the last way and the others find every usable way
+// held and claimed, which parks them while the holders still wait.
 localparam int STORM_OVERLOAD = 8;
 localparam int STORM_STREAM = 12;
 localparam int STORM_HOLDER = STORM_OVERLOAD + STORM_STREAM;
 localparam int STORM_ROUNDS = 3;
-localparam int STORM_PARK = 1500;
+localparam int STORM_PARK = 2500;
 localparam int STORM_TAIL = 6000;
 localparam int STORM_CLAIMS = WAYS - 1;
 localparam int STORM_LATE_MISSES = 4;
+localparam int STORM_LATE_AGENT = STORM_OVERLOAD + 4;
 localparam int STORM_TAG = 1 << 20;
-localparam int STORM_QUIET_OUT = 1;
+localparam int STORM_SETUP_LIMIT = 6000;
+localparam int STORM_WALK_LEAD = 48;
+localparam int STORM_LOOKUP_GAP = 150;
 
 int storm_sets[3] = '{1201, 1302, 1403};
+bit storm_used[int];
+bit storm_retried[longint];
 
-task automatic storm_round(int round, int hot_set);
+// Retries of the round's own requests
+always @(posedge clk) begin
+  if (rst_n && life_on && lnk_out_valid) begin
+    flit_hdr_t h;
+    h = flit_hdr_t'(lnk_out_hdr);
+    if (h.opcode == OP_RETRY) storm_retried[longint'(addr_line(h.addr))] = 1'b1;
+  end
+end
+
+function automatic int line_set(longint line);
+  return int'(line >> SLICE_W) & (NUM_SETS - 1);
+endfunction
+
+// Answers to snoops on lines of the set, taken out of the network
+function automatic int park_answers(int set, ref bit lines[longint]);
+  int found;
+  found = 0;
+  for (int slot = 0; slot < WHEEL; slot++) begin
+    for (int k = net.wheel[slot].size() - 1; k >= 0; k--) begin
+      tb_flit_t f;
+      longint   line;
+      f    = net.wheel[slot][k];
+      line = longint'(addr_line(f.hdr.addr));
+      if (f.hdr.opcode != OP_SNP_RESP && f.hdr.opcode != OP_SNP_RESP_DATA) continue;
+      if (line_set(line) != set) continue;
+      parked.push_back(f);
+      net.wheel[slot].delete(k);
+      net.in_flight--;
+      if (!lines.exists(line)) found++;
+      lines[line] = 1'b1;
+    end
+  end
+  return found;
+endfunction
+
+// The highest set behind the sweep that no pool line, cold set or earlier
+// round uses
+task automatic storm_pick_set(output int set);
+  bit        pool_set [int];
+  bit [31:0] progress;
+  int        waited;
+  for (int i = 0; i < 1024; i++) pool_set[(i*37)%NUM_SETS] = 1'b1;
+  foreach (storm_sets[i]) pool_set[storm_sets[i]] = 1'b1;
+  waited = 0;
+  set    = -1;
+  while (set < 0) begin
+    apb_read(R_WALK_PROGRESS, progress);
+    for (int s = int'(progress[10:0]) - STORM_WALK_LEAD; s > 0 && set < 0; s--)
+    if (!pool_set.exists(s) && !storm_used.exists(s)) set = s;
+    if (set >= 0) break;
+    repeat (100) @(negedge clk);
+    waited += 100;
+    if (waited > 20000) fail($sformatf("the sweep reached set %0d only", progress[10:0]));
+  end
+  storm_used[set] = 1'b1;
+endtask
+
+task automatic storm_wait_agents(int round, int first, int count, string what);
+  int waited;
+  waited = 0;
+  for (int i = first; i < first + count; i++) begin
+    while (!agents[i].idle()) begin
+      @(negedge clk);
+      if (++waited > STORM_SETUP_LIMIT)
+        fail($sformatf("round %0d: agent %0d still busy with the %s", round, i, what));
+    end
+  end
+endtask
+
+task automatic storm_round(int round);
+  longint fill   [WAYS];
   longint held   [WAYS];
-  bit     parked [WAYS];
-  longint miss;
-  int     count;
+  longint late   [STORM_LATE_MISSES];
+  bit     parked_ack [WAYS];
+  bit     stalled[longint];
+  int     hot_set;
+  int     acks;
+  int     waited;
   int     tag;
   int     stops;
-  int     waited;
+  int     takes;
+  int     linked;
   tag   = STORM_TAG + round * 64;
   stops = ticket_stops;
 
-  // Few requests outstanding and no overload
+  // Traffic stopped and drained
+  random_on = 1'b0;
   pool.delete();
-  agent_max_out = STORM_QUIET_OUT;
-  repeat (400) @(negedge clk);
+  agent_max_out = 1;
+  storm_wait_agents(round, 0, STORM_HOLDER + WAYS, "traffic before the round");
+  repeat (200) @(negedge clk);
+  storm_pick_set(hot_set);
 
-  // Every way of the hot set held, each head waiting for a parked CompAck.
-  // The least network delay keeps each CompAck in the network for a cycle at
-  // least, where it is taken out.
+  // Fill lines in every way
+  foreach (fill[i]) begin
+    fill[i] = mk_line(tag + i, hot_set);
+    send_cmd(i, OP_READ_SHARED, fill[i]);
+  end
+  storm_wait_agents(round, 0, WAYS, "fill lines");
+
+  // Holders over every way, with their CompAcks and the victim answers parked
   foreach (held[i]) begin
-    held[i]   = mk_line(tag + i, hot_set);
-    parked[i] = 1'b0;
+    held[i]       = mk_line(tag + WAYS + i, hot_set);
+    parked_ack[i] = 1'b0;
     send_cmd(STORM_HOLDER + i, OP_READ_UNIQUE, held[i]);
   end
-  count  = 0;
+  acks   = 0;
   waited = 0;
-  while (count < WAYS) begin
+  while (acks < WAYS || stalled.num() < WAYS) begin
     @(negedge clk);
+    void'(park_answers(hot_set, stalled));
     foreach (held[i]) begin
-      if (parked[i] || park_flits(OP_COMP_ACK, STORM_HOLDER + i) == 0) continue;
-      parked[i] = 1'b1;
-      count++;
+      if (parked_ack[i] || park_flits(OP_COMP_ACK, STORM_HOLDER + i) == 0) continue;
+      parked_ack[i] = 1'b1;
+      acks++;
     end
-    if (++waited > 4000) fail($sformatf("round %0d: %0d of the CompAcks parked", round, count));
+    if (++waited > STORM_SETUP_LIMIT)
+      fail($sformatf(
+           "round %0d: %0d CompAcks and %0d victim answers parked", round, acks, stalled.num()));
   end
+  foreach (fill[i])
+  if (!stalled.exists(fill[i]))
+    fail($sformatf("round %0d: fill line %0h was not the victim of a holder", round, fill[i]));
 
-  // Eleven claims, then misses that take tickets under overload
+  // Eleven claims, then four requests waiting behind victim recalls
   for (int k = 0; k < STORM_CLAIMS; k++)
-    send_cmd(STORM_HOLDER + k, OP_READ_SHARED, mk_line(tag + WAYS + k, hot_set));
+    send_cmd(STORM_HOLDER + k, OP_READ_SHARED, mk_line(tag + 2 * WAYS + k, hot_set));
   repeat (400) @(negedge clk);
+  foreach (late[k]) begin
+    late[k] = fill[k];
+    storm_retried.delete(late[k]);
+    send_cmd(STORM_LATE_AGENT + k, OP_READ_SHARED, late[k]);
+  end
+  repeat (200) @(negedge clk);
+  linked = 0;
+  foreach (late[k])
+  if (accepted_at(STORM_LATE_AGENT + k, OP_READ_SHARED, late[k], 0) >= 0 &&
+        !storm_retried.exists(late[k]))
+    linked++;
+
+  // Overload, then the four lookups one at a time and the other recalls
   agent_max_out = MAX_AGENT_REQ;
   pool_large(1024);
-  repeat (300) @(negedge clk);
-  for (int k = 0; k < STORM_LATE_MISSES; k++) begin
-    miss = mk_line(tag + WAYS + STORM_CLAIMS + k, hot_set);
-    send_cmd(STORM_HOLDER + STORM_CLAIMS - k, OP_READ_SHARED, miss);
+  random_on = 1'b1;
+  repeat (600) @(negedge clk);
+  takes = ticket_takes;
+  foreach (late[k]) begin
+    unpark_line(late[k]);
+    repeat (STORM_LOOKUP_GAP) @(negedge clk);
   end
+  for (int i = STORM_LATE_MISSES; i < WAYS; i++) unpark_line(fill[i]);
   repeat (STORM_PARK) @(negedge clk);
   unpark_all();
   repeat (500) @(negedge clk);
-  $display("tb_top: victim_storm round %0d on set %0d: %0d stops of ticket holders", round,
-           hot_set, ticket_stops - stops);
+  $display("tb_top: victim_storm round %0d on set %0d: %0d of %0d late requests %s, %0d %s, %0d %s",
+           round, hot_set, linked, STORM_LATE_MISSES, "linked before the overload",
+           ticket_takes - takes, "tickets taken after the lookups began", ticket_stops - stops,
+           "stops of ticket holders");
 endtask
 
 task automatic t_victim_storm();
@@ -538,7 +658,7 @@ task automatic t_victim_storm();
   walk_start(WALK_CMD_SWEEP, 0, 0);
   started       = cycle;
   sweep_victims = victims_seen;
-  for (int round = 0; round < STORM_ROUNDS; round++) storm_round(round, 700 + round * 61);
+  for (int round = 0; round < STORM_ROUNDS; round++) storm_round(round);
   repeat (STORM_TAIL) @(negedge clk);
   apb_read(R_WALK_STATUS, status);
   if (!status[0]) fail($sformatf("the sweep ended before the storm, status %08h", status));

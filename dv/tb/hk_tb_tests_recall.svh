@@ -447,11 +447,12 @@ endtask
 // answers to the victim SnpInvs are parked, so the victim recalls keep their
 // recall trackers, every reserved one among them. Eleven misses then claim
 // eleven ways, and their recall trackers can only be general ones. Four more
-// ReadShareds to victim lines are linked behind the parked recalls, so they
-// look up only when the test lets them. The overload then starts, and the
-// victim recalls of the four lines end one at a time. Each of the four misses
-// finds one usable way unclaimed while older tickets wait, is refused and
-// takes a ticket. When the rest of the victim recalls end, the first of them
+// ReadShareds, to victim lines whose recalls hold general trackers, are
+// linked behind those recalls, so they look up only when the test lets them.
+// The overload then starts, and while the port shows credit grants owed the
+// four recalls end one at a time. Each of the four misses then finds one
+// usable way unclaimed and no recall tracker it may take, so it is refused
+// and takes a ticket. When the other victim recalls end, the first of them
 // given a tracker claims the last way and the others find every usable way
 // held and claimed, which parks them while the holders still wait.
 localparam int STORM_OVERLOAD = 8;
@@ -467,22 +468,55 @@ localparam int STORM_TAG = 1 << 20;
 localparam int STORM_SETUP_LIMIT = 6000;
 localparam int STORM_WALK_LEAD = 48;
 localparam int STORM_LOOKUP_GAP = 150;
+localparam int STORM_EXTRA_LIMIT = 8;
+localparam int STORM_OWED_MARGIN = 8;
 
 int storm_sets[3] = '{1201, 1302, 1403};
 bit storm_used[int];
 bit storm_retried[longint];
-
-// Retries of the round's own requests
-always @(posedge clk) begin
-  if (rst_n && life_on && lnk_out_valid) begin
-    flit_hdr_t h;
-    h = flit_hdr_t'(lnk_out_hdr);
-    if (h.opcode == OP_RETRY) storm_retried[longint'(addr_line(h.addr))] = 1'b1;
-  end
-end
+bit storm_stall_set[int];
+int storm_stall_htid[longint];
+int storm_owed;
 
 function automatic int line_set(longint line);
   return int'(line >> SLICE_W) & (NUM_SETS - 1);
+endfunction
+
+// Retries of the round's own requests, grants owed as the port shows them,
+// and the tracker that snoops each stalled line. General trackers are 0 to
+// 55, like their tickets.
+always @(posedge clk) begin
+  if (!rst_n) storm_owed = 0;
+  if (rst_n && life_on && lnk_out_valid) begin
+    flit_hdr_t h;
+    longint    line;
+    h    = flit_hdr_t'(lnk_out_hdr);
+    line = longint'(addr_line(h.addr));
+    if (h.opcode == OP_RETRY) begin
+      storm_retried[line] = 1'b1;
+      storm_owed++;
+    end
+    if (h.opcode == OP_CREDIT_GRANT) storm_owed--;
+    if (h.opcode == OP_SNP_INV && storm_stall_set.exists(line_set(line)))
+      storm_stall_htid[line] = int'(h.htid);
+  end
+end
+
+function automatic int stalled_reserved();
+  bit trackers[int];
+  foreach (storm_stall_htid[line])
+  if (storm_stall_htid[line] >= NUM_GEN_TRK) trackers[storm_stall_htid[line]] = 1'b1;
+  return trackers.num();
+endfunction
+
+function automatic void unpark_set(int set);
+  for (int k = parked.size() - 1; k >= 0; k--) begin
+    if (line_set(longint'(addr_line(parked[k].hdr.addr))) == set) begin
+      net.wheel[cycle%WHEEL].push_back(parked[k]);
+      net.in_flight++;
+      parked.delete(k);
+    end
+  end
 endfunction
 
 // Answers to snoops on lines of the set, taken out of the network
@@ -554,8 +588,16 @@ task automatic storm_round(int round);
   int     stops;
   int     takes;
   int     linked;
+  int     extra_set;
+  int     extras;
+  int     reserved;
+  int     general;
+  int     owed_lookups;
+  bit     extra_stalled[longint];
   tag   = STORM_TAG + round * 64;
   stops = ticket_stops;
+  storm_stall_set.delete();
+  storm_stall_htid.delete();
 
   // Traffic stopped and drained
   random_on = 1'b0;
@@ -564,6 +606,7 @@ task automatic storm_round(int round);
   storm_wait_agents(round, 0, STORM_HOLDER + WAYS, "traffic before the round");
   repeat (200) @(negedge clk);
   storm_pick_set(hot_set);
+  storm_stall_set[hot_set] = 1'b1;
 
   // Fill lines in every way
   foreach (fill[i]) begin
@@ -596,12 +639,47 @@ task automatic storm_round(int round);
   if (!stalled.exists(fill[i]))
     fail($sformatf("round %0d: fill line %0h was not the victim of a holder", round, fill[i]));
 
+  // A holder's victim recall takes a general tracker when a walk recall has
+  // a reserved one, so more victims are stalled in a second set until every
+  // reserved tracker is seen stalled
+  extra_set = -1;
+  extras    = 0;
+  if (stalled_reserved() < NUM_RECALL_TRK) begin
+    storm_pick_set(extra_set);
+    storm_stall_set[extra_set] = 1'b1;
+    foreach (fill[i]) send_cmd(i, OP_READ_SHARED, mk_line(tag + 40 + i, extra_set));
+    storm_wait_agents(round, 0, WAYS, "fill lines of the second set");
+    while (stalled_reserved() < NUM_RECALL_TRK && extras < STORM_EXTRA_LIMIT) begin
+      send_cmd(extras % WAYS, OP_READ_SHARED, mk_line(tag + 52 + extras, extra_set));
+      extras++;
+      waited = 0;
+      while (extra_stalled.num() < extras) begin
+        @(negedge clk);
+        void'(park_answers(extra_set, extra_stalled));
+        if (++waited > STORM_SETUP_LIMIT)
+          fail($sformatf("round %0d: victim %0d of the second set never snooped", round, extras));
+      end
+    end
+  end
+  reserved = stalled_reserved();
+
   // Eleven claims, then four requests waiting behind victim recalls
   for (int k = 0; k < STORM_CLAIMS; k++)
     send_cmd(STORM_HOLDER + k, OP_READ_SHARED, mk_line(tag + 2 * WAYS + k, hot_set));
   repeat (400) @(negedge clk);
+  // The late requests wait behind recalls on general trackers, so that the
+  // tracker freed at each lookup goes to the grant queue and never to the
+  // request
+  general = 0;
+  foreach (fill[i])
+  if (general < STORM_LATE_MISSES && storm_stall_htid.exists(fill[i]) &&
+        storm_stall_htid[fill[i]] < NUM_GEN_TRK) begin
+    late[general] = fill[i];
+    general++;
+  end
+  if (general < STORM_LATE_MISSES)
+    fail($sformatf("round %0d: only %0d victim recalls on general trackers", round, general));
   foreach (late[k]) begin
-    late[k] = fill[k];
     storm_retried.delete(late[k]);
     send_cmd(STORM_LATE_AGENT + k, OP_READ_SHARED, late[k]);
   end
@@ -618,16 +696,27 @@ task automatic storm_round(int round);
   random_on = 1'b1;
   repeat (600) @(negedge clk);
   takes = ticket_takes;
+  owed_lookups = 0;
   foreach (late[k]) begin
+    waited = 0;
+    while (storm_owed < STORM_OWED_MARGIN && waited < STORM_SETUP_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (storm_owed >= STORM_OWED_MARGIN) owed_lookups++;
     unpark_line(late[k]);
     repeat (STORM_LOOKUP_GAP) @(negedge clk);
   end
-  for (int i = STORM_LATE_MISSES; i < WAYS; i++) unpark_line(fill[i]);
+  foreach (fill[i]) unpark_line(fill[i]);
+  if (extra_set >= 0) unpark_set(extra_set);
   repeat (STORM_PARK) @(negedge clk);
   unpark_all();
   repeat (500) @(negedge clk);
-  $display("tb_top: victim_storm round %0d on set %0d: %0d of %0d late requests %s, %0d %s, %0d %s",
-           round, hot_set, linked, STORM_LATE_MISSES, "linked before the overload",
+  $display("tb_top: victim_storm round %0d on set %0d: %0d reserved trackers stalled, %0d %s",
+           round, hot_set, reserved, extras, "victims stalled in a second set");
+  $display("tb_top: victim_storm round %0d: %0d of %0d late requests %s, %0d %s, %0d %s, %0d %s",
+           round, linked, STORM_LATE_MISSES, "linked before the overload", owed_lookups,
+           "looked up with grants owed",
            ticket_takes - takes, "tickets taken after the lookups began", ticket_stops - stops,
            "stops of ticket holders");
 endtask

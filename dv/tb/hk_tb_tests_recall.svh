@@ -470,6 +470,7 @@ localparam int STORM_WALK_LEAD = 48;
 localparam int STORM_LOOKUP_GAP = 150;
 localparam int STORM_EXTRA_LIMIT = 8;
 localparam int STORM_OWED_MARGIN = 8;
+localparam int STORM_CLAIM_GAP = 40;
 
 int storm_sets[3] = '{1201, 1302, 1403};
 bit storm_used[int];
@@ -593,6 +594,7 @@ task automatic storm_round(int round);
   int     reserved;
   int     general;
   int     owed_lookups;
+  int     claim_takes;
   bit     extra_stalled[longint];
   tag   = STORM_TAG + round * 64;
   stops = ticket_stops;
@@ -663,10 +665,17 @@ task automatic storm_round(int round);
   end
   reserved = stalled_reserved();
 
-  // Eleven claims, then four requests waiting behind victim recalls
-  for (int k = 0; k < STORM_CLAIMS; k++)
+  // Eleven claims, then four requests waiting behind victim recalls. The
+  // claims are spaced because a pass without a ticket is refused in the
+  // cycle after a request and a recall were allocated together, and a claim
+  // that takes a ticket here would hold a reserved tracker in its claim.
+  takes = ticket_takes;
+  for (int k = 0; k < STORM_CLAIMS; k++) begin
     send_cmd(STORM_HOLDER + k, OP_READ_SHARED, mk_line(tag + 2 * WAYS + k, hot_set));
-  repeat (400) @(negedge clk);
+    repeat (STORM_CLAIM_GAP) @(negedge clk);
+  end
+  repeat (200) @(negedge clk);
+  claim_takes = ticket_takes - takes;
   // The late requests wait behind recalls on general trackers, so that the
   // tracker freed at each lookup goes to the grant queue and never to the
   // request
@@ -712,8 +721,9 @@ task automatic storm_round(int round);
   repeat (STORM_PARK) @(negedge clk);
   unpark_all();
   repeat (500) @(negedge clk);
-  $display("tb_top: victim_storm round %0d on set %0d: %0d reserved trackers stalled, %0d %s",
-           round, hot_set, reserved, extras, "victims stalled in a second set");
+  $display("tb_top: victim_storm round %0d on set %0d: %0d reserved trackers stalled, %0d %s, %0d %s",
+           round, hot_set, reserved, extras, "victims stalled in a second set", claim_takes,
+           "tickets taken by the claims");
   $display("tb_top: victim_storm round %0d: %0d of %0d late requests %s, %0d %s, %0d %s, %0d %s",
            round, linked, STORM_LATE_MISSES, "linked before the overload", owed_lookups,
            "looked up with grants owed",

@@ -844,9 +844,14 @@ a weakness found by review, with its reason.
         hk_race_pick and hk_race_queue (the copy in hk_race_pick carries mutant row 44, so
         it stays in its file), and ``sharers_ok`` in ``dv/formal/hk_dir_entry_fv.sv`` and
         ``rtl/chk/hk_dir_pipe_chk.sv``.
-   23   ``top/victim_storm`` and ``top64/victim_storm`` fail on their listed seeds 1 and 2
-        with "no ticket holder waited for a claim in a fully claimed set": in none of the
-        three rounds does a late miss that holds a ticket find its set fully claimed, so
-        the pass-on of a parked ticket holder is not reached there. Seed 3 reaches it in one
-        round on each build. The recall queue bound is met on all three seeds.
+   23   ``top/victim_storm`` and ``top64/victim_storm`` keep every reserved tracker busy
+        by holding the answers to the hot set's victim snoops in the network for about
+        2,000 cycles, and hold every way of the set by parked CompAcks for about 4,700.
+        The A and L that they measure from the ports therefore grow to about 4,700 and
+        2,200 cycles (L is about 180 without the held answers), and their round of
+        A + L + 40 cycles to about 7,000, so their check of the recall queue bound is
+        loose. Their worst wait is about 1,200 cycles. The test reads the tracker number of
+        each victim SnpInv and takes 0 to 55 as general trackers, as the ticket numbering
+        of the Hokitika-HN Interface Specification (section 10.1, Recall queue) implies.
+        The LP64 runs use 32 of the 64 agents and give the same figures as FM32.
    ===  ====================================================================================

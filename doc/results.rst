@@ -984,11 +984,16 @@ a weakness found by review, with its reason.
         Verilator 5.052. Another Verilator version may name them otherwise. The mutant
         builds use other Verilator optimization options than ``make test`` (13 rows were
         compared, not all).
-   25   ``top/victim_storm`` and ``top64/victim_storm`` fail on their listed seeds 1 and 2
-        with "no ticket holder waited for a claim in a fully claimed set": in none of the
-        three rounds does a late miss that holds a ticket find its set fully claimed, so
-        the pass-on of a parked ticket holder is not reached there. Seed 3 reaches it in one
-        round on each build. The recall queue bound is met on all three seeds.
+   25   ``top/victim_storm`` and ``top64/victim_storm`` keep every reserved tracker busy
+        by holding the answers to the hot set's victim snoops in the network for about
+        2,000 cycles, and hold every way of the set by parked CompAcks for about 4,700.
+        The A and L that they measure from the ports therefore grow to about 4,700 and
+        2,200 cycles (L is about 180 without the held answers), and their round of
+        A + L + 40 cycles to about 7,000, so their check of the recall queue bound is
+        loose. Their worst wait is about 1,200 cycles. The test reads the tracker number of
+        each victim SnpInv and takes 0 to 55 as general trackers, as the ticket numbering
+        of the Hokitika-HN Interface Specification (section 10.1, Recall queue) implies.
+        The LP64 runs use 32 of the 64 agents and give the same figures as FM32.
    26   ``top/reset_live_stall`` and ``top64/reset_live_stall`` hold I/O R and B, then
         memory W and AW, for up to 4,000 cycles while agents and the I/O master keep
         issuing. The memory write and the B response of an I/O write are then seen long
@@ -1008,14 +1013,12 @@ a weakness found by review, with its reason.
         the copy to that read) and ``top/io_random`` seed 24 (cycle 5392, no candidate value
         for read id 4). Neither shows a wrong value from the design, and neither has been
         traced to its cause.
-   28   ``top64/victim_storm`` runs 32 agents with few sharers, so it gives the same results
-        as ``top/victim_storm`` and does not exercise the LP64 sharer format.
-   29   A pass without a ticket can be refused in the first two cycles after the decision
+   28   A pass without a ticket can be refused in the first two cycles after the decision
         that parks a waiting miss, and a pass without a ticket that is refused can be
         overtaken by one that decides in the next cycle, because the recall queue forms its
         conditions from registers (specification, section 10.1). Both are low in severity.
         The wait bound allows for them, and the RTL is not changed.
-   30   The recall queue's order, round and wait bounds are proved at one reserved tracker
+   29   The recall queue's order, round and wait bounds are proved at one reserved tracker
         and four tickets only, with a gift taken within 6 cycles and a reserved tracker busy
         for at most 8, and they have no concurrent assertion in
         ``rtl/chk/hk_tracker_chk.sv``. The count, promptness and one-pass properties have

@@ -439,77 +439,296 @@ endtask
 // Eight agents keep the general trackers full and credit grants owed while
 // the pool is set, and twelve stream fresh misses into three full sets, which
 // keeps the recall trackers busy with victims. A sweep runs through it all.
-// A set can only be claimed in every way with general trackers among the
-// claims' recall trackers, so each round first holds every way of a hot set
-// with a ReadUnique whose CompAck is parked and, with few requests
-// outstanding and no credit grant owed, claims eleven of them. Four more
-// misses then meet the overload, take tickets and are given trackers, and all
-// but the first find every usable way held and claimed.
+//
+// Each round works on a hot set that the sweep has already left, so that no
+// walk recall queues behind its held lines. With the traffic stopped, twelve
+// agents fill the set and twelve ReadUniques then hold every way, each
+// victimizing one of the fill lines. The CompAcks of the holders and the
+// answers to the victim SnpInvs are parked, so the victim recalls keep their
+// recall trackers, every reserved one among them. Eleven misses then claim
+// eleven ways, and their recall trackers can only be general ones. Four more
+// ReadShareds, to victim lines whose recalls hold general trackers, are
+// linked behind those recalls, so they look up only when the test lets them.
+// The overload then starts, and while the port shows credit grants owed the
+// four recalls end one at a time. Each of the four misses then finds one
+// usable way unclaimed and no recall tracker it may take, so it is refused
+// and takes a ticket. When the other victim recalls end, the first of them
+// given a tracker claims the last way and the others find every usable way
+// held and claimed, which parks them while the holders still wait.
 localparam int STORM_OVERLOAD = 8;
 localparam int STORM_STREAM = 12;
 localparam int STORM_HOLDER = STORM_OVERLOAD + STORM_STREAM;
 localparam int STORM_ROUNDS = 3;
-localparam int STORM_PARK = 1500;
+localparam int STORM_PARK = 2500;
 localparam int STORM_TAIL = 6000;
 localparam int STORM_CLAIMS = WAYS - 1;
 localparam int STORM_LATE_MISSES = 4;
+localparam int STORM_LATE_AGENT = STORM_OVERLOAD + 4;
 localparam int STORM_TAG = 1 << 20;
-localparam int STORM_QUIET_OUT = 1;
+localparam int STORM_SETUP_LIMIT = 6000;
+localparam int STORM_WALK_LEAD = 48;
+localparam int STORM_LOOKUP_GAP = 150;
+localparam int STORM_EXTRA_LIMIT = 8;
+localparam int STORM_OWED_MARGIN = 8;
+localparam int STORM_CLAIM_GAP = 40;
 
 int storm_sets[3] = '{1201, 1302, 1403};
+bit storm_used[int];
+bit storm_retried[longint];
+bit storm_stall_set[int];
+int storm_stall_htid[longint];
+int storm_owed;
 
-task automatic storm_round(int round, int hot_set);
+function automatic int line_set(longint line);
+  return int'(line >> SLICE_W) & (NUM_SETS - 1);
+endfunction
+
+// Retries of the round's own requests, grants owed as the port shows them,
+// and the tracker that snoops each stalled line. General trackers are 0 to
+// 55, like their tickets.
+always @(posedge clk) begin
+  if (!rst_n) storm_owed = 0;
+  if (rst_n && life_on && lnk_out_valid) begin
+    flit_hdr_t h;
+    longint    line;
+    h    = flit_hdr_t'(lnk_out_hdr);
+    line = longint'(addr_line(h.addr));
+    if (h.opcode == OP_RETRY) begin
+      storm_retried[line] = 1'b1;
+      storm_owed++;
+    end
+    if (h.opcode == OP_CREDIT_GRANT) storm_owed--;
+    if (h.opcode == OP_SNP_INV && storm_stall_set.exists(line_set(line)))
+      storm_stall_htid[line] = int'(h.htid);
+  end
+end
+
+function automatic int stalled_reserved();
+  bit trackers[int];
+  foreach (storm_stall_htid[line])
+  if (storm_stall_htid[line] >= NUM_GEN_TRK) trackers[storm_stall_htid[line]] = 1'b1;
+  return trackers.num();
+endfunction
+
+function automatic void unpark_set(int set);
+  for (int k = parked.size() - 1; k >= 0; k--) begin
+    if (line_set(longint'(addr_line(parked[k].hdr.addr))) == set) begin
+      net.wheel[cycle%WHEEL].push_back(parked[k]);
+      net.in_flight++;
+      parked.delete(k);
+    end
+  end
+endfunction
+
+// Answers to snoops on lines of the set, taken out of the network
+function automatic int park_answers(int set, ref bit lines[longint]);
+  int found;
+  found = 0;
+  for (int slot = 0; slot < WHEEL; slot++) begin
+    for (int k = net.wheel[slot].size() - 1; k >= 0; k--) begin
+      tb_flit_t f;
+      longint   line;
+      f    = net.wheel[slot][k];
+      line = longint'(addr_line(f.hdr.addr));
+      if (f.hdr.opcode != OP_SNP_RESP && f.hdr.opcode != OP_SNP_RESP_DATA) continue;
+      if (line_set(line) != set) continue;
+      parked.push_back(f);
+      net.wheel[slot].delete(k);
+      net.in_flight--;
+      if (!lines.exists(line)) found++;
+      lines[line] = 1'b1;
+    end
+  end
+  return found;
+endfunction
+
+// The highest set behind the sweep that no pool line, cold set or earlier
+// round uses
+task automatic storm_pick_set(output int set);
+  bit        pool_set [int];
+  bit [31:0] progress;
+  int        waited;
+  for (int i = 0; i < 1024; i++) pool_set[(i*37)%NUM_SETS] = 1'b1;
+  foreach (storm_sets[i]) pool_set[storm_sets[i]] = 1'b1;
+  waited = 0;
+  set    = -1;
+  while (set < 0) begin
+    apb_read(R_WALK_PROGRESS, progress);
+    for (int s = int'(progress[10:0]) - STORM_WALK_LEAD; s > 0 && set < 0; s--)
+    if (!pool_set.exists(s) && !storm_used.exists(s)) set = s;
+    if (set >= 0) break;
+    repeat (100) @(negedge clk);
+    waited += 100;
+    if (waited > 20000) fail($sformatf("the sweep reached set %0d only", progress[10:0]));
+  end
+  storm_used[set] = 1'b1;
+endtask
+
+task automatic storm_wait_agents(int round, int first, int count, string what);
+  int waited;
+  waited = 0;
+  for (int i = first; i < first + count; i++) begin
+    while (!agents[i].idle()) begin
+      @(negedge clk);
+      if (++waited > STORM_SETUP_LIMIT)
+        fail($sformatf("round %0d: agent %0d still busy with the %s", round, i, what));
+    end
+  end
+endtask
+
+task automatic storm_round(int round);
+  longint fill   [WAYS];
   longint held   [WAYS];
-  bit     parked [WAYS];
-  longint miss;
-  int     count;
+  longint late   [STORM_LATE_MISSES];
+  bit     parked_ack [WAYS];
+  bit     stalled[longint];
+  int     hot_set;
+  int     acks;
+  int     waited;
   int     tag;
   int     stops;
-  int     waited;
+  int     takes;
+  int     linked;
+  int     extra_set;
+  int     extras;
+  int     reserved;
+  int     general;
+  int     owed_lookups;
+  int     claim_takes;
+  bit     extra_stalled[longint];
   tag   = STORM_TAG + round * 64;
   stops = ticket_stops;
+  storm_stall_set.delete();
+  storm_stall_htid.delete();
 
-  // Few requests outstanding and no overload
+  // Traffic stopped and drained
+  random_on = 1'b0;
   pool.delete();
-  agent_max_out = STORM_QUIET_OUT;
-  repeat (400) @(negedge clk);
+  agent_max_out = 1;
+  storm_wait_agents(round, 0, STORM_HOLDER + WAYS, "traffic before the round");
+  repeat (200) @(negedge clk);
+  storm_pick_set(hot_set);
+  storm_stall_set[hot_set] = 1'b1;
 
-  // Every way of the hot set held, each head waiting for a parked CompAck.
-  // The least network delay keeps each CompAck in the network for a cycle at
-  // least, where it is taken out.
+  // Fill lines in every way
+  foreach (fill[i]) begin
+    fill[i] = mk_line(tag + i, hot_set);
+    send_cmd(i, OP_READ_SHARED, fill[i]);
+  end
+  storm_wait_agents(round, 0, WAYS, "fill lines");
+
+  // Holders over every way, with their CompAcks and the victim answers parked
   foreach (held[i]) begin
-    held[i]   = mk_line(tag + i, hot_set);
-    parked[i] = 1'b0;
+    held[i]       = mk_line(tag + WAYS + i, hot_set);
+    parked_ack[i] = 1'b0;
     send_cmd(STORM_HOLDER + i, OP_READ_UNIQUE, held[i]);
   end
-  count  = 0;
+  acks   = 0;
   waited = 0;
-  while (count < WAYS) begin
+  while (acks < WAYS || stalled.num() < WAYS) begin
     @(negedge clk);
+    void'(park_answers(hot_set, stalled));
     foreach (held[i]) begin
-      if (parked[i] || park_flits(OP_COMP_ACK, STORM_HOLDER + i) == 0) continue;
-      parked[i] = 1'b1;
-      count++;
+      if (parked_ack[i] || park_flits(OP_COMP_ACK, STORM_HOLDER + i) == 0) continue;
+      parked_ack[i] = 1'b1;
+      acks++;
     end
-    if (++waited > 4000) fail($sformatf("round %0d: %0d of the CompAcks parked", round, count));
+    if (++waited > STORM_SETUP_LIMIT)
+      fail($sformatf(
+           "round %0d: %0d CompAcks and %0d victim answers parked", round, acks, stalled.num()));
   end
+  foreach (fill[i])
+  if (!stalled.exists(fill[i]))
+    fail($sformatf("round %0d: fill line %0h was not the victim of a holder", round, fill[i]));
 
-  // Eleven claims, then misses that take tickets under overload
-  for (int k = 0; k < STORM_CLAIMS; k++)
-    send_cmd(STORM_HOLDER + k, OP_READ_SHARED, mk_line(tag + WAYS + k, hot_set));
-  repeat (400) @(negedge clk);
+  // A holder's victim recall takes a general tracker when a walk recall has
+  // a reserved one, so more victims are stalled in a second set until every
+  // reserved tracker is seen stalled
+  extra_set = -1;
+  extras    = 0;
+  if (stalled_reserved() < NUM_RECALL_TRK) begin
+    storm_pick_set(extra_set);
+    storm_stall_set[extra_set] = 1'b1;
+    foreach (fill[i]) send_cmd(i, OP_READ_SHARED, mk_line(tag + 40 + i, extra_set));
+    storm_wait_agents(round, 0, WAYS, "fill lines of the second set");
+    while (stalled_reserved() < NUM_RECALL_TRK && extras < STORM_EXTRA_LIMIT) begin
+      send_cmd(extras % WAYS, OP_READ_SHARED, mk_line(tag + 52 + extras, extra_set));
+      extras++;
+      waited = 0;
+      while (extra_stalled.num() < extras) begin
+        @(negedge clk);
+        void'(park_answers(extra_set, extra_stalled));
+        if (++waited > STORM_SETUP_LIMIT)
+          fail($sformatf("round %0d: victim %0d of the second set never snooped", round, extras));
+      end
+    end
+  end
+  reserved = stalled_reserved();
+
+  // Eleven claims, then four requests waiting behind victim recalls. The
+  // claims are spaced because a pass without a ticket is refused in the
+  // cycle after a request and a recall were allocated together, and a claim
+  // that takes a ticket here would hold a reserved tracker in its claim.
+  takes = ticket_takes;
+  for (int k = 0; k < STORM_CLAIMS; k++) begin
+    send_cmd(STORM_HOLDER + k, OP_READ_SHARED, mk_line(tag + 2 * WAYS + k, hot_set));
+    repeat (STORM_CLAIM_GAP) @(negedge clk);
+  end
+  repeat (200) @(negedge clk);
+  claim_takes = ticket_takes - takes;
+  // The late requests wait behind recalls on general trackers, so that the
+  // tracker freed at each lookup goes to the grant queue and never to the
+  // request
+  general = 0;
+  foreach (fill[i])
+  if (general < STORM_LATE_MISSES && storm_stall_htid.exists(fill[i]) &&
+        storm_stall_htid[fill[i]] < NUM_GEN_TRK) begin
+    late[general] = fill[i];
+    general++;
+  end
+  if (general < STORM_LATE_MISSES)
+    fail($sformatf("round %0d: only %0d victim recalls on general trackers", round, general));
+  foreach (late[k]) begin
+    storm_retried.delete(late[k]);
+    send_cmd(STORM_LATE_AGENT + k, OP_READ_SHARED, late[k]);
+  end
+  repeat (200) @(negedge clk);
+  linked = 0;
+  foreach (late[k])
+  if (accepted_at(STORM_LATE_AGENT + k, OP_READ_SHARED, late[k], 0) >= 0 &&
+        !storm_retried.exists(late[k]))
+    linked++;
+
+  // Overload, then the four lookups one at a time and the other recalls
   agent_max_out = MAX_AGENT_REQ;
   pool_large(1024);
-  repeat (300) @(negedge clk);
-  for (int k = 0; k < STORM_LATE_MISSES; k++) begin
-    miss = mk_line(tag + WAYS + STORM_CLAIMS + k, hot_set);
-    send_cmd(STORM_HOLDER + STORM_CLAIMS - k, OP_READ_SHARED, miss);
+  random_on = 1'b1;
+  repeat (600) @(negedge clk);
+  takes = ticket_takes;
+  owed_lookups = 0;
+  foreach (late[k]) begin
+    waited = 0;
+    while (storm_owed < STORM_OWED_MARGIN && waited < STORM_SETUP_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (storm_owed >= STORM_OWED_MARGIN) owed_lookups++;
+    unpark_line(late[k]);
+    repeat (STORM_LOOKUP_GAP) @(negedge clk);
   end
+  foreach (fill[i]) unpark_line(fill[i]);
+  if (extra_set >= 0) unpark_set(extra_set);
   repeat (STORM_PARK) @(negedge clk);
   unpark_all();
   repeat (500) @(negedge clk);
-  $display("tb_top: victim_storm round %0d on set %0d: %0d stops of ticket holders", round,
-           hot_set, ticket_stops - stops);
+  $display("tb_top: victim_storm round %0d on set %0d: %0d reserved trackers stalled, %0d %s, %0d %s",
+           round, hot_set, reserved, extras, "victims stalled in a second set", claim_takes,
+           "tickets taken by the claims");
+  $display("tb_top: victim_storm round %0d: %0d of %0d late requests %s, %0d %s, %0d %s, %0d %s",
+           round, linked, STORM_LATE_MISSES, "linked before the overload", owed_lookups,
+           "looked up with grants owed",
+           ticket_takes - takes, "tickets taken after the lookups began", ticket_stops - stops,
+           "stops of ticket holders");
 endtask
 
 task automatic t_victim_storm();
@@ -538,7 +757,7 @@ task automatic t_victim_storm();
   walk_start(WALK_CMD_SWEEP, 0, 0);
   started       = cycle;
   sweep_victims = victims_seen;
-  for (int round = 0; round < STORM_ROUNDS; round++) storm_round(round, 700 + round * 61);
+  for (int round = 0; round < STORM_ROUNDS; round++) storm_round(round);
   repeat (STORM_TAIL) @(negedge clk);
   apb_read(R_WALK_STATUS, status);
   if (!status[0]) fail($sformatf("the sweep ended before the storm, status %08h", status));

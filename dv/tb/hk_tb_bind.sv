@@ -22,11 +22,19 @@ bind hk_dir_pipe hk_tb_commit_mon u_tb_commit_mon (
 bind hk_top hk_tb_reset_chk u_tb_reset_chk (.*);
 bind hk_top hk_tb_io_turn_chk u_tb_io_turn_chk (.*);
 
+// The recall queue has no checker of its own, so the ticket monitor gets an
+// enable of its own, armed from the first reset as the checkers are.
+bind hk_tracker_recall hk_chk_arm u_tb_arm (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .port_on(1'b1)
+);
+
 bind hk_tracker_recall hk_tb_ticket_mon #(
     .TICKETS(hk_pkg::NUM_TICKET)
 ) u_tb_ticket_mon (
     .clk  (clk),
-    .rst_n(rst_n),
+    .rst_n(u_tb_arm.armed),
     .take (tkt_take_m),
     .give (tkt_give_m),
     .pass (tkt_pass_m),

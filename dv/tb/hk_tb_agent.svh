@@ -181,8 +181,14 @@ class hk_tb_agent;
     issue(OP_ATOMIC, line, word, atom_op, operand);
   endfunction
 
+  // Every caller checks snooped_now() first, and a path that does not is a
+  // testbench fault that would otherwise show as a data mismatch in the model
   function void store(longint line);
     int word;
+    if (snooped_now(line)) begin
+      tb_error($sformatf("agent %0d: store to line %0h in the cycle of a snoop answer", id, line));
+      return;
+    end
     word = rng.range(0, 7);
     cache[line].data[word*64+:64] = rng.next64();
     cache[line].st = ST_M;

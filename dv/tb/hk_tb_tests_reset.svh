@@ -94,8 +94,22 @@ function automatic live_payload_t live_payload(int ch);
   endcase
 endfunction
 
+// Ready setting of a held channel, which the models register at each rising
+// edge
+function automatic bit live_stalled(int ch);
+  case (ch)
+    LIVE_IO_R:   return u_io.r_stall;
+    LIVE_IO_B:   return u_io.bready_pct == 0;
+    LIVE_MEM_AW: return mem_aw_pct == 0;
+    default:     return mem_w_pct == 0;
+  endcase
+endfunction
+
+// A ready seen low at a falling edge only rules out a handshake at the next
+// rising edge, so a channel counts as held once its ready setting is off as
+// well, and no handshake can happen at the edge after that either.
 function automatic bit live_held(int ch);
-  return !live_mask[ch] || (live_valid(ch) && !live_ready(ch));
+  return !live_mask[ch] || (live_valid(ch) && !live_ready(ch) && live_stalled(ch));
 endfunction
 
 function automatic bit live_all_held();

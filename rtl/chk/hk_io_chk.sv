@@ -99,10 +99,17 @@ module hk_io_chk
   ))
   else $error("hk_io: R withdrawn or changed while not ready");
 
-  a_resp_code :
+  // Each implication stands alone, because Verilator drops the disable iff of
+  // a property joined with and, and the check then runs on random state.
+  a_bresp_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (bvalid |-> bresp inside {AXI_OKAY, AXI_SLVERR}) and (rvalid |-> rresp inside {AXI_OKAY, AXI_SLVERR}))
-  else $error("hk_io: response code other than OKAY or SLVERR");
+      bvalid |-> bresp inside {AXI_OKAY, AXI_SLVERR})
+  else $error("hk_io: B response code other than OKAY or SLVERR");
+
+  a_rresp_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rvalid |-> rresp inside {AXI_OKAY, AXI_SLVERR})
+  else $error("hk_io: R response code other than OKAY or SLVERR");
 
   // ---- Initialization ----------------------------------------------------------------
   // The port's reset rules are checked at the block's ports
@@ -304,11 +311,15 @@ module hk_io_chk
   assert property (@(posedge clk) disable iff (!rst_n) held <= (IO_SLOT_W + 1)'(IO_TRK_MAX))
   else $error("hk_io: %0d trackers held by I/O", held);
 
-  a_slot_free :
+  a_ar_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((arvalid && arready) |-> (ar_m & ~slot_v) != '0)
-      and ((awvalid && awready) |-> (aw_m & ~slot_v) != '0))
-  else $error("hk_io: address accepted with no free slot");
+      arvalid && arready |-> (ar_m & ~slot_v) != '0)
+  else $error("hk_io: read address accepted with no free slot");
+
+  a_aw_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid && awready |-> (aw_m & ~slot_v) != '0)
+  else $error("hk_io: write address accepted with no free slot");
 
   c_all_slots :
   cover property (@(posedge clk) disable iff (!rst_n) slot_v == '1);

@@ -170,10 +170,15 @@ module hk_race_chk
   else $error("hk_race: ack count of %0d loaded", ack_load_cnt);
 
   // ---- Set-up --------------------------------------------------------------
-  a_set_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (set_req |-> !busy[req_tid]) and (set_recall |-> !busy[recall_tid]))
+  // Each implication stands alone, because Verilator drops the disable iff of
+  // a property joined with and, and the check then runs on random state.
+  a_set_free_req :
+  assert property (@(posedge clk) disable iff (!rst_n) set_req |-> !busy[req_tid])
   else $error("hk_race: decision for a tracker that is already decided");
+
+  a_set_free_recall :
+  assert property (@(posedge clk) disable iff (!rst_n) set_recall |-> !busy[recall_tid])
+  else $error("hk_race: recall decision for a tracker that is already decided");
 
   a_set_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)

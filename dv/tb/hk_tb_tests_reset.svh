@@ -132,17 +132,37 @@ endtask
 // because the memory master presents W beats only for an accepted AW. Returns
 // at a falling edge with every held channel presented, so each is still
 // presented in the next cycle.
+//
+// The specification does not promise a new AW while W is stalled, and with R
+// and W both stalled the traffic can stop writing to memory. A gather that
+// takes GATHER_CYCLES lets every channel run for GATHER_FREE cycles and starts
+// again, up to GATHER_ROUNDS times.
+localparam int GATHER_CYCLES = 1000;
+localparam int GATHER_FREE = 100;
+localparam int GATHER_ROUNDS = 8;
+
 task automatic live_gather();
   int started;
+  int rounds;
   started = cycle;
+  rounds  = 1;
   live_readies(4'b1100);
   while (!live_all_held()) begin
+    if (cycle - started > GATHER_CYCLES) begin
+      if (rounds == GATHER_ROUNDS)
+        fail($sformatf("held valids not live together in %0d gathers: R %0d B %0d AW %0d W %0d",
+                       rounds, io_rvalid, io_bvalid, mem_awvalid, mem_wvalid));
+      $display("tb_top: gather %0d gave up: R %0d B %0d AW %0d W %0d", rounds, io_rvalid,
+               io_bvalid, mem_awvalid, mem_wvalid);
+      rounds++;
+      live_readies(4'b1111);
+      repeat (GATHER_FREE) @(negedge clk);
+      live_readies(4'b1100);
+      started = cycle;
+    end
     if (live_held(LIVE_IO_R) && live_held(LIVE_IO_B)) mem_w_pct = 0;
     if (mem_w_pct == 0 && mem_wvalid && !mem_wready) mem_aw_pct = 0;
     @(negedge clk);
-    if (cycle - started > 4000)
-      fail($sformatf("held valids not live together: R %0d B %0d AW %0d W %0d", io_rvalid,
-                     io_bvalid, mem_awvalid, mem_wvalid));
   end
 endtask
 

@@ -94,8 +94,22 @@ function automatic live_payload_t live_payload(int ch);
   endcase
 endfunction
 
+// Ready setting of a held channel, which the models register at each rising
+// edge
+function automatic bit live_stalled(int ch);
+  case (ch)
+    LIVE_IO_R:   return u_io.r_stall;
+    LIVE_IO_B:   return u_io.bready_pct == 0;
+    LIVE_MEM_AW: return mem_aw_pct == 0;
+    default:     return mem_w_pct == 0;
+  endcase
+endfunction
+
+// A ready seen low at a falling edge only rules out a handshake at the next
+// rising edge, so a channel counts as held once its ready setting is off as
+// well, and no handshake can happen at the edge after that either.
 function automatic bit live_held(int ch);
-  return !live_mask[ch] || (live_valid(ch) && !live_ready(ch));
+  return !live_mask[ch] || (live_valid(ch) && !live_ready(ch) && live_stalled(ch));
 endfunction
 
 function automatic bit live_all_held();
@@ -118,17 +132,37 @@ endtask
 // because the memory master presents W beats only for an accepted AW. Returns
 // at a falling edge with every held channel presented, so each is still
 // presented in the next cycle.
+//
+// The specification does not promise a new AW while W is stalled, and with R
+// and W both stalled the traffic can stop writing to memory. A gather that
+// takes GATHER_CYCLES lets every channel run for GATHER_FREE cycles and starts
+// again, up to GATHER_ROUNDS times.
+localparam int GATHER_CYCLES = 1000;
+localparam int GATHER_FREE = 100;
+localparam int GATHER_ROUNDS = 8;
+
 task automatic live_gather();
   int started;
+  int rounds;
   started = cycle;
+  rounds  = 1;
   live_readies(4'b1100);
   while (!live_all_held()) begin
+    if (cycle - started > GATHER_CYCLES) begin
+      if (rounds == GATHER_ROUNDS)
+        fail($sformatf("held valids not live together in %0d gathers: R %0d B %0d AW %0d W %0d",
+                       rounds, io_rvalid, io_bvalid, mem_awvalid, mem_wvalid));
+      $display("tb_top: gather %0d gave up: R %0d B %0d AW %0d W %0d", rounds, io_rvalid,
+               io_bvalid, mem_awvalid, mem_wvalid);
+      rounds++;
+      live_readies(4'b1111);
+      repeat (GATHER_FREE) @(negedge clk);
+      live_readies(4'b1100);
+      started = cycle;
+    end
     if (live_held(LIVE_IO_R) && live_held(LIVE_IO_B)) mem_w_pct = 0;
     if (mem_w_pct == 0 && mem_wvalid && !mem_wready) mem_aw_pct = 0;
     @(negedge clk);
-    if (cycle - started > 4000)
-      fail($sformatf("held valids not live together: R %0d B %0d AW %0d W %0d", io_rvalid,
-                     io_bvalid, mem_awvalid, mem_wvalid));
   end
 endtask
 

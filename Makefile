@@ -83,8 +83,13 @@ io_throughput:
 
 # ---- Mutants --------------------------------------------------------------------
 # Each row of dv/mutants/mutants.tsv is a deliberate test bug, applied to a copy.
+# MUTANT_ROWS limits a run to the listed row ids.
+MUTANT_PARALLEL ?= 8
+MUTANT_ROWS     ?=
+
 mutants:
-	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --parallel 8
+	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --out $(BUILD)/mutants \
+	  --parallel $(MUTANT_PARALLEL) $(if $(strip $(MUTANT_ROWS)),--rows "$(MUTANT_ROWS)")
 
 # A mutant listed as equivalent is proved equal to its unit from reset. The
 # caller names the unit, the mutated copy and the output folder.

@@ -177,6 +177,7 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--parallel", type=int, default=4)
+    parser.add_argument("--rows", default="", help="run only these row ids, separated by spaces")
     args = parser.parse_args()
     repo = os.getcwd()
     with open(args.table) as handle:
@@ -185,6 +186,12 @@ def main():
     known = {r[0] for r in rows if len(r) > 7 and r[7].startswith("known:")}
     if len(waived) > 2:
         sys.exit("more than two mutants are waived")
+    if args.rows.split():
+        wanted = args.rows.split()
+        missing = [i for i in wanted if i not in {r[0] for r in rows}]
+        if missing:
+            sys.exit("no such rows in the table: " + " ".join(missing))
+        rows = [r for r in rows if r[0] in wanted]
     if not build_base(rows, args.out, repo, args.parallel):
         sys.exit("the unmutated testbenches do not build, see "
                  + os.path.join(args.out, "base", "base.log"))

@@ -232,7 +232,9 @@ gives what each one covers and its result on this release.
                       row 52 by the open-tool proof of ``make mutant-prove``), 2 are waived (rows 2
                       and 3), and none is open. Each mutant copy now holds the register header of
                       ``sw/``, without which ``maint_regs`` failed in every copy, so row 57 names
-                      ``maint_errors``, the test that kills it
+                      ``maint_errors``, the test that kills it. Rows 68 to 75, written by hand
+                      since, were run alone (``make mutants MUTANT_ROWS``) and all eight are
+                      killed. The whole table has not been run again since they were added
    =================  ==================================================================================
 
 One run of ``.ci/run`` in a clean clone on eight cores took 63 minutes, above
@@ -846,4 +848,26 @@ a weakness found by review, with its reason.
         hk_race_pick and hk_race_queue (the copy in hk_race_pick carries mutant row 44, so
         it stays in its file), and ``sharers_ok`` in ``dv/formal/hk_dir_entry_fv.sv`` and
         ``rtl/chk/hk_dir_pipe_chk.sv``.
+   23   No test checks the reset gate of ``apb_pslverr``. A copy of hk_top without that
+        gate passes ``top/reset_live 1`` and ``top/maint_regs 1``, because no test ends an
+        access with PSLVERR in cycle 0 or 1 of a reset assertion, the only cycles in which
+        the gate decides. The faults tried on the shared port gate in hk_reset were killed.
+   24   A copy of hk_tracker_recall that registers whether a ticket waits from the parked
+        mask of the current cycle (``parked_m`` in place of ``still_parked``), so that a
+        woken miss counts as parked for one cycle more, passes ``tracker/queue 1``,
+        ``tracker/queue 2``, ``tracker/random 1``, ``tracker/park 1``, ``top/set_full 1``
+        and ``top/victim_wait 1``. The fault lets a pass without a ticket take a recall
+        tracker in the cycle after a wake-up, ahead of the woken ticket. The unit
+        testbench and ``a_tkt_free_only`` check that rule only when a recall or claim pass
+        decides in that cycle. The queue and random tests of the unit testbench park no
+        miss, the park test parks eight, and none of these runs produced the coincidence.
+        The formal queue tasks do not state the rule, and the top-level recall tests gave
+        no verdict on the fault (issue 25).
+   25   ``top/victim_storm 1`` and ``top/maint_walk_bound 1`` fail on the unchanged RTL of
+        this release, built with the test script's default options and also as ``make
+        mutants`` builds them. The first reports that no ticket holder waited for a claim
+        in a fully claimed set (no ticket holder stopped in any of its rounds), and the
+        second that the walk's ticket used its tracker 26 cycles after the gift, against a
+        limit of 25. No ticket holder stopped in either run, so neither checks a ticket
+        holder that parks and wakes.
    ===  ====================================================================================

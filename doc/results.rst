@@ -242,7 +242,9 @@ gives what each one covers and its result on this release.
                       equal to their unit from reset (rows 28, 31 and 44 by the equivalence check,
                       row 52 by the open-tool proof of ``make mutant-prove``), 2 are waived (rows 2
                       and 3), and none is open. Each mutant copy holds the register header of
-                      ``sw/``, which the maintenance tests need
+                      ``sw/``, which the maintenance tests need. Rows 68 to 76 were written
+                      by hand after the draws (``dv/mutants/README.rst``) and were run alone with
+                      ``make mutants MUTANT_ROWS``, all killed
    =================  ==================================================================================
 
 Continuous integration aims at half an hour for the whole of ``.ci/run``, as
@@ -754,7 +756,8 @@ at 12, the issue bound at step 7 and the pass bound at step 12. The entry
 proof fails when the owner comparison is inverted, and the drop proof fails on
 mutant rows 43 and 46 and on a planted fault for each of its three properties.
 These checks were run by hand and are not part of ``make formal``, except the
-drop proof's run on row 46, which ``make mutants`` repeats. The queue tasks were run on copies with mutant rows 68 and 69 applied. The count
+drop proof's run on row 46, which ``make mutants`` repeats. The queue tasks
+were run on copies with mutant rows 68 and 69 applied. The count
 task fails on both within seconds (row 68 on the allocation rule and the
 ownership check at step 7, row 69 on the spare count and the allocation rule
 at step 22), and ``make mutants`` repeats those two runs. The other queue tasks
@@ -1024,4 +1027,18 @@ a weakness found by review, with its reason.
         ``rtl/chk/hk_tracker_chk.sv``. The count, promptness and one-pass properties have
         one there. The round and wait tasks rest on the count task, so only the count task
         catches mutant rows 68 and 69.
+   30   No test checks the reset gate of ``apb_pslverr``. A copy of hk_top without that
+        gate passes ``top/reset_live 1`` and ``top/maint_regs 1``, because no test ends an
+        access with PSLVERR in cycle 0 or 1 of a reset assertion, the only cycles in which
+        the gate decides. The faults tried on the shared port gate in hk_reset were killed.
+   31   A copy of hk_tracker_recall that registers whether a ticket waits from the parked
+        mask of the current cycle (``parked_m`` in place of ``still_parked``), so that a
+        woken miss counts as parked for one cycle more, passes ``tracker/queue 1``,
+        ``tracker/queue 2``, ``tracker/random 1``, ``tracker/park 1``, ``top/set_full 1``
+        and ``top/victim_wait 1``. The fault lets a pass without a ticket take a recall
+        tracker in the cycle after a wake-up, ahead of the woken ticket. The unit
+        testbench and ``a_tkt_free_only`` check that rule only when a recall or claim pass
+        decides in that cycle. The queue and random tests of the unit testbench park no
+        miss, the park test parks eight, and none of these runs produced the coincidence.
+        The formal queue tasks do not state the rule.
    ===  ====================================================================================

@@ -1010,12 +1010,14 @@ a weakness found by review, with its reason.
         has returned its data. These rules widen what the model accepts: a design that let
         a write pass an older one with its ID that changes no entry, or that answered with
         the wrong tracker while an I/O write waited on the line, would not be caught.
-   27   Two seeds outside the test list fail on I/O read data through the reference model's
-        binding of a SnpCopy to one of two outstanding reads of a line (issue 13):
-        ``top64/io_reset`` seed 7 (beat 6 of read id 4 at cycle 8312, after the model gave
-        the copy to that read) and ``top/io_random`` seed 24 (cycle 5392, no candidate value
-        for read id 4). Neither shows a wrong value from the design, and neither has been
-        traced to its cause.
+   27   Four seeds outside the test list fail on I/O read data: ``top64/io_reset`` seed 7
+        (cycle 8312), ``top64/io_random`` seed 19 (cycle 32853), ``top/io_random`` seed 24
+        (cycle 5392) and ``top64/reset_live`` seed 24 (cycle 5157). In each, an I/O read
+        answered from a snoop of the owning agent returns the agent's data in the first
+        half of the line and, in the second half, memory's older value or a later I/O
+        write's bytes, when its R beats leave well after the line is released. Whether the
+        design or the reference model's binding of a SnpCopy to one of two outstanding
+        reads of the line (issue 13) is at fault has not been found.
    28   A pass without a ticket can be refused in the first two cycles after the decision
         that parks a waiting miss, and a pass without a ticket that is refused can be
         overtaken by one that decides in the next cycle, because the recall queue forms its

@@ -959,6 +959,24 @@ static int cand_fits(const io_op *o, const io_cand *c, int lo, int hi, int offse
   return 1;
 }
 
+// Reads look up in AR order, so a copy bound to p can be o's only if every
+// read of the line from p up to o could have looked up earlier without a
+// snoop. Each of them must hold a sampled value, and none may be bound to a
+// lookup of its own. The reads between them are then marked looked.
+static int quiet_chain(const io_op *p, const io_op *o) {
+  if (p->seq > o->seq || p->ncand == 0 || !unlooked(o)) return 0;
+  for (int pass = 0; pass < 2; pass++) {
+    for (int k = 0; k < n_ops; k++) {
+      io_op *q = &ops[k];
+      if (q == p || q == o || !q->used || q->write || q->cross || q->line != o->line) continue;
+      if (q->seq < p->seq || q->seq > o->seq || q->rbeats > 0 || q->looked) continue;
+      if (pass == 0 && (q->state != IOS_FLOAT || q->ncand == 0)) return 0;
+      if (pass == 1) q->looked = 1;
+    }
+  }
+  return 1;
+}
+
 // Another read of the line that took a copy with SnpCopy and has returned
 // nothing yet may have been this one.
 static int take_exact(int i, int lo, int hi, int offset, const uint64_t *data, int resp) {
@@ -967,9 +985,7 @@ static int take_exact(int i, int lo, int hi, int offset, const uint64_t *data, i
     io_op *p = &ops[j];
     if (j == i || !p->used || p->write || p->line != o->line || !p->exact || p->rbeats > 0) continue;
     if (p->state != IOS_APPLIED || !cand_fits(o, &p->ex, lo, hi, offset, data, resp)) continue;
-    // The copy can only be o's if p looked up earlier without a snoop and o
-    // is the next read of the line in AR order.
-    if (p->seq > o->seq || p->ncand == 0 || next_unlooked(p) != i) continue;
+    if (!quiet_chain(p, o)) continue;
     o->exact = 1;
     o->ex = p->ex;
     o->state = IOS_APPLIED;
@@ -1137,8 +1153,10 @@ static int read_beat(hkm_event *e) {
       // without its SnpCopy before the copy was taken
       if (fits) o->ncand = fitting(o, lo, hi, offset, e->data, resp);
       // The copy may have served another read of the line, this one reading
-      // the line at a moment it was not owned
-      if (!fits && o->rbeats == 0) {
+      // the line at a moment it was not owned. The candidates left are those
+      // that fit every earlier beat, so the copy can be given up on any beat,
+      // the first one where it and a sampled value differ.
+      if (!fits) {
         for (int k = 0; k < o->ncand && !fits; k++) fits = cand_fits(o, &o->cand[k], lo, hi, offset, e->data, resp);
         if (fits && !o->copy_spent && !pass_copy_on(i)) fits = 0;
         if (fits) {

@@ -960,17 +960,18 @@ static int cand_fits(const io_op *o, const io_cand *c, int lo, int hi, int offse
 }
 
 // Reads look up in AR order, so a copy bound to p can be o's only if every
-// read of the line from p up to o could have looked up earlier without a
-// snoop. Each of them must hold a sampled value, and none may be bound to a
-// lookup of its own. The reads between them are then marked looked.
+// read of the line from p up to o looked up earlier, either without a snoop
+// or with the copy an older read was offered. Each of them must hold a
+// sampled value or such a copy, and none between may be bound to a lookup of
+// its own. The reads between them are then marked looked.
 static int quiet_chain(const io_op *p, const io_op *o) {
-  if (p->seq > o->seq || p->ncand == 0 || !unlooked(o)) return 0;
+  if (p->seq > o->seq || (p->ncand == 0 && !p->has_spare) || !unlooked(o)) return 0;
   for (int pass = 0; pass < 2; pass++) {
     for (int k = 0; k < n_ops; k++) {
       io_op *q = &ops[k];
       if (q == p || q == o || !q->used || q->write || q->cross || q->line != o->line) continue;
       if (q->seq < p->seq || q->seq > o->seq || q->rbeats > 0 || q->looked) continue;
-      if (pass == 0 && (q->state != IOS_FLOAT || q->ncand == 0)) return 0;
+      if (pass == 0 && (q->state != IOS_FLOAT || (q->ncand == 0 && !q->has_spare))) return 0;
       if (pass == 1) q->looked = 1;
     }
   }

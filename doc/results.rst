@@ -928,13 +928,18 @@ a weakness found by review, with its reason.
    13   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
         that has not shown a lookup, in AR order. A read that looked up without a snoop
         shows it only by its data, so until then it is checked against any value the line
-        held unowned while it was outstanding. When the read bound to a copy returns data
-        that also fits such a value, the copy may pass to the next read of the line in AR
-        order, which takes it only if nothing else explains its data. A later read of the
-        line that has already returned, without a copy, data that the copy holds may also
-        have been its reader, and the read bound to the copy may then return a value it
-        sampled. The model took this rule after a change of I/O arbitration timing, not in
-        this release, raised a false error in ``top64/io_reset``.
+        held unowned while it was outstanding. When the read bound to a copy returns a beat
+        that fits only such a value, on its first beat or on a later one, the copy passes to
+        the next read of the line in AR order, which takes it only if nothing else explains
+        its data. The copy and the sampled value can agree on the first half of the line, so
+        the model cannot always decide on the first beat. A younger read may also take the
+        copy on its first beat when every read of the line from the bound one up to it
+        either sampled such a value or was offered the copy of an older read, because each
+        of them could then have looked up before it. A later read of the line that has
+        already returned, without a copy, data that the copy holds may also have been its
+        reader, and the read bound to the copy may then return a value it sampled. The model
+        took this last rule after a change of I/O arbitration timing, not in this release,
+        raised a false error in ``top64/io_reset``.
    14   During a walk, the reference model cannot tell a walk recall from an Atomic that
         hits the same line, because both commit state I and snoop every holder. It takes the
         walk's recall, and leaves such recalls out of the ``WALK_RECALLS`` bound and out of
@@ -1007,12 +1012,15 @@ a weakness found by review, with its reason.
         has returned its data. These rules widen what the model accepts: a design that let
         a write pass an older one with its ID that changes no entry, or that answered with
         the wrong tracker while an I/O write waited on the line, would not be caught.
-   27   Two seeds outside the test list fail on I/O read data through the reference model's
-        binding of a SnpCopy to one of two outstanding reads of a line (issue 13):
-        ``top64/io_reset`` seed 7 (beat 6 of read id 4 at cycle 8312, after the model gave
-        the copy to that read) and ``top/io_random`` seed 24 (cycle 5392, no candidate value
-        for read id 4). Neither shows a wrong value from the design, and neither has been
-        traced to its cause.
+   27   The SnpCopy rules of issue 13 widen what the reference model accepts. A design that
+        sent SnpCopy for a read while an older read of the line had not yet looked up, or
+        that gave the copy to the wrong one of two reads of the line, would not be caught
+        as long as every read returned a value the line held at some moment it was
+        outstanding. ``top64/io_reset`` seed 7, ``top64/io_random`` seed 19,
+        ``top/io_random`` seed 24 and ``top64/reset_live`` seed 24 failed under the earlier
+        rules. In each of them the design gave the copy to a younger read of the line than
+        the model had chosen, and every read returned exactly the data its own tracker had
+        taken in, from memory or from the copy. The four runs are in the test list.
    28   A pass without a ticket can be refused in the first two cycles after the decision
         that parks a waiting miss, and a pass without a ticket that is refused can be
         overtaken by one that decides in the next cycle, because the recall queue forms its

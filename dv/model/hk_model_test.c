@@ -2549,6 +2549,91 @@ static void sc_io_quiet_read_before_copy(void) {
   io_quiet_then_copy(l, NULL, &v0, &v1);
 }
 
+// The older read reads memory without a snoop. The owner then stores into the
+// second half only, and the younger read copies the line. The older read's
+// first half fits the copy as well, so only its second beat shows that the
+// copy was the younger read's.
+static void sc_io_quiet_read_half_agrees(void) {
+  unsigned long long l = lineaddr(47, 28);
+  line_t v0 = initial(l);
+  line_t v1 = v0;
+  v1.w[5] ^= UINT64_C(0x5a5a);
+  io_ar(1, l << 6, 1, 5, 1);
+  tick();
+  read_miss(0, RU, 1, 5, l);
+  store(0, l, &v1);
+  tick();
+  io_ar(2, l << 6, 1, 5, 1);
+  tick();
+  msg(HOME, 0, mk(SNP_COPY, 0, 0, 0, 20, l), NULL);
+  {
+    hdr_t h = mk(SNP_RESP_DATA, 0, 0, 0, 20, l);
+    h.state = M;
+    msg(0, HOME, h, v1.w);
+  }
+  tick();
+  io_r(1, &v0.w[0], 0, 0);
+  tick();
+  io_r(1, &v0.w[4], 0, 1);
+  tick();
+  io_r(2, &v1.w[0], 0, 0);
+  tick();
+  io_r(2, &v1.w[4], 0, 1);
+  tick();
+}
+
+// Three reads of one line. The first two were accepted while memory held the
+// line, the third after an agent took it E and stored. The one copy goes to
+// the third read, which returns it first. With legal set, the first two read
+// memory. Otherwise the second read is accepted after the store too, so it
+// could not have looked up without its own copy.
+static void io_copy_past_reads(unsigned long long l, int legal) {
+  line_t v0 = initial(l);
+  line_t v1 = pattern(l & 0xff);
+  io_ar(1, l << 6, 1, 5, 1);
+  tick();
+  if (legal) {
+    io_ar(3, l << 6, 1, 5, 1);
+    tick();
+  }
+  read_miss(0, RU, 1, 5, l);
+  store(0, l, &v1);
+  tick();
+  if (!legal) {
+    io_ar(3, l << 6, 1, 5, 1);
+    tick();
+  }
+  io_ar(2, l << 6, 1, 5, 1);
+  tick();
+  msg(HOME, 0, mk(SNP_COPY, 0, 0, 0, 20, l), NULL);
+  {
+    hdr_t h = mk(SNP_RESP_DATA, 0, 0, 0, 20, l);
+    h.state = M;
+    msg(0, HOME, h, v1.w);
+  }
+  tick();
+  io_r(2, &v1.w[0], 0, 0);
+  tick();
+  io_r(2, &v1.w[4], 0, 1);
+  tick();
+  io_r(1, &v0.w[0], 0, 0);
+  tick();
+  io_r(1, &v0.w[4], 0, 1);
+  tick();
+  io_r(3, &v0.w[0], 0, 0);
+  tick();
+  io_r(3, &v0.w[4], 0, 1);
+  tick();
+}
+
+static void sc_io_copy_past_quiet_reads(void) {
+  io_copy_past_reads(lineaddr(48, 28), 1);
+}
+
+static void bad_io_copy_past_owned_read(void) {
+  io_copy_past_reads(lineaddr(49, 28), 0);
+}
+
 static void sc_io_full_write_shared(void) {
   unsigned long long l = lineaddr(33, 21);
   line_t v0 = initial(l);
@@ -2986,6 +3071,8 @@ static const scenario_t scenarios[] = {
   {"io_read_copy",                  sc_io_read_copy,                  1, 32},
   {"io_reads_in_ar_order",          sc_io_reads_in_ar_order,          1, 32},
   {"io_quiet_read_before_copy",     sc_io_quiet_read_before_copy,     1, 32},
+  {"io_quiet_read_half_agrees",     sc_io_quiet_read_half_agrees,     1, 32},
+  {"io_copy_past_quiet_reads",      sc_io_copy_past_quiet_reads,      1, 32},
   {"io_full_write_shared",          sc_io_full_write_shared,          1, 32},
   {"io_partial_dirty",              sc_io_partial_dirty,              1, 32},
   {"io_quiet_write",                sc_io_quiet_write,                1, 32},
@@ -2998,6 +3085,7 @@ static const scenario_t scenarios[] = {
   {"bad_io_stale_read",             bad_io_stale_read,                0, 32},
   {"bad_io_read_order",             bad_io_read_order,                0, 32},
   {"bad_io_copy_twice",             bad_io_copy_twice,                0, 32},
+  {"bad_io_copy_past_owned_read",   bad_io_copy_past_owned_read,      0, 32},
   {"bad_io_b_before_acks",          bad_io_b_before_acks,             0, 32},
   {"bad_io_same_id_order",          bad_io_same_id_order,             0, 32},
   {"bad_io_overtaken_stale",        bad_io_overtaken_stale,           0, 32}

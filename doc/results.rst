@@ -1015,12 +1015,13 @@ a weakness found by review, with its reason.
    27   The SnpCopy rules of issue 13 widen what the reference model accepts. A design that
         sent SnpCopy for a read while an older read of the line had not yet looked up, or
         that gave the copy to the wrong one of two reads of the line, would not be caught
-        as long as every read returned a value the line held at some moment it was
-        outstanding. ``top64/io_reset`` seed 7, ``top64/io_random`` seed 19,
-        ``top/io_random`` seed 24 and ``top64/reset_live`` seed 24 failed under the earlier
-        rules. In each of them the design gave the copy to a younger read of the line than
-        the model had chosen, and every read returned exactly the data its own tracker had
-        taken in, from memory or from the copy. The four runs are in the test list.
+        whenever the data of each read also fits a value the line held, unowned or in the
+        copy, while that read was outstanding. ``top64/io_reset`` seed 7,
+        ``top64/io_random`` seed 19, ``top/io_random`` seed 24 and ``top64/reset_live`` seed
+        24 failed under the earlier rules. In each of them the design gave the copy to a
+        younger read of the line than the model had chosen, and every read returned exactly
+        the data its own tracker had taken in, from memory or from the copy. The four runs
+        are in the test list.
    28   A pass without a ticket can be refused in the first two cycles after the decision
         that parks a waiting miss, and a pass without a ticket that is refused can be
         overtaken by one that decides in the next cycle, because the recall queue forms its

@@ -931,13 +931,18 @@ a weakness found by review, with its reason.
    13   The reference model gives each SnpCopy of a line to the oldest I/O read of that line
         that has not shown a lookup, in AR order. A read that looked up without a snoop
         shows it only by its data, so until then it is checked against any value the line
-        held unowned while it was outstanding. When the read bound to a copy returns data
-        that also fits such a value, the copy may pass to the next read of the line in AR
-        order, which takes it only if nothing else explains its data. A later read of the
-        line that has already returned, without a copy, data that the copy holds may also
-        have been its reader, and the read bound to the copy may then return a value it
-        sampled. The model took this rule after a change of I/O arbitration timing, not in
-        this release, raised a false error in ``top64/io_reset``.
+        held unowned while it was outstanding. When the read bound to a copy returns a beat
+        that fits only such a value, on its first beat or on a later one, the copy passes to
+        the next read of the line in AR order, which takes it only if nothing else explains
+        its data. The copy and the sampled value can agree on the first half of the line, so
+        the model cannot always decide on the first beat. A younger read may also take the
+        copy on its first beat when every read of the line from the bound one up to it
+        either sampled such a value or was offered the copy of an older read, because each
+        of them could then have looked up before it. A later read of the line that has
+        already returned, without a copy, data that the copy holds may also have been its
+        reader, and the read bound to the copy may then return a value it sampled. The model
+        took this last rule after a change of I/O arbitration timing, not in this release,
+        raised a false error in ``top64/io_reset``.
    14   During a walk, the reference model cannot tell a walk recall from an Atomic that
         hits the same line, because both commit state I and snoop every holder. It takes the
         walk's recall, and leaves such recalls out of the ``WALK_RECALLS`` bound and out of
@@ -1010,14 +1015,16 @@ a weakness found by review, with its reason.
         has returned its data. These rules widen what the model accepts: a design that let
         a write pass an older one with its ID that changes no entry, or that answered with
         the wrong tracker while an I/O write waited on the line, would not be caught.
-   27   Four seeds outside the test list fail on I/O read data: ``top64/io_reset`` seed 7
-        (cycle 8312), ``top64/io_random`` seed 19 (cycle 32853), ``top/io_random`` seed 24
-        (cycle 5392) and ``top64/reset_live`` seed 24 (cycle 5157). In each, an I/O read
-        answered from a snoop of the owning agent returns the agent's data in the first
-        half of the line and, in the second half, memory's older value or a later I/O
-        write's bytes, when its R beats leave well after the line is released. Whether the
-        design or the reference model's binding of a SnpCopy to one of two outstanding
-        reads of the line (issue 13) is at fault has not been found.
+   27   The SnpCopy rules of issue 13 widen what the reference model accepts. A design that
+        sent SnpCopy for a read while an older read of the line had not yet looked up, or
+        that gave the copy to the wrong one of two reads of the line, would not be caught
+        whenever the data of each read also fits a value the line held, unowned or in the
+        copy, while that read was outstanding. ``top64/io_reset`` seed 7,
+        ``top64/io_random`` seed 19, ``top/io_random`` seed 24 and ``top64/reset_live`` seed
+        24 failed under the earlier rules. In each of them the design gave the copy to a
+        younger read of the line than the model had chosen, and every read returned exactly
+        the data its own tracker had taken in, from memory or from the copy. The four runs
+        are in the test list.
    28   A pass without a ticket can be refused in the first two cycles after the decision
         that parks a waiting miss, and a pass without a ticket that is refused can be
         overtaken by one that decides in the next cycle, because the recall queue forms its
@@ -1043,4 +1050,7 @@ a weakness found by review, with its reason.
         decides in that cycle. The queue and random tests of the unit testbench park no
         miss, the park test parks eight, and none of these runs produced the coincidence.
         The formal queue tasks do not state the rule.
+   32   ``top64/reset_live`` seed 14, outside the test list, fails its goal with "case not
+        reached: model statistic io_full_writes is 0": the I/O master made no full-line
+        write in that run, so the test's stimulus does not reach the goal on every seed.
    ===  ====================================================================================

@@ -223,18 +223,19 @@ gives what each one covers and its result on this release.
    ``make test``      The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
                       and of hk_dir_pipe, and the top-level testbench against the C reference model on
                       both builds, on fixed seeds under Verilator, with a subset also under the second
-                      simulator. The list holds 209 entries. The new tests of this release are the
+                      simulator. The list holds 217 entries. The new tests of this release are the
                       recall queue tests (``victim_storm``, the rewritten ``maint_walk_bound``, unit
                       ``tracker/queue``), the reset tests (``reset_mid``, ``reset_live``,
-                      ``reset_credits``, ``reset_first``) and the slot-turn test ``io_turns``, each on
-                      both builds
+                      ``reset_live_stall``, ``reset_credits``, ``reset_first``) and the slot-turn
+                      test ``io_turns``, each on both builds
    ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
                       the Verilator runs of ``make test`` on both builds (section 4.1). FM32 reaches
-                      @COV_FM32@, LP64 @COV_LP64@. @COV_POINTS_RESULT@
+                      99.7% of lines and 98.9% of branches, LP64 99.3% and 98.0%. Every cover point
+                      is hit on both builds
    ``make formal``    SymbiYosys proofs of tracker allocation, credit grants, wait-list order, the
                       issue and head bounds, the recall queue's order, promptness and one-pass rule, the
                       committed directory entry and the read drop port (section 5), each for every
-                      depth. All thirteen tasks passed
+                      depth. All sixteen tasks passed
    ``make mutants``   63 one-line deliberate faults applied to copies of the RTL
                       (``dv/mutants/mutants.tsv``), drawn so that each unit's share of the rows is
                       within one row of its share of the logic lines. 57 are killed, 56 by their
@@ -364,7 +365,9 @@ release, with the reason for each.
                                           cycles), not by ``make formal`` (section 5)
    Mutant rows built as in ``make test``  The mutant builds use other Verilator optimization options, and
                                           13 rows were built both ways and compared (section 6)
-   @RUNS_NOT_MADE@
+   DRC and LVS of the merged layout       Only the router's own DRC was run (known issue 4)
+   The netlist checks after the last      ``make gl`` and ``make equiv`` ran on the netlists of this
+   testbench changes                      release's RTL, before the last testbench and model changes
    =====================================  ================================================================
 
 
@@ -407,12 +410,12 @@ in a clean clone after ``make test``.
 
 .. table:: Line and branch coverage
 
-   =====  ====  ========================  ========================  ======
-   Build  Runs  Lines                     Branches                  Target
-   =====  ====  ========================  ========================  ======
-   FM32   117   @COV_FM32_LINES@          @COV_FM32_BRANCHES@       90%
-   LP64   91    @COV_LP64_LINES@          @COV_LP64_BRANCHES@       90%
-   =====  ====  ========================  ========================  ======
+   =====  ====  ======================  ======================  ======
+   Build  Runs  Lines                   Branches                Target
+   =====  ====  ======================  ======================  ======
+   FM32   120   2,680 of 2,688 (99.7%)  1,168 of 1,181 (98.9%)  90%
+   LP64   96    2,844 of 2,863 (99.3%)  1,201 of 1,226 (98.0%)  90%
+   =====  ====  ======================  ======================  ======
 
 The table below gives the figures of each design file, measured by ``make
 coverage``. Files that hold only continuous assignments and instances (such as
@@ -420,47 +423,47 @@ coverage``. Files that hold only continuous assignments and instances (such as
 
 .. table:: Line and branch coverage by file
 
-   ====================  =================================  =================================  =================================  =================================
-   File                  FM32 lines                         FM32 arms                          LP64 lines                         LP64 arms
-   ====================  =================================  =================================  =================================  =================================
-   hk_atomic.sv          @FM32_LINES:hk_atomic.sv@          @FM32_ARMS:hk_atomic.sv@           @LP64_LINES:hk_atomic.sv@          @LP64_ARMS:hk_atomic.sv@
-   hk_atomic_alu.sv      @FM32_LINES:hk_atomic_alu.sv@      @FM32_ARMS:hk_atomic_alu.sv@       @LP64_LINES:hk_atomic_alu.sv@      @LP64_ARMS:hk_atomic_alu.sv@
-   hk_dbuf.sv            @FM32_LINES:hk_dbuf.sv@            @FM32_ARMS:hk_dbuf.sv@             @LP64_LINES:hk_dbuf.sv@            @LP64_ARMS:hk_dbuf.sv@
-   hk_dir_pipe.sv        @FM32_LINES:hk_dir_pipe.sv@        @FM32_ARMS:hk_dir_pipe.sv@         @LP64_LINES:hk_dir_pipe.sv@        @LP64_ARMS:hk_dir_pipe.sv@
-   hk_dir_victim.sv      @FM32_LINES:hk_dir_victim.sv@      @FM32_ARMS:hk_dir_victim.sv@       @LP64_LINES:hk_dir_victim.sv@      @LP64_ARMS:hk_dir_victim.sv@
-   hk_dir_write.sv       @FM32_LINES:hk_dir_write.sv@       @FM32_ARMS:hk_dir_write.sv@        @LP64_LINES:hk_dir_write.sv@       @LP64_ARMS:hk_dir_write.sv@
-   hk_egress.sv          @FM32_LINES:hk_egress.sv@          @FM32_ARMS:hk_egress.sv@           @LP64_LINES:hk_egress.sv@          @LP64_ARMS:hk_egress.sv@
-   hk_fifo.sv            @FM32_LINES:hk_fifo.sv@            @FM32_ARMS:hk_fifo.sv@             @LP64_LINES:hk_fifo.sv@            @LP64_ARMS:hk_fifo.sv@
-   hk_ingress.sv         @FM32_LINES:hk_ingress.sv@         @FM32_ARMS:hk_ingress.sv@          @LP64_LINES:hk_ingress.sv@         @LP64_ARMS:hk_ingress.sv@
-   hk_io.sv              @FM32_LINES:hk_io.sv@              @FM32_ARMS:hk_io.sv@               @LP64_LINES:hk_io.sv@              @LP64_ARMS:hk_io.sv@
-   hk_io_rd.sv           @FM32_LINES:hk_io_rd.sv@           @FM32_ARMS:hk_io_rd.sv@            @LP64_LINES:hk_io_rd.sv@           @LP64_ARMS:hk_io_rd.sv@
-   hk_io_wr.sv           @FM32_LINES:hk_io_wr.sv@           @FM32_ARMS:hk_io_wr.sv@            @LP64_LINES:hk_io_wr.sv@           @LP64_ARMS:hk_io_wr.sv@
-   hk_maint.sv           @FM32_LINES:hk_maint.sv@           @FM32_ARMS:hk_maint.sv@            @LP64_LINES:hk_maint.sv@           @LP64_ARMS:hk_maint.sv@
-   hk_maint_apb.sv       @FM32_LINES:hk_maint_apb.sv@       @FM32_ARMS:hk_maint_apb.sv@        @LP64_LINES:hk_maint_apb.sv@       @LP64_ARMS:hk_maint_apb.sv@
-   hk_maint_log.sv       @FM32_LINES:hk_maint_log.sv@       @FM32_ARMS:hk_maint_log.sv@        @LP64_LINES:hk_maint_log.sv@       @LP64_ARMS:hk_maint_log.sv@
-   hk_maint_scrub.sv     @FM32_LINES:hk_maint_scrub.sv@     @FM32_ARMS:hk_maint_scrub.sv@      @LP64_LINES:hk_maint_scrub.sv@     @LP64_ARMS:hk_maint_scrub.sv@
-   hk_maint_walk.sv      @FM32_LINES:hk_maint_walk.sv@      @FM32_ARMS:hk_maint_walk.sv@       @LP64_LINES:hk_maint_walk.sv@      @LP64_ARMS:hk_maint_walk.sv@
-   hk_mem.sv             @FM32_LINES:hk_mem.sv@             @FM32_ARMS:hk_mem.sv@              @LP64_LINES:hk_mem.sv@             @LP64_ARMS:hk_mem.sv@
-   hk_mem_rd.sv          @FM32_LINES:hk_mem_rd.sv@          @FM32_ARMS:hk_mem_rd.sv@           @LP64_LINES:hk_mem_rd.sv@          @LP64_ARMS:hk_mem_rd.sv@
-   hk_mem_wbuf.sv        @FM32_LINES:hk_mem_wbuf.sv@        @FM32_ARMS:hk_mem_wbuf.sv@         @LP64_LINES:hk_mem_wbuf.sv@        @LP64_ARMS:hk_mem_wbuf.sv@
-   hk_race_check.sv      @FM32_LINES:hk_race_check.sv@      @FM32_ARMS:hk_race_check.sv@       @LP64_LINES:hk_race_check.sv@      @LP64_ARMS:hk_race_check.sv@
-   hk_race_decide.sv     @FM32_LINES:hk_race_decide.sv@     @FM32_ARMS:hk_race_decide.sv@      @LP64_LINES:hk_race_decide.sv@     @LP64_ARMS:hk_race_decide.sv@
-   hk_race_effect.sv     @FM32_LINES:hk_race_effect.sv@     @FM32_ARMS:hk_race_effect.sv@      @LP64_LINES:hk_race_effect.sv@     @LP64_ARMS:hk_race_effect.sv@
-   hk_race_pick.sv       @FM32_LINES:hk_race_pick.sv@       @FM32_ARMS:hk_race_pick.sv@        @LP64_LINES:hk_race_pick.sv@       @LP64_ARMS:hk_race_pick.sv@
-   hk_race_progress.sv   @FM32_LINES:hk_race_progress.sv@   @FM32_ARMS:hk_race_progress.sv@    @LP64_LINES:hk_race_progress.sv@   @LP64_ARMS:hk_race_progress.sv@
-   hk_race_queue.sv      @FM32_LINES:hk_race_queue.sv@      @FM32_ARMS:hk_race_queue.sv@       @LP64_LINES:hk_race_queue.sv@      @LP64_ARMS:hk_race_queue.sv@
-   hk_race_send.sv       @FM32_LINES:hk_race_send.sv@       @FM32_ARMS:hk_race_send.sv@        @LP64_LINES:hk_race_send.sv@       @LP64_ARMS:hk_race_send.sv@
-   hk_race_slot.sv       @FM32_LINES:hk_race_slot.sv@       @FM32_ARMS:hk_race_slot.sv@        @LP64_LINES:hk_race_slot.sv@       @LP64_ARMS:hk_race_slot.sv@
-   hk_reset.sv           @FM32_LINES:hk_reset.sv@           @FM32_ARMS:hk_reset.sv@            @LP64_LINES:hk_reset.sv@           @LP64_ARMS:hk_reset.sv@
-   hk_retry.sv           @FM32_LINES:hk_retry.sv@           @FM32_ARMS:hk_retry.sv@            @LP64_LINES:hk_retry.sv@           @LP64_ARMS:hk_retry.sv@
-   hk_secded_dec.sv      @FM32_LINES:hk_secded_dec.sv@      @FM32_ARMS:hk_secded_dec.sv@       @LP64_LINES:hk_secded_dec.sv@      @LP64_ARMS:hk_secded_dec.sv@
-   hk_snoop.sv           @FM32_LINES:hk_snoop.sv@           @FM32_ARMS:hk_snoop.sv@            @LP64_LINES:hk_snoop.sv@           @LP64_ARMS:hk_snoop.sv@
-   hk_sram.sv            @FM32_LINES:hk_sram.sv@            @FM32_ARMS:hk_sram.sv@             @LP64_LINES:hk_sram.sv@            @LP64_ARMS:hk_sram.sv@
-   hk_tracker.sv         @FM32_LINES:hk_tracker.sv@         @FM32_ARMS:hk_tracker.sv@          @LP64_LINES:hk_tracker.sv@         @LP64_ARMS:hk_tracker.sv@
-   hk_tracker_issue.sv   @FM32_LINES:hk_tracker_issue.sv@   @FM32_ARMS:hk_tracker_issue.sv@    @LP64_LINES:hk_tracker_issue.sv@   @LP64_ARMS:hk_tracker_issue.sv@
-   hk_tracker_recall.sv  @FM32_LINES:hk_tracker_recall.sv@  @FM32_ARMS:hk_tracker_recall.sv@   @LP64_LINES:hk_tracker_recall.sv@  @LP64_ARMS:hk_tracker_recall.sv@
-   hk_pkg.sv             @FM32_LINES:hk_pkg.sv@             @FM32_ARMS:hk_pkg.sv@              @LP64_LINES:hk_pkg.sv@             @LP64_ARMS:hk_pkg.sv@
-   ====================  =================================  =================================  =================================  =================================
+   ====================  ==========  =============  ==========  =============
+   File                  FM32 lines  FM32 branches  LP64 lines  LP64 branches
+   ====================  ==========  =============  ==========  =============
+   hk_atomic.sv          100.0%      100.0%         100.0%      100.0%
+   hk_atomic_alu.sv      100.0%      100.0%         100.0%      100.0%
+   hk_dbuf.sv            100.0%      97.2%          100.0%      97.2%
+   hk_dir_pipe.sv        100.0%      100.0%         100.0%      100.0%
+   hk_dir_victim.sv      100.0%      100.0%         100.0%      100.0%
+   hk_dir_write.sv       100.0%      100.0%         100.0%      100.0%
+   hk_egress.sv          100.0%      97.1%          100.0%      97.1%
+   hk_fifo.sv            100.0%      100.0%         100.0%      100.0%
+   hk_ingress.sv         100.0%      100.0%         100.0%      100.0%
+   hk_io.sv              100.0%      100.0%         100.0%      100.0%
+   hk_io_rd.sv           100.0%      100.0%         100.0%      100.0%
+   hk_io_wr.sv           100.0%      100.0%         100.0%      100.0%
+   hk_maint.sv           100.0%      100.0%         100.0%      100.0%
+   hk_maint_apb.sv       100.0%      100.0%         100.0%      100.0%
+   hk_maint_log.sv       100.0%      100.0%         100.0%      100.0%
+   hk_maint_scrub.sv     100.0%      100.0%         100.0%      100.0%
+   hk_maint_walk.sv      99.2%       98.5%          99.2%       98.5%
+   hk_mem.sv             100.0%      100.0%         100.0%      100.0%
+   hk_mem_rd.sv          100.0%      100.0%         100.0%      100.0%
+   hk_mem_wbuf.sv        100.0%      100.0%         100.0%      100.0%
+   hk_pkg.sv             -           -              92.6%       73.3%
+   hk_race_check.sv      100.0%      96.9%          100.0%      96.9%
+   hk_race_decide.sv     96.6%       95.2%          100.0%      95.2%
+   hk_race_effect.sv     100.0%      100.0%         100.0%      100.0%
+   hk_race_pick.sv       100.0%      100.0%         100.0%      100.0%
+   hk_race_progress.sv   100.0%      100.0%         100.0%      100.0%
+   hk_race_queue.sv      100.0%      100.0%         100.0%      100.0%
+   hk_race_send.sv       100.0%      100.0%         100.0%      100.0%
+   hk_race_slot.sv       100.0%      100.0%         100.0%      100.0%
+   hk_reset.sv           100.0%      100.0%         100.0%      100.0%
+   hk_retry.sv           100.0%      100.0%         100.0%      100.0%
+   hk_secded_dec.sv      100.0%      100.0%         100.0%      100.0%
+   hk_snoop.sv           95.2%       84.6%          95.2%       84.6%
+   hk_sram.sv            100.0%      100.0%         100.0%      100.0%
+   hk_tracker.sv         100.0%      99.1%          100.0%      99.1%
+   hk_tracker_issue.sv   100.0%      100.0%         100.0%      100.0%
+   hk_tracker_recall.sv  100.0%      100.0%         100.0%      100.0%
+   ====================  ==========  =============  ==========  =============
 
 The cover points are concurrent ``cover property`` statements in testbench
 modules bound into the design (``dv/tb/hk_tb_cov_*.sv``) and in the bound
@@ -481,132 +484,138 @@ coverage``. A dash marks a point that the build does not have.
 
 .. table:: Cover points
 
-   =====================================================  ==================================================================  ==================================================================
-   Cover point                                            FM32                                                                LP64
-   =====================================================  ==================================================================  ==================================================================
-   hk_io_chk.c_all_slots                                  @FM32_COUNT:hk_io_chk.c_all_slots@                                  @LP64_COUNT:hk_io_chk.c_all_slots@
-   hk_io_chk.c_last_slot_both_wait                        @FM32_COUNT:hk_io_chk.c_last_slot_both_wait@                        @LP64_COUNT:hk_io_chk.c_last_slot_both_wait@
-   hk_race_chk.c_forward                                  @FM32_COUNT:hk_race_chk.c_forward@                                  @LP64_COUNT:hk_race_chk.c_forward@
-   hk_race_chk.c_install                                  @FM32_COUNT:hk_race_chk.c_install@                                  @LP64_COUNT:hk_race_chk.c_install@
-   hk_race_chk.c_replay                                   @FM32_COUNT:hk_race_chk.c_replay@                                   @LP64_COUNT:hk_race_chk.c_replay@
-   hk_race_chk.c_two_releases                             @FM32_COUNT:hk_race_chk.c_two_releases@                             @LP64_COUNT:hk_race_chk.c_two_releases@
-   hk_tb_cov_log.c_double_bit_group0                      @FM32_COUNT:hk_tb_cov_log.c_double_bit_group0@                      @LP64_COUNT:hk_tb_cov_log.c_double_bit_group0@
-   hk_tb_cov_log.c_double_bit_group1                      @FM32_COUNT:hk_tb_cov_log.c_double_bit_group1@                      @LP64_COUNT:hk_tb_cov_log.c_double_bit_group1@
-   hk_tb_cov_log.c_double_bit_group2                      @FM32_COUNT:hk_tb_cov_log.c_double_bit_group2@                      @LP64_COUNT:hk_tb_cov_log.c_double_bit_group2@
-   hk_tb_cov_log.c_double_bit_group3                      @FM32_COUNT:hk_tb_cov_log.c_double_bit_group3@                      @LP64_COUNT:hk_tb_cov_log.c_double_bit_group3@
-   hk_tb_cov_log.c_log_corr                               @FM32_COUNT:hk_tb_cov_log.c_log_corr@                               @LP64_COUNT:hk_tb_cov_log.c_log_corr@
-   hk_tb_cov_log.c_log_fence                              @FM32_COUNT:hk_tb_cov_log.c_log_fence@                              @LP64_COUNT:hk_tb_cov_log.c_log_fence@
-   hk_tb_cov_log.c_log_mem_rd                             @FM32_COUNT:hk_tb_cov_log.c_log_mem_rd@                             @LP64_COUNT:hk_tb_cov_log.c_log_mem_rd@
-   hk_tb_cov_log.c_log_mem_wr                             @FM32_COUNT:hk_tb_cov_log.c_log_mem_wr@                             @LP64_COUNT:hk_tb_cov_log.c_log_mem_wr@
-   hk_tb_cov_log.c_log_poison                             @FM32_COUNT:hk_tb_cov_log.c_log_poison@                             @LP64_COUNT:hk_tb_cov_log.c_log_poison@
-   hk_tb_cov_log.c_log_proto                              @FM32_COUNT:hk_tb_cov_log.c_log_proto@                              @LP64_COUNT:hk_tb_cov_log.c_log_proto@
-   hk_tb_cov_log.c_log_uncorr                             @FM32_COUNT:hk_tb_cov_log.c_log_uncorr@                             @LP64_COUNT:hk_tb_cov_log.c_log_uncorr@
-   hk_tb_cov_log.c_proto_opcode                           @FM32_COUNT:hk_tb_cov_log.c_proto_opcode@                           @LP64_COUNT:hk_tb_cov_log.c_proto_opcode@
-   hk_tb_cov_log.c_proto_owner                            @FM32_COUNT:hk_tb_cov_log.c_proto_owner@                            @LP64_COUNT:hk_tb_cov_log.c_proto_owner@
-   hk_tb_cov_log.c_proto_sender                           @FM32_COUNT:hk_tb_cov_log.c_proto_sender@                           @LP64_COUNT:hk_tb_cov_log.c_proto_sender@
-   hk_tb_cov_log.c_proto_slice                            @FM32_COUNT:hk_tb_cov_log.c_proto_slice@                            @LP64_COUNT:hk_tb_cov_log.c_proto_slice@
-   hk_tb_cov_log.c_proto_stray                            @FM32_COUNT:hk_tb_cov_log.c_proto_stray@                            @LP64_COUNT:hk_tb_cov_log.c_proto_stray@
-   hk_tb_cov_log.c_single_bit_group0                      @FM32_COUNT:hk_tb_cov_log.c_single_bit_group0@                      @LP64_COUNT:hk_tb_cov_log.c_single_bit_group0@
-   hk_tb_cov_log.c_single_bit_group1                      @FM32_COUNT:hk_tb_cov_log.c_single_bit_group1@                      @LP64_COUNT:hk_tb_cov_log.c_single_bit_group1@
-   hk_tb_cov_log.c_single_bit_group2                      @FM32_COUNT:hk_tb_cov_log.c_single_bit_group2@                      @LP64_COUNT:hk_tb_cov_log.c_single_bit_group2@
-   hk_tb_cov_log.c_single_bit_group3                      @FM32_COUNT:hk_tb_cov_log.c_single_bit_group3@                      @LP64_COUNT:hk_tb_cov_log.c_single_bit_group3@
-   hk_tb_cov_race.c_atomic_add                            @FM32_COUNT:hk_tb_cov_race.c_atomic_add@                            @LP64_COUNT:hk_tb_cov_race.c_atomic_add@
-   hk_tb_cov_race.c_atomic_cas                            @FM32_COUNT:hk_tb_cov_race.c_atomic_cas@                            @LP64_COUNT:hk_tb_cov_race.c_atomic_cas@
-   hk_tb_cov_race.c_atomic_coarse                         -                                                                   @LP64_COUNT:hk_tb_cov_race.c_atomic_coarse@
-   hk_tb_cov_race.c_atomic_e                              @FM32_COUNT:hk_tb_cov_race.c_atomic_e@                              @LP64_COUNT:hk_tb_cov_race.c_atomic_e@
-   hk_tb_cov_race.c_atomic_fenced                         @FM32_COUNT:hk_tb_cov_race.c_atomic_fenced@                         @LP64_COUNT:hk_tb_cov_race.c_atomic_fenced@
-   hk_tb_cov_race.c_atomic_i                              @FM32_COUNT:hk_tb_cov_race.c_atomic_i@                              @LP64_COUNT:hk_tb_cov_race.c_atomic_i@
-   hk_tb_cov_race.c_atomic_s                              @FM32_COUNT:hk_tb_cov_race.c_atomic_s@                              @LP64_COUNT:hk_tb_cov_race.c_atomic_s@
-   hk_tb_cov_race.c_atomic_smax                           @FM32_COUNT:hk_tb_cov_race.c_atomic_smax@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_smax@
-   hk_tb_cov_race.c_atomic_smin                           @FM32_COUNT:hk_tb_cov_race.c_atomic_smin@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_smin@
-   hk_tb_cov_race.c_atomic_swap                           @FM32_COUNT:hk_tb_cov_race.c_atomic_swap@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_swap@
-   hk_tb_cov_race.c_atomic_umax                           @FM32_COUNT:hk_tb_cov_race.c_atomic_umax@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_umax@
-   hk_tb_cov_race.c_atomic_umin                           @FM32_COUNT:hk_tb_cov_race.c_atomic_umin@                           @LP64_COUNT:hk_tb_cov_race.c_atomic_umin@
-   hk_tb_cov_race.c_claim_install                         @FM32_COUNT:hk_tb_cov_race.c_claim_install@                         @LP64_COUNT:hk_tb_cov_race.c_claim_install@
-   hk_tb_cov_race.c_claim_queued                          @FM32_COUNT:hk_tb_cov_race.c_claim_queued@                          @LP64_COUNT:hk_tb_cov_race.c_claim_queued@
-   hk_tb_cov_race.c_clean_unique_coarse                   -                                                                   @LP64_COUNT:hk_tb_cov_race.c_clean_unique_coarse@
-   hk_tb_cov_race.c_clean_unique_e                        @FM32_COUNT:hk_tb_cov_race.c_clean_unique_e@                        @LP64_COUNT:hk_tb_cov_race.c_clean_unique_e@
-   hk_tb_cov_race.c_clean_unique_i                        @FM32_COUNT:hk_tb_cov_race.c_clean_unique_i@                        @LP64_COUNT:hk_tb_cov_race.c_clean_unique_i@
-   hk_tb_cov_race.c_clean_unique_s                        @FM32_COUNT:hk_tb_cov_race.c_clean_unique_s@                        @LP64_COUNT:hk_tb_cov_race.c_clean_unique_s@
-   hk_tb_cov_race.c_coarse_to_pointer                     -                                                                   @LP64_COUNT:hk_tb_cov_race.c_coarse_to_pointer@
-   hk_tb_cov_race.c_drop_wait_other_done                  @FM32_COUNT:hk_tb_cov_race.c_drop_wait_other_done@                  @LP64_COUNT:hk_tb_cov_race.c_drop_wait_other_done@
-   hk_tb_cov_race.c_drop_wait_own_done                    @FM32_COUNT:hk_tb_cov_race.c_drop_wait_own_done@                    @LP64_COUNT:hk_tb_cov_race.c_drop_wait_own_done@
-   hk_tb_cov_race.c_evict_coarse                          -                                                                   @LP64_COUNT:hk_tb_cov_race.c_evict_coarse@
-   hk_tb_cov_race.c_evict_e                               @FM32_COUNT:hk_tb_cov_race.c_evict_e@                               @LP64_COUNT:hk_tb_cov_race.c_evict_e@
-   hk_tb_cov_race.c_evict_i                               @FM32_COUNT:hk_tb_cov_race.c_evict_i@                               @LP64_COUNT:hk_tb_cov_race.c_evict_i@
-   hk_tb_cov_race.c_evict_s                               @FM32_COUNT:hk_tb_cov_race.c_evict_s@                               @LP64_COUNT:hk_tb_cov_race.c_evict_s@
-   hk_tb_cov_race.c_fenced_miss                           @FM32_COUNT:hk_tb_cov_race.c_fenced_miss@                           @LP64_COUNT:hk_tb_cov_race.c_fenced_miss@
-   hk_tb_cov_race.c_io_fenced_miss                        @FM32_COUNT:hk_tb_cov_race.c_io_fenced_miss@                        @LP64_COUNT:hk_tb_cov_race.c_io_fenced_miss@
-   hk_tb_cov_race.c_pointer_to_coarse                     -                                                                   @LP64_COUNT:hk_tb_cov_race.c_pointer_to_coarse@
-   hk_tb_cov_race.c_read_shared_coarse                    -                                                                   @LP64_COUNT:hk_tb_cov_race.c_read_shared_coarse@
-   hk_tb_cov_race.c_read_shared_e                         @FM32_COUNT:hk_tb_cov_race.c_read_shared_e@                         @LP64_COUNT:hk_tb_cov_race.c_read_shared_e@
-   hk_tb_cov_race.c_read_shared_i                         @FM32_COUNT:hk_tb_cov_race.c_read_shared_i@                         @LP64_COUNT:hk_tb_cov_race.c_read_shared_i@
-   hk_tb_cov_race.c_read_shared_s                         @FM32_COUNT:hk_tb_cov_race.c_read_shared_s@                         @LP64_COUNT:hk_tb_cov_race.c_read_shared_s@
-   hk_tb_cov_race.c_read_unique_coarse                    -                                                                   @LP64_COUNT:hk_tb_cov_race.c_read_unique_coarse@
-   hk_tb_cov_race.c_read_unique_e                         @FM32_COUNT:hk_tb_cov_race.c_read_unique_e@                         @LP64_COUNT:hk_tb_cov_race.c_read_unique_e@
-   hk_tb_cov_race.c_read_unique_i                         @FM32_COUNT:hk_tb_cov_race.c_read_unique_i@                         @LP64_COUNT:hk_tb_cov_race.c_read_unique_i@
-   hk_tb_cov_race.c_read_unique_s                         @FM32_COUNT:hk_tb_cov_race.c_read_unique_s@                         @LP64_COUNT:hk_tb_cov_race.c_read_unique_s@
-   hk_tb_cov_race.c_recall_trackers_busy                  @FM32_COUNT:hk_tb_cov_race.c_recall_trackers_busy@                  @LP64_COUNT:hk_tb_cov_race.c_recall_trackers_busy@
-   hk_tb_cov_race.c_set_full_claim                        @FM32_COUNT:hk_tb_cov_race.c_set_full_claim@                        @LP64_COUNT:hk_tb_cov_race.c_set_full_claim@
-   hk_tb_cov_race.c_victim                                @FM32_COUNT:hk_tb_cov_race.c_victim@                                @LP64_COUNT:hk_tb_cov_race.c_victim@
-   hk_tb_cov_race.c_victim_with_waiting_request           @FM32_COUNT:hk_tb_cov_race.c_victim_with_waiting_request@           @LP64_COUNT:hk_tb_cov_race.c_victim_with_waiting_request@
-   hk_tb_cov_race.c_walk_recall_queued                    @FM32_COUNT:hk_tb_cov_race.c_walk_recall_queued@                    @LP64_COUNT:hk_tb_cov_race.c_walk_recall_queued@
-   hk_tb_cov_race.c_write_back_coarse                     -                                                                   @LP64_COUNT:hk_tb_cov_race.c_write_back_coarse@
-   hk_tb_cov_race.c_write_back_e                          @FM32_COUNT:hk_tb_cov_race.c_write_back_e@                          @LP64_COUNT:hk_tb_cov_race.c_write_back_e@
-   hk_tb_cov_race.c_write_back_i                          @FM32_COUNT:hk_tb_cov_race.c_write_back_i@                          @LP64_COUNT:hk_tb_cov_race.c_write_back_i@
-   hk_tb_cov_race.c_write_back_s                          @FM32_COUNT:hk_tb_cov_race.c_write_back_s@                          @LP64_COUNT:hk_tb_cov_race.c_write_back_s@
-   hk_tb_cov_retry.c_credited_admit                       @FM32_COUNT:hk_tb_cov_retry.c_credited_admit@                       @LP64_COUNT:hk_tb_cov_retry.c_credited_admit@
-   hk_tb_cov_retry.c_grant_sent                           @FM32_COUNT:hk_tb_cov_retry.c_grant_sent@                           @LP64_COUNT:hk_tb_cov_retry.c_grant_sent@
-   hk_tb_cov_retry.c_retry_sent                           @FM32_COUNT:hk_tb_cov_retry.c_retry_sent@                           @LP64_COUNT:hk_tb_cov_retry.c_retry_sent@
-   hk_tb_cov_retry.c_trackers_full                        @FM32_COUNT:hk_tb_cov_retry.c_trackers_full@                        @LP64_COUNT:hk_tb_cov_retry.c_trackers_full@
-   hk_tb_cov_top.c_err_queue_overflow                     @FM32_COUNT:hk_tb_cov_top.c_err_queue_overflow@                     @LP64_COUNT:hk_tb_cov_top.c_err_queue_overflow@
-   hk_tb_cov_top.c_io_read_bad_burst                      @FM32_COUNT:hk_tb_cov_top.c_io_read_bad_burst@                      @LP64_COUNT:hk_tb_cov_top.c_io_read_bad_burst@
-   hk_tb_cov_top.c_io_read_slverr                         @FM32_COUNT:hk_tb_cov_top.c_io_read_slverr@                         @LP64_COUNT:hk_tb_cov_top.c_io_read_slverr@
-   hk_tb_cov_top.c_io_write_bad_burst                     @FM32_COUNT:hk_tb_cov_top.c_io_write_bad_burst@                     @LP64_COUNT:hk_tb_cov_top.c_io_write_bad_burst@
-   hk_tb_cov_top.c_io_write_slverr                        @FM32_COUNT:hk_tb_cov_top.c_io_write_slverr@                        @LP64_COUNT:hk_tb_cov_top.c_io_write_slverr@
-   hk_tb_cov_top.c_irq                                    @FM32_COUNT:hk_tb_cov_top.c_irq@                                    @LP64_COUNT:hk_tb_cov_top.c_irq@
-   hk_tb_cov_top.c_mem_read_error                         @FM32_COUNT:hk_tb_cov_top.c_mem_read_error@                         @LP64_COUNT:hk_tb_cov_top.c_mem_read_error@
-   hk_tb_cov_top.c_mem_write_error                        @FM32_COUNT:hk_tb_cov_top.c_mem_write_error@                        @LP64_COUNT:hk_tb_cov_top.c_mem_write_error@
-   hk_tb_cov_top.c_model_acks_before_data                 @FM32_COUNT:hk_tb_cov_top.c_model_acks_before_data@                 @LP64_COUNT:hk_tb_cov_top.c_model_acks_before_data@
-   hk_tb_cov_top.c_model_bad_request                      @FM32_COUNT:hk_tb_cov_top.c_model_bad_request@                      @LP64_COUNT:hk_tb_cov_top.c_model_bad_request@
-   hk_tb_cov_top.c_model_clean_unique_after_invalidation  @FM32_COUNT:hk_tb_cov_top.c_model_clean_unique_after_invalidation@  @LP64_COUNT:hk_tb_cov_top.c_model_clean_unique_after_invalidation@
-   hk_tb_cov_top.c_model_clean_unique_coarse              -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_clean_unique_coarse@
-   hk_tb_cov_top.c_model_coarse_acks_before_data          -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_acks_before_data@
-   hk_tb_cov_top.c_model_coarse_atomic                    -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_atomic@
-   hk_tb_cov_top.c_model_coarse_conversion                -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_conversion@
-   hk_tb_cov_top.c_model_coarse_invalidation              -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_invalidation@
-   hk_tb_cov_top.c_model_coarse_recall                    -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_coarse_recall@
-   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack          @FM32_COUNT:hk_tb_cov_top.c_model_comp_ack_before_fwd_ack@          @LP64_COUNT:hk_tb_cov_top.c_model_comp_ack_before_fwd_ack@
-   hk_tb_cov_top.c_model_credited_request                 @FM32_COUNT:hk_tb_cov_top.c_model_credited_request@                 @LP64_COUNT:hk_tb_cov_top.c_model_credited_request@
-   hk_tb_cov_top.c_model_dirty_snoop_data                 @FM32_COUNT:hk_tb_cov_top.c_model_dirty_snoop_data@                 @LP64_COUNT:hk_tb_cov_top.c_model_dirty_snoop_data@
-   hk_tb_cov_top.c_model_dropped_stray                    @FM32_COUNT:hk_tb_cov_top.c_model_dropped_stray@                    @LP64_COUNT:hk_tb_cov_top.c_model_dropped_stray@
-   hk_tb_cov_top.c_model_evict_coarse                     -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_evict_coarse@
-   hk_tb_cov_top.c_model_evict_stale                      @FM32_COUNT:hk_tb_cov_top.c_model_evict_stale@                      @LP64_COUNT:hk_tb_cov_top.c_model_evict_stale@
-   hk_tb_cov_top.c_model_fenced_miss                      @FM32_COUNT:hk_tb_cov_top.c_model_fenced_miss@                      @LP64_COUNT:hk_tb_cov_top.c_model_fenced_miss@
-   hk_tb_cov_top.c_model_forward_to_pending_write_back    @FM32_COUNT:hk_tb_cov_top.c_model_forward_to_pending_write_back@    @LP64_COUNT:hk_tb_cov_top.c_model_forward_to_pending_write_back@
-   hk_tb_cov_top.c_model_grant                            @FM32_COUNT:hk_tb_cov_top.c_model_grant@                            @LP64_COUNT:hk_tb_cov_top.c_model_grant@
-   hk_tb_cov_top.c_model_grant_before_retry               @FM32_COUNT:hk_tb_cov_top.c_model_grant_before_retry@               @LP64_COUNT:hk_tb_cov_top.c_model_grant_before_retry@
-   hk_tb_cov_top.c_model_invalidation_to_pending_drop     @FM32_COUNT:hk_tb_cov_top.c_model_invalidation_to_pending_drop@     @LP64_COUNT:hk_tb_cov_top.c_model_invalidation_to_pending_drop@
-   hk_tb_cov_top.c_model_io_dirty_merge                   @FM32_COUNT:hk_tb_cov_top.c_model_io_dirty_merge@                   @LP64_COUNT:hk_tb_cov_top.c_model_io_dirty_merge@
-   hk_tb_cov_top.c_model_io_fenced_miss                   @FM32_COUNT:hk_tb_cov_top.c_model_io_fenced_miss@                   @LP64_COUNT:hk_tb_cov_top.c_model_io_fenced_miss@
-   hk_tb_cov_top.c_model_io_poison_error                  @FM32_COUNT:hk_tb_cov_top.c_model_io_poison_error@                  @LP64_COUNT:hk_tb_cov_top.c_model_io_poison_error@
-   hk_tb_cov_top.c_model_io_read_error                    @FM32_COUNT:hk_tb_cov_top.c_model_io_read_error@                    @LP64_COUNT:hk_tb_cov_top.c_model_io_read_error@
-   hk_tb_cov_top.c_model_io_refused_burst                 @FM32_COUNT:hk_tb_cov_top.c_model_io_refused_burst@                 @LP64_COUNT:hk_tb_cov_top.c_model_io_refused_burst@
-   hk_tb_cov_top.c_model_io_snoop_copy                    @FM32_COUNT:hk_tb_cov_top.c_model_io_snoop_copy@                    @LP64_COUNT:hk_tb_cov_top.c_model_io_snoop_copy@
-   hk_tb_cov_top.c_model_io_write_invalidation            @FM32_COUNT:hk_tb_cov_top.c_model_io_write_invalidation@            @LP64_COUNT:hk_tb_cov_top.c_model_io_write_invalidation@
-   hk_tb_cov_top.c_model_memory_read_error                @FM32_COUNT:hk_tb_cov_top.c_model_memory_read_error@                @LP64_COUNT:hk_tb_cov_top.c_model_memory_read_error@
-   hk_tb_cov_top.c_model_pointer_return                   -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_pointer_return@
-   hk_tb_cov_top.c_model_poisoned_response                @FM32_COUNT:hk_tb_cov_top.c_model_poisoned_response@                @LP64_COUNT:hk_tb_cov_top.c_model_poisoned_response@
-   hk_tb_cov_top.c_model_read_from_owner                  @FM32_COUNT:hk_tb_cov_top.c_model_read_from_owner@                  @LP64_COUNT:hk_tb_cov_top.c_model_read_from_owner@
-   hk_tb_cov_top.c_model_retry                            @FM32_COUNT:hk_tb_cov_top.c_model_retry@                            @LP64_COUNT:hk_tb_cov_top.c_model_retry@
-   hk_tb_cov_top.c_model_write_back_coarse                -                                                                   @LP64_COUNT:hk_tb_cov_top.c_model_write_back_coarse@
-   hk_tb_cov_top.c_model_write_back_from_sharer           @FM32_COUNT:hk_tb_cov_top.c_model_write_back_from_sharer@           @LP64_COUNT:hk_tb_cov_top.c_model_write_back_from_sharer@
-   hk_tb_cov_top.c_model_write_back_stale                 @FM32_COUNT:hk_tb_cov_top.c_model_write_back_stale@                 @LP64_COUNT:hk_tb_cov_top.c_model_write_back_stale@
-   hk_tb_cov_trk.c_claim_head_released                    @FM32_COUNT:hk_tb_cov_trk.c_claim_head_released@                    @LP64_COUNT:hk_tb_cov_trk.c_claim_head_released@
-   hk_tb_cov_trk.c_claim_head_released_request            @FM32_COUNT:hk_tb_cov_trk.c_claim_head_released_request@            @LP64_COUNT:hk_tb_cov_trk.c_claim_head_released_request@
-   hk_tb_cov_trk.c_io_ahead_of_request                    @FM32_COUNT:hk_tb_cov_trk.c_io_ahead_of_request@                    @LP64_COUNT:hk_tb_cov_trk.c_io_ahead_of_request@
-   hk_tb_cov_trk.c_io_write_ahead_same_line               @FM32_COUNT:hk_tb_cov_trk.c_io_write_ahead_same_line@               @LP64_COUNT:hk_tb_cov_trk.c_io_write_ahead_same_line@
-   =====================================================  ==================================================================  ==================================================================
+   =====================================================  =======  =======
+   Cover point                                            FM32     LP64
+   =====================================================  =======  =======
+   hk_io_chk.c_all_slots                                  259,278  378,244
+   hk_io_chk.c_last_slot_both_wait                        9,846    12,509
+   hk_race_chk.c_forward                                  99,941   96,066
+   hk_race_chk.c_install                                  4,605    4,892
+   hk_race_chk.c_replay                                   23,807   26,260
+   hk_race_chk.c_two_releases                             8,563    8,063
+   hk_tb_cov_log.c_double_bit_group0                      7        7
+   hk_tb_cov_log.c_double_bit_group1                      2        1
+   hk_tb_cov_log.c_double_bit_group2                      1        1
+   hk_tb_cov_log.c_double_bit_group3                      1        2
+   hk_tb_cov_log.c_log_corr                               10       10
+   hk_tb_cov_log.c_log_fence                              2        2
+   hk_tb_cov_log.c_log_mem_rd                             1,713    879
+   hk_tb_cov_log.c_log_mem_wr                             337      154
+   hk_tb_cov_log.c_log_poison                             298      143
+   hk_tb_cov_log.c_log_proto                              230      230
+   hk_tb_cov_log.c_log_uncorr                             11       11
+   hk_tb_cov_log.c_proto_opcode                           2        2
+   hk_tb_cov_log.c_proto_owner                            11       11
+   hk_tb_cov_log.c_proto_sender                           7        7
+   hk_tb_cov_log.c_proto_slice                            2        2
+   hk_tb_cov_log.c_proto_stray                            208      208
+   hk_tb_cov_log.c_single_bit_group0                      4        4
+   hk_tb_cov_log.c_single_bit_group1                      4        4
+   hk_tb_cov_log.c_single_bit_group2                      1        1
+   hk_tb_cov_log.c_single_bit_group3                      1        1
+   hk_tb_cov_race.c_atomic_add                            3,201    2,565
+   hk_tb_cov_race.c_atomic_cas                            3,285    2,571
+   hk_tb_cov_race.c_atomic_coarse                         -        526
+   hk_tb_cov_race.c_atomic_e                              9,764    7,814
+   hk_tb_cov_race.c_atomic_fenced                         2        3
+   hk_tb_cov_race.c_atomic_i                              5,375    4,286
+   hk_tb_cov_race.c_atomic_s                              7,628    5,616
+   hk_tb_cov_race.c_atomic_smax                           3,203    2,551
+   hk_tb_cov_race.c_atomic_smin                           3,245    2,659
+   hk_tb_cov_race.c_atomic_swap                           3,299    2,618
+   hk_tb_cov_race.c_atomic_umax                           3,315    2,748
+   hk_tb_cov_race.c_atomic_umin                           3,173    2,476
+   hk_tb_cov_race.c_claim_install                         4,605    4,892
+   hk_tb_cov_race.c_claim_queued                          4,605    4,892
+   hk_tb_cov_race.c_clean_unique_coarse                   -        330
+   hk_tb_cov_race.c_clean_unique_e                        1,207    1,029
+   hk_tb_cov_race.c_clean_unique_i                        307      223
+   hk_tb_cov_race.c_clean_unique_s                        2,647    1,636
+   hk_tb_cov_race.c_coarse_to_pointer                     -        4,363
+   hk_tb_cov_race.c_drop_wait_other_done                  288      275
+   hk_tb_cov_race.c_drop_wait_own_done                    72       71
+   hk_tb_cov_race.c_evict_coarse                          -        269
+   hk_tb_cov_race.c_evict_e                               4,370    3,889
+   hk_tb_cov_race.c_evict_i                               418      440
+   hk_tb_cov_race.c_evict_s                               2,249    1,640
+   hk_tb_cov_race.c_fenced_miss                           32       37
+   hk_tb_cov_race.c_io_fenced_miss                        6        6
+   hk_tb_cov_race.c_pointer_to_coarse                     -        4,928
+   hk_tb_cov_race.c_read_shared_coarse                    -        4,170
+   hk_tb_cov_race.c_read_shared_e                         56,683   54,362
+   hk_tb_cov_race.c_read_shared_i                         57,260   54,285
+   hk_tb_cov_race.c_read_shared_s                         44,146   40,574
+   hk_tb_cov_race.c_read_unique_coarse                    -        3,198
+   hk_tb_cov_race.c_read_unique_e                         39,933   38,083
+   hk_tb_cov_race.c_read_unique_i                         22,242   20,361
+   hk_tb_cov_race.c_read_unique_s                         32,915   29,727
+   hk_tb_cov_race.c_recall_trackers_busy                  13,234   13,585
+   hk_tb_cov_race.c_set_full_claim                        4,718    4,949
+   hk_tb_cov_race.c_victim                                13,319   13,631
+   hk_tb_cov_race.c_victim_with_waiting_request           93       98
+   hk_tb_cov_race.c_walk_recall_queued                    255      249
+   hk_tb_cov_race.c_write_back_coarse                     -        39
+   hk_tb_cov_race.c_write_back_e                          2,794    2,357
+   hk_tb_cov_race.c_write_back_i                          202      128
+   hk_tb_cov_race.c_write_back_s                          531      410
+   hk_tb_cov_retry.c_credited_admit                       232,850  248,651
+   hk_tb_cov_retry.c_grant_sent                           233,108  249,035
+   hk_tb_cov_retry.c_retry_sent                           241,770  274,138
+   hk_tb_cov_retry.c_trackers_full                        15,612   39,985
+   hk_tb_cov_top.c_err_queue_overflow                     1        1
+   hk_tb_cov_top.c_io_read_bad_burst                      17       23
+   hk_tb_cov_top.c_io_read_slverr                         194      243
+   hk_tb_cov_top.c_io_write_bad_burst                     12       12
+   hk_tb_cov_top.c_io_write_slverr                        19       19
+   hk_tb_cov_top.c_irq                                    14       14
+   hk_tb_cov_top.c_mem_read_error                         2,285    1,169
+   hk_tb_cov_top.c_mem_write_error                        337      154
+   hk_tb_cov_top.c_model_acks_before_data                 34,814   35,956
+   hk_tb_cov_top.c_model_bad_request                      4        4
+   hk_tb_cov_top.c_model_clean_unique_after_invalidation  2,205    2,165
+   hk_tb_cov_top.c_model_clean_unique_coarse              -        330
+   hk_tb_cov_top.c_model_coarse_acks_before_data          -        750
+   hk_tb_cov_top.c_model_coarse_atomic                    -        507
+   hk_tb_cov_top.c_model_coarse_conversion                -        4,926
+   hk_tb_cov_top.c_model_coarse_invalidation              -        4,205
+   hk_tb_cov_top.c_model_coarse_recall                    -        172
+   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack          19,586   16,248
+   hk_tb_cov_top.c_model_credited_request                 210,346  224,683
+   hk_tb_cov_top.c_model_dirty_snoop_data                 2,818    3,148
+   hk_tb_cov_top.c_model_dropped_stray                    215      215
+   hk_tb_cov_top.c_model_evict_coarse                     -        239
+   hk_tb_cov_top.c_model_evict_stale                      2,353    2,152
+   hk_tb_cov_top.c_model_fenced_miss                      23       28
+   hk_tb_cov_top.c_model_forward_to_pending_write_back    1,885    1,679
+   hk_tb_cov_top.c_model_grant                            233,058  248,952
+   hk_tb_cov_top.c_model_grant_before_retry               514      493
+   hk_tb_cov_top.c_model_invalidation_to_pending_drop     2,833    2,684
+   hk_tb_cov_top.c_model_io_dirty_merge                   155      158
+   hk_tb_cov_top.c_model_io_fenced_miss                   4        4
+   hk_tb_cov_top.c_model_io_poison_error                  2        2
+   hk_tb_cov_top.c_model_io_read_error                    2        2
+   hk_tb_cov_top.c_model_io_refused_burst                 29       35
+   hk_tb_cov_top.c_model_io_snoop_copy                    2,127    2,602
+   hk_tb_cov_top.c_model_io_write_invalidation            3,868    4,842
+   hk_tb_cov_top.c_model_memory_read_error                465      248
+   hk_tb_cov_top.c_model_pointer_return                   -        4,205
+   hk_tb_cov_top.c_model_poisoned_response                9,905    4,515
+   hk_tb_cov_top.c_model_read_from_owner                  11       11
+   hk_tb_cov_top.c_model_retry                            241,723  274,088
+   hk_tb_cov_top.c_model_write_back_coarse                -        28
+   hk_tb_cov_top.c_model_write_back_from_sharer           81       72
+   hk_tb_cov_top.c_model_write_back_stale                 1,195    993
+   hk_tb_cov_trk.c_claim_head_released                    57       53
+   hk_tb_cov_trk.c_claim_head_released_request            2        1
+   hk_tb_cov_trk.c_io_ahead_of_request                    314      354
+   hk_tb_cov_trk.c_io_write_ahead_same_line               9        6
+   hk_tracker_chk.c_tkt_all_busy                          46,578   36,725
+   hk_tracker_chk.c_tkt_give                              17,058   16,627
+   hk_tracker_chk.c_tkt_hand_back                         109      6
+   hk_tracker_chk.c_tkt_overtaken                         28       25
+   hk_tracker_chk.c_tkt_pass                              297      111
+   hk_tracker_chk.c_tkt_take                              17,542   16,517
+   =====================================================  =======  =======
 
 Every exclusion is one line of ``dv/coverage_waivers.txt`` with its reason, and
 a waiver that matches nothing fails the check. The table below lists them.
@@ -653,42 +662,39 @@ queue and drop tasks use the property-directed reachability engine of abc. The
 other tracker tasks use k-induction at depth 2, with strengthening invariants
 written as assertions in the harness and proved together with the property.
 The table below gives each property, its method and its result. Each time is
-the wall-clock time of the task under ``make -j 4 formal``, which runs four
-tasks at a time as continuous integration does, except those of the six queue
-tasks, which were measured by
-``make formal-tracker-queue_order`` and the like, one or two at a time, on a
-machine shared with other jobs.
+the wall-clock time of the task in the run of ``.ci/run`` of section 4, where
+``make -j 4 formal`` runs four tasks at a time beside ``make test``.
 
 .. table:: Formal properties
 
    ================  ==========================================================  ==================  ======  ========
    Task              Property                                                    Method              Result  Time
    ================  ==========================================================  ==================  ======  ========
-   tracker alloc     Every allocation takes a free tracker of its class, the     abc pdr             Proved  32 s
+   tracker alloc     Every allocation takes a free tracker of its class, the     abc pdr             Proved  45 s
                      two allocations of a cycle differ, and each is announced
                      once. The valid trackers and their lines equal the
                      reference's, so no tracker is lost or held twice. The free
                      general count equals the free general trackers, and the
                      reservations never exceed it
-   tracker           The head of the grant FIFO receives its CreditGrant within  k-induction         Proved  55 s
+   tracker           The head of the grant FIFO receives its CreditGrant within  k-induction         Proved  83 s
    grant_wait        20 cycles in which a general tracker is free beyond the     (bitwuzla)
                      reservations and the response channel is ready
-   tracker           Every CreditGrant goes to the requester of the oldest       k-induction         Proved  30 s
+   tracker           Every CreditGrant goes to the requester of the oldest       k-induction         Proved  55 s
    grant_order       Retry not yet answered, and no grant is sent without a      (bitwuzla)
                      Retry
-   tracker order     Only a tracker with nothing ahead of it on its line looks   k-induction         Proved  79 s
+   tracker order     Only a tracker with nothing ahead of it on its line looks   k-induction         Proved  158 s
                      up. Requests are queued in arrival order and a queued       (yices)
                      recall directly behind the line's active transaction. An
                      early lookup is killed exactly when its request is not the
                      head, and every lookup carries its tracker's line and kind
-   tracker head      A head that waits for its lookup is taken within            k-induction         Proved  87 s
+   tracker head      A head that waits for its lookup is taken within            k-induction         Proved  143 s
                      2 x NUM_TRK + 4 cycles (12 here) in which the pipeline      (yices)
                      takes the offered lookup
-   tracker issue     A ready tracker is taken within 12 cycles in which the      abc pdr             Proved  86 s
+   tracker issue     A ready tracker is taken within 12 cycles in which the      abc pdr             Proved  189 s
                      offer moves
-   tracker           At most 2 x NUM_TRK lookups (8 here) are issued past a      abc pdr             Proved  54 s
+   tracker           At most 2 x NUM_TRK lookups (8 here) are issued past a      abc pdr             Proved  105 s
    issue_pass        ready tracker
-   entry fm32,       An entry written in E has the requester as its only owner   k-induction,        Proved  1 s, 3 s
+   entry fm32,       An entry written in E has the requester as its only owner   k-induction,        Proved  2 s, 2 s
    entry lp64        and an empty sharer field, an S entry has sharers and no    depth 1
                      owner, an I entry is empty, and the LP64 field stays well   (no state)
                      formed, given a well-formed hit entry
@@ -696,23 +702,23 @@ machine shared with other jobs.
                      read is still live leaves only by being sent, and a drop
                      is sent from the wait register only for a read that is
                      live and not finishing in that cycle
-   tracker           While a ticket that can proceed waits, no more trackers     abc pdr             Proved  21 s
+   tracker           While a ticket that can proceed waits, no more trackers     abc pdr             Proved  83 s
    queue_order       go to older tickets than the places ahead of it, and none
                      to a younger one
-   tracker           A reserved tracker free beyond those given is given within  abc pdr             Proved  17 s
+   tracker           A reserved tracker free beyond those given is given within  abc pdr             Proved  44 s
    queue_prompt      3 cycles while a ticket that can proceed holds none
-   tracker           A ticket whose pass enters P3 holding a tracker uses it or  abc pdr             Proved  20 s
+   tracker           A ticket whose pass enters P3 holding a tracker uses it or  abc pdr             Proved  101 s
    queue_pass        passes it on in the cycle after that pass's decision, and
                      no ticket holds a tracker for more than 7 cycles
-   tracker           The spare count equals the free reserved trackers less the  abc pdr             Proved  3 s
+   tracker           The spare count equals the free reserved trackers less the  abc pdr             Proved  7 s
    queue_count       tickets holding one, and every unused gift is a free
                      tracker. A pass takes a reserved tracker only when it is
                      free, and it is given a tracker exactly when section 10.1
                      of the specification gives it one
-   tracker           While a ticket waits, a tracker is given to it or to an     abc pdr             Proved  5 s
+   tracker           While a ticket waits, a tracker is given to it or to an     abc pdr             Proved  13 s
    queue_round       older ticket within 17 cycles of the start of the wait or
                      of the last gift
-   tracker           A ticket in position k is given a tracker within k rounds   abc pdr             Proved  11 s
+   tracker           A ticket in position k is given a tracker within k rounds   abc pdr             Proved  22 s
    queue_wait        of 17 cycles of the start of its wait
    ================  ==========================================================  ==================  ======  ========
 

@@ -95,7 +95,7 @@ known-issues list and what was not run are in
 | Header accepted to first snoop at the port | 7 cycles | 7 | 7 | `make test` (latency) |
 | Completions waited behind after the first Retry | 32 | 30 | 62 (missed) | `make test` (fairness) |
 | AXI read data busy, streaming cold misses | 90% | 100% | 100% | `make test` (stream) |
-| Line and branch coverage of the design | 90% | @COV_FM32@ | @COV_LP64@ | `make coverage` |
+| Line and branch coverage of the design | 90% | 99.7% lines, 98.9% branches | 99.3% lines, 98.0% branches | `make coverage` |
 | Clock at the slow corner, layout estimate | 425 MHz | met, 91 ps to spare | met, 54 ps to spare | `make synth` |
 | Timed paths from an input port to an output port | none | none | none | `make synth` |
 

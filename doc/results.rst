@@ -236,16 +236,15 @@ gives what each one covers and its result on this release.
                       issue and head bounds, the recall queue's order, promptness and one-pass rule, the
                       committed directory entry and the read drop port (section 5), each for every
                       depth. All sixteen tasks passed
-   ``make mutants``   63 one-line deliberate faults applied to copies of the RTL
-                      (``dv/mutants/mutants.tsv``), drawn so that each unit's share of the rows is
-                      within one row of its share of the logic lines. 57 are killed, 56 by their
-                      tests and row 46 by the drop proof (``make formal-race-drop``), 4 are proved
-                      equal to their unit from reset (rows 28, 31 and 44 by the equivalence check,
-                      row 52 by the open-tool proof of ``make mutant-prove``), 2 are waived (rows 2
-                      and 3), and none is open. Each mutant copy holds the register header of
-                      ``sw/``, which the maintenance tests need. Rows 68 to 76 were written
-                      by hand after the draws (``dv/mutants/README.rst``) and were run alone with
-                      ``make mutants MUTANT_ROWS``, all killed
+   ``make mutants``   72 one-line deliberate faults applied to copies of the RTL
+                      (``dv/mutants/mutants.tsv``). Rows 1 to 67 were drawn so that each unit's
+                      share of them is within one row of its share of the logic lines, and rows 68
+                      to 76 were written by hand after the draws (``dv/mutants/README.rst``). 66
+                      are killed, 63 by their tests, row 46 by the drop proof and rows 68 and 69 by
+                      the queue count proof, 4 are proved equal to their unit from reset (rows 28,
+                      31 and 44 by the equivalence check, row 52 by the open-tool proof of ``make
+                      mutant-prove``), 2 are waived (rows 2 and 3), and none is open. Each mutant
+                      copy holds the register header of ``sw/``, which the maintenance tests need
    =================  ==================================================================================
 
 Continuous integration aims at half an hour for the whole of ``.ci/run``, as
@@ -268,7 +267,22 @@ on eight cores, and the time of the whole run. Lint, elaboration and the proofs
 run beside ``make test`` and ``make coverage``, so the whole run is shorter
 than the sum of the stages.
 
-@CI_STAGE_TIMES@
+.. table:: Stage times of ``.ci/run``
+
+   ==================  ========  ==================================================
+   Stage               Time      Note
+   ==================  ========  ==================================================
+   ``make test``       528 s     Both testbenches built, then every listed run
+   ``make coverage``   6 s       After ``make test``
+   ``make lint``       111 s     Beside ``make test``
+   ``make elab``       6 s       Beside ``make test``, after ``make lint``
+   ``make formal``     293 s     Beside ``make test``, four tasks at a time
+   ``make mutants``    1,160 s   After the others, eight mutants at a time
+   Whole run           1,694 s   28 minutes 14 seconds, every stage with exit 0
+   ==================  ========  ==================================================
+
+The run was made on a clean clone of this release on eight cores, with no
+other work on the machine. It meets the 45 minutes and the half-hour aim.
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64
 on the LP64 build), a network model that delays and reorders every message,

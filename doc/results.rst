@@ -1073,4 +1073,13 @@ a weakness found by review, with its reason.
    32   ``top64/reset_live`` seed 14, outside the test list, fails its goal with "case not
         reached: model statistic io_full_writes is 0": the I/O master made no full-line
         write in that run, so the test's stimulus does not reach the goal on every seed.
+   33   Smaller weaknesses of the checks. The ``TARGET`` line of the recall tests prints
+        PASS from the bound alone, also in a run that fails another check. The reason that
+        no other ticket's wait enters A (a claim or walk recall queues only behind a head
+        that hits) is argued in the specification and not asserted. ``hk_maint_chk`` reads
+        A, L and the walk ticket's place from the tracker checker by hierarchical name. The
+        bound checker fixes the outbound credit delay at two registers, so a mutant of that
+        depth does not build. ``reset_live`` gathers its held channels for up to 8 tries of
+        1,000 cycles and lets traffic run between tries, because the block need not present
+        a new AW while W is held.
    ===  ====================================================================================

@@ -2406,15 +2406,28 @@ static void io_b(int id, int resp) {
   errs += hkm_io_b(cyc, id, resp);
 }
 
+// Agent 0 answers a SnpCopy of tracker 20 with the line in state st
+static void snp_copy_answer(unsigned long long l, int st, const line_t *v) {
+  hdr_t h = mk(SNP_RESP_DATA, 0, 0, 0, 20, l);
+  msg(HOME, 0, mk(SNP_COPY, 0, 0, 0, 20, l), NULL);
+  h.state = (unsigned)st;
+  msg(0, HOME, h, v->w);
+}
+
+// The two R beats of a full-line read returning v
+static void io_r_line(int id, const line_t *v, int resp) {
+  io_r(id, &v->w[0], resp, 0);
+  tick();
+  io_r(id, &v->w[4], resp, 1);
+  tick();
+}
+
 // A full-line read returning v in two beats
 static void io_read_line(int id, unsigned long long line, const line_t *v, int resp) {
   io_ar(id, line << 6, 1, 5, 1);
   tick();
   tick();
-  io_r(id, &v->w[0], resp, 0);
-  tick();
-  io_r(id, &v->w[4], resp, 1);
-  tick();
+  io_r_line(id, v, resp);
 }
 
 static void io_write_line_data(const line_t *v) {
@@ -2439,16 +2452,8 @@ static void sc_io_read_copy(void) {
   tick();
   io_ar(2, l << 6, 1, 5, 1);
   tick();
-  msg(HOME, 0, mk(SNP_COPY, 0, 0, 0, 20, l), NULL);
-  {
-    hdr_t h = mk(SNP_RESP_DATA, 0, 0, 0, 20, l);
-    h.state = M;
-    msg(0, HOME, h, v1.w);
-  }
-  io_r(2, &v1.w[0], 0, 0);
-  tick();
-  io_r(2, &v1.w[4], 0, 1);
-  tick();
+  snp_copy_answer(l, M, &v1);
+  io_r_line(2, &v1, 0);
   // The owner is still in M and stores again
   store(0, l, &v2);
   tick();
@@ -2460,10 +2465,7 @@ static void sc_io_read_copy(void) {
     h.state = M;
     msg(0, HOME, h, v2.w);
   }
-  io_r(2, &v2.w[0], 0, 0);
-  tick();
-  io_r(2, &v2.w[4], 0, 1);
-  tick();
+  io_r_line(2, &v2, 0);
 }
 
 // Two reads of one line, the older accepted while the line was still in
@@ -2477,12 +2479,7 @@ static void io_two_copies(unsigned long long l, const line_t *v1, const line_t *
   tick();
   io_ar(2, l << 6, 1, 5, 1);
   tick();
-  msg(HOME, 0, mk(SNP_COPY, 0, 0, 0, 20, l), NULL);
-  {
-    hdr_t h = mk(SNP_RESP_DATA, 0, 0, 0, 20, l);
-    h.state = M;
-    msg(0, HOME, h, v1->w);
-  }
+  snp_copy_answer(l, M, v1);
   tick();
   store(0, l, v2);
   tick();
@@ -2500,14 +2497,8 @@ static void sc_io_reads_in_ar_order(void) {
   line_t v1 = pattern(40);
   line_t v2 = pattern(41);
   io_two_copies(l, &v1, &v2);
-  io_r(2, &v2.w[0], 0, 0);
-  tick();
-  io_r(2, &v2.w[4], 0, 1);
-  tick();
-  io_r(1, &v1.w[0], 0, 0);
-  tick();
-  io_r(1, &v1.w[4], 0, 1);
-  tick();
+  io_r_line(2, &v2, 0);
+  io_r_line(1, &v1, 0);
 }
 
 // The older of two reads of one line reads memory without a snoop. An agent
@@ -2523,23 +2514,12 @@ static void io_quiet_then_copy(unsigned long long l, const line_t *v_before, con
   tick();
   io_ar(2, l << 6, 1, 5, 1);
   tick();
-  msg(HOME, 0, mk(SNP_COPY, 0, 0, 0, 20, l), NULL);
-  {
-    hdr_t h = mk(SNP_RESP_DATA, 0, 0, 0, 20, l);
-    h.state = v_before ? M : E;
-    msg(0, HOME, h, v_copy->w);
-  }
+  snp_copy_answer(l, v_before ? M : E, v_copy);
   tick();
-  io_r(1, &v_copy->w[0], 0, 0);
-  tick();
-  io_r(1, &v_copy->w[4], 0, 1);
-  tick();
+  io_r_line(1, v_copy, 0);
   store(0, l, v_store);
   tick();
-  io_r(2, &v_copy->w[0], 0, 0);
-  tick();
-  io_r(2, &v_copy->w[4], 0, 1);
-  tick();
+  io_r_line(2, v_copy, 0);
 }
 
 static void sc_io_quiet_read_before_copy(void) {
@@ -2565,21 +2545,10 @@ static void sc_io_quiet_read_half_agrees(void) {
   tick();
   io_ar(2, l << 6, 1, 5, 1);
   tick();
-  msg(HOME, 0, mk(SNP_COPY, 0, 0, 0, 20, l), NULL);
-  {
-    hdr_t h = mk(SNP_RESP_DATA, 0, 0, 0, 20, l);
-    h.state = M;
-    msg(0, HOME, h, v1.w);
-  }
+  snp_copy_answer(l, M, &v1);
   tick();
-  io_r(1, &v0.w[0], 0, 0);
-  tick();
-  io_r(1, &v0.w[4], 0, 1);
-  tick();
-  io_r(2, &v1.w[0], 0, 0);
-  tick();
-  io_r(2, &v1.w[4], 0, 1);
-  tick();
+  io_r_line(1, &v0, 0);
+  io_r_line(2, &v1, 0);
 }
 
 // Three reads of one line. The first two were accepted while memory held the
@@ -2605,25 +2574,11 @@ static void io_copy_past_reads(unsigned long long l, int legal) {
   }
   io_ar(2, l << 6, 1, 5, 1);
   tick();
-  msg(HOME, 0, mk(SNP_COPY, 0, 0, 0, 20, l), NULL);
-  {
-    hdr_t h = mk(SNP_RESP_DATA, 0, 0, 0, 20, l);
-    h.state = M;
-    msg(0, HOME, h, v1.w);
-  }
+  snp_copy_answer(l, M, &v1);
   tick();
-  io_r(2, &v1.w[0], 0, 0);
-  tick();
-  io_r(2, &v1.w[4], 0, 1);
-  tick();
-  io_r(1, &v0.w[0], 0, 0);
-  tick();
-  io_r(1, &v0.w[4], 0, 1);
-  tick();
-  io_r(3, &v0.w[0], 0, 0);
-  tick();
-  io_r(3, &v0.w[4], 0, 1);
-  tick();
+  io_r_line(2, &v1, 0);
+  io_r_line(1, &v0, 0);
+  io_r_line(3, &v0, 0);
 }
 
 static void sc_io_copy_past_quiet_reads(void) {
@@ -2929,14 +2884,8 @@ static void bad_io_read_order(void) {
   line_t v1 = pattern(42);
   line_t v2 = pattern(43);
   io_two_copies(l, &v1, &v2);
-  io_r(2, &v1.w[0], 0, 0);
-  tick();
-  io_r(2, &v1.w[4], 0, 1);
-  tick();
-  io_r(1, &v2.w[0], 0, 0);
-  tick();
-  io_r(1, &v2.w[4], 0, 1);
-  tick();
+  io_r_line(2, &v1, 0);
+  io_r_line(1, &v2, 0);
 }
 
 // The owner stored before the copy, so the older read took the copy and the

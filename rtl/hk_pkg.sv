@@ -117,6 +117,7 @@ package hk_pkg;
     OP_SNP_RESP       = 5'h08,
     OP_FWD_ACK        = 5'h09,
     OP_COMP_ACK       = 5'h0a,
+    OP_STASH_ACK      = 5'h0b,
     OP_SNP_RESP_DATA  = 5'h0c,
     OP_FWD_ACK_DATA   = 5'h0d,
     OP_WRITE_DATA     = 5'h0e,
@@ -130,6 +131,7 @@ package hk_pkg;
     OP_SNP_COPY       = 5'h17,
     OP_COMP_DATA      = 5'h18,
     OP_ATOMIC_RESULT  = 5'h19,
+    OP_STASH_DATA     = 5'h1a,
     OP_FWD_DATA       = 5'h1c,
     // I/O operations in the trackers and the pipeline, never on the link
     OP_IO_READ        = 5'h1d,
@@ -274,6 +276,16 @@ package hk_pkg;
   typedef logic [LINE_OFS_W-1:0] line_ofs_t;
   typedef logic [BEAT_BYTES-1:0] strb_t;
   typedef logic [LINE_BYTES-1:0] line_strb_t;
+
+  // Stash request of an I/O write (AWUSER): the target agent's cache takes
+  // the written line in E
+  typedef struct packed {
+    logic   valid;
+    agent_t target;
+  } stash_req_t;
+
+  localparam int STASH_REQ_W = $bits(stash_req_t);
+  localparam int STASH_CNT_W = 16;
 
   typedef enum logic [1:0] {
     AXI_FIXED = 2'd0,

@@ -6,24 +6,27 @@
 // until admit, which comes with the tracker's index in tid. opcode is
 // OP_IO_READ, OP_IO_FULL or OP_IO_PART, and slot names the I/O slot. free
 // returns the tracker of an I/O read once its R data has left; it is never
-// given before that tracker's release.
+// given before that tracker's release. req_stash is the stash request of a
+// write, already cleared when stashing is disabled or the burst is refused.
 interface hk_io_trk_if;
   import hk_pkg::*;
 
-  logic     req_valid;
-  line_t    req_line;
-  opcode_e  req_opcode;
-  io_slot_t req_slot;
-  logic     admit;
-  tid_t     tid;
-  logic     free_valid;
-  tid_t     free_tid;
+  logic       req_valid;
+  line_t      req_line;
+  opcode_e    req_opcode;
+  io_slot_t   req_slot;
+  stash_req_t req_stash;
+  logic       admit;
+  tid_t       tid;
+  logic       free_valid;
+  tid_t       free_tid;
 
   modport io(
       output req_valid,
       output req_line,
       output req_opcode,
       output req_slot,
+      output req_stash,
       input admit,
       input tid,
       output free_valid,
@@ -34,6 +37,7 @@ interface hk_io_trk_if;
       input req_line,
       input req_opcode,
       input req_slot,
+      input req_stash,
       output admit,
       output tid,
       input free_valid,
@@ -44,6 +48,7 @@ interface hk_io_trk_if;
       input req_line,
       input req_opcode,
       input req_slot,
+      input req_stash,
       input admit,
       input tid,
       input free_valid,

@@ -78,6 +78,7 @@ module hk_top
     input  logic                 io_awlock,
     input  logic  [         3:0] io_awcache,
     input  logic  [         2:0] io_awprot,
+    input  stash_req_t           io_awuser,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 io_wvalid,
     output logic                 io_wready,

@@ -60,6 +60,7 @@ module tb_gl_reset;
     io_awlock       = 1'b0;
     io_awcache      = '0;
     io_awprot       = '0;
+    io_awuser       = '0;
     io_wvalid       = 1'b0;
     io_wdata        = '0;
     io_wstrb        = '0;

@@ -22,6 +22,7 @@ module hk_tb_io
     output logic                 awlock,
     output logic  [         3:0] awcache,
     output logic  [         2:0] awprot,
+    output stash_req_t           awuser,
     output logic                 wvalid,
     input  logic                 wready,
     output beat_t                wdata,
@@ -425,6 +426,7 @@ module hk_tb_io
       awlock  <= 1'b0;
       awcache <= '0;
       awprot  <= '0;
+      awuser  <= '0;
       wdata   <= '0;
       wstrb   <= '0;
       wlast   <= 1'b0;

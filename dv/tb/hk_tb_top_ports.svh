@@ -68,6 +68,7 @@ logic  [         1:0]  io_awburst;
 logic                  io_awlock;
 logic  [         3:0]  io_awcache;
 logic  [         2:0]  io_awprot;
+stash_req_t            io_awuser;
 logic                  io_wvalid;
 logic                  io_wready;
 beat_t                 io_wdata;

@@ -77,6 +77,7 @@ module tb_top;
       .awlock (io_awlock),
       .awcache(io_awcache),
       .awprot (io_awprot),
+      .awuser (io_awuser),
       .wvalid (io_wvalid),
       .wready (io_wready),
       .wdata  (io_wdata),

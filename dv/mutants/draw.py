@@ -47,12 +47,28 @@ def mutate(text):
     return None
 
 
-def candidates(files):
+def changed_lines(files, base):
+    """Lines of each file added or changed since the git revision base."""
+    changed = {}
+    for path in files:
+        diff = subprocess.run(["git", "diff", "-U0", base, "--", path], capture_output=True,
+                              text=True, check=True).stdout
+        numbers = set()
+        for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+            start, count = int(match.group(1)), int(match.group(2) or 1)
+            numbers.update(range(start, start + count))
+        changed[path] = numbers
+    return changed
+
+
+def candidates(files, only=None):
     control, data = [], []
     for path in files:
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 text = text.rstrip("\n")
+                if only is not None and number not in only[path]:
+                    continue
                 if not text.strip() or SKIP.match(text):
                     continue
                 if mutate(text) is None:
@@ -87,6 +103,7 @@ def main():
     parser.add_argument("--test", required=True, help="catching test: tb test seed")
     parser.add_argument("--map", action="append", default=[],
                         help="PREFIX=tb test seed: catching test for files whose name starts so")
+    parser.add_argument("--since", help="draw only lines added or changed since this git revision")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -95,7 +112,8 @@ def main():
         with open(args.table) as handle:
             rows = [r.rstrip("\n").split("\t") for r in handle if r.strip() and not r.startswith("#")]
     taken = {(r[1], int(r[2])) for r in rows}
-    control, data = candidates(args.files)
+    only = changed_lines(args.files, args.since) if args.since else None
+    control, data = candidates(args.files, only)
     control = [c for c in shuffled(control, args.seed, args.work) if c not in taken]
     data = [d for d in shuffled(data, args.seed + 1, args.work) if d not in taken]
     half = args.count // 2

@@ -211,6 +211,7 @@ Section 15 gives its rules.
    io_awburst                in      2          FIXED, INCR or WRAP
    io_awlock                 in      1          1 marks an exclusive access (section 15.1)
    io_awcache, io_awprot     in      4, 3       Ignored
+   io_awuser                 in      1 + agent  Stash request and target agent (section 17.1)
    io_wvalid, wready         in/out  1          Write data handshake
    io_wdata                  in      256        Data on the byte lanes of each transfer
    io_wstrb                  in      32         Byte strobes
@@ -334,6 +335,7 @@ fields it uses besides ``opcode``.
    0x08    SnpResp           RSP    agent to home    src, htid, addr, state
    0x09    FwdAck            RSP    agent to home    src, htid, addr
    0x0a    CompAck           RSP    agent to home    src, txn, htid, addr
+   0x0b    StashAck          RSP    agent to home    src, htid, addr, state
    0x0c    SnpRespData       DAT    agent to home    src, htid, addr, state, beat, poison; data
    0x0d    FwdAckData        DAT    agent to home    src, htid, addr, beat, poison; data
    0x0e    WriteData         DAT    agent to home    src, txn, htid, addr, state, beat, poison; data
@@ -347,6 +349,7 @@ fields it uses besides ``opcode``.
    0x17    SnpCopy           SNP    home to agent    dst, htid, addr
    0x18    CompData          DAT    home to agent    dst, txn, htid, addr, state, beat, poison; data
    0x19    AtomicResult      DAT    home to agent    dst, txn, htid, addr, poison; data[63:0]
+   0x1a    StashData         DAT    home to agent    dst, htid, addr, state, beat; data
    0x1c    FwdData           DAT    agent to agent   src, dst, txn, htid, addr, state, beat, poison;
                                                      data
    ======  ================  =====  ===============  =============================================
@@ -355,6 +358,7 @@ Any other code on a channel is a protocol error (section 13). FwdData travels
 from the owner to the requester through the mesh and is never seen by the home.
 Its ``txn`` is the requester's (the snoop's ``fwd_txn``) and its ``htid`` the
 snoop's, so that the requester can send CompAck to the right tracker.
+StashData and StashAck carry the stash of an I/O write (section 17).
 
 Directory
 =========
@@ -385,7 +389,9 @@ A transaction looks its line up once and writes its line's final entry in that
 same pass. That write is the transaction's *commit*, and the committed entries
 of a line form the sequence that verification compares. Copies that are still
 being invalidated or recalled after the commit are covered by the tracker that
-waits for their acknowledgements.
+waits for their acknowledgements. A stashing write whose stash is declined, or
+whose line is poisoned, commits a second time in its release pass (section
+17.3). That is the only transaction with two commits.
 
 Home actions
 ============
@@ -453,10 +459,48 @@ after SnpInv is sent only when every ack and the data are in. A WriteBack
 waits for its WriteData. A transaction that writes memory keeps its line busy
 until the write is in the write buffer, where every later read sees it. The
 line is released when everything the transaction sent has left and everything it
-waits for has arrived. The next request in the line's wait list then looks up.
+waits for has arrived. A stashing write waits, besides, for its StashAck or
+for its release pass (section 17.3). The next request in the line's wait list
+then looks up.
 
 Responses, snoops and data leave in this order of priority whenever their
 channel has a credit: responses, then snoops, then data.
+
+Stashing writes
+---------------
+
+An I/O write can name an agent, its *target*, whose cache is to receive the
+written line (section 17). A write that names one and passes the checks of
+section 17.1 is a *stashing write*. It snoops as any I/O write does: every
+holder of the line, the target included when it is one, is sent SnpInv, and a
+partial write merges its bytes as section 15.3 gives. Only its commit differs.
+The table below gives the way it uses and the entry it commits.
+
+.. table:: Commit of a stashing write
+
+   ===============================  ==============================================  ================
+   Entry found                      Way used                                        Committed entry
+   ===============================  ==============================================  ================
+   S or E, any owner or sharers     The line's own way                              E, owner target
+   Miss, with an empty way          An empty way that no miss has claimed, chosen   E, owner target
+                                    as for any miss
+   Miss, with a victim it can take  The victim's way. The victim leaves the         E, owner target
+                                    filter and is recalled as in section 7.1
+   Miss, any other case             None. The stash is dropped, and the write goes  Nothing
+                                    on as an ordinary write
+   ===============================  ==============================================  ================
+
+A miss with no empty way can take a victim only when its pass, in its decision
+cycle, is given a recall tracker under the rule for a pass without a ticket
+(section 10.1), and the CAM search on the victim's line finds no tracker
+holding it. The victim is chosen by the preference of section 7.1 among the
+ways that no tracker holds and no miss has claimed. When no such way exists,
+when no recall tracker is given, or when the CAM search hits, the stash is
+dropped at the lookup. A stashing write therefore never takes a ticket in the
+recall queue, never claims a way and never repeats its pass for the stash, so
+its B response is never later than that of the same write without a stash. A
+miss in a set with a fenced way is answered with SLVERR as any I/O write is
+(section 15.4), and its stash is dropped.
 
 Agent rules
 ===========
@@ -487,6 +531,15 @@ The protocol relies on the rules below, which every agent must keep.
    the Retry it answers.
 8. Every data message an agent sends carries the poison of the line it holds,
    and an agent keeps the poison of every line it receives.
+9. An agent sinks both beats of every StashData, in any state, and answers
+   with exactly one StashAck once it has both, without waiting for any request
+   of its own. The StashAck carries the ``htid`` and ``addr`` of the StashData,
+   and ``state`` E to accept or I to decline. The agent may accept only when it
+   holds the line in I, has no request outstanding for it (a retried request
+   included) and has no Evict or WriteBack pending for it. On acceptance it
+   holds the line in E, clean, with the data of the StashData. In every other
+   case it declines and discards the data, and it may also decline for want of
+   room. A StashAck is not a request and does not count towards rule 1.
 
 The table below gives the snoop answers.
 
@@ -558,6 +611,22 @@ The outcomes are these.
 * Invalidation acks and the memory data may arrive in either order. FwdAck and
   CompAck may arrive in either order, and CompAck may arrive before FwdAck.
 * A CreditGrant may overtake its Retry (rule 7 of section 8).
+* A request of the target's own for the line, sent before the StashData
+  arrives, waits in the line's wait list, because the line is busy from the
+  stashing write's lookup to its release. The target therefore declines (rule 9
+  of section 8), and its request looks up after the release pass. A WriteBack
+  or Evict of the target's that crosses the stash's SnpInv is then stale,
+  because the target is not recorded.
+* No snoop of a later operation reaches the target before the target has
+  answered the stash. The next operation on the line looks up only after the
+  stash has ended, and then finds either the target as E owner, already
+  holding the line, or no entry.
+* An I/O read of a line whose stash is in progress waits in the wait list
+  like any other operation. After an accepted stash it sends SnpCopy to the
+  target, and otherwise it reads memory, which holds the written line.
+* A walk recall or a claim queued behind a stashing write finds, when it
+  reaches the head, the target's E entry after an accepted stash, or no entry
+  after a release pass.
 
 Pipeline
 --------
@@ -595,7 +664,9 @@ for at most one transaction on another line, plus the claims ahead of it in
 that set.
 
 A victim recall and a claim each need a recall tracker, which the miss is given
-in age order through the recall queue (section 10.1).
+in age order through the recall queue (section 10.1). The miss of a stashing
+write neither repeats nor claims, and takes a victim only under the rule of
+section 7.3.
 
 I/O traffic
 -----------
@@ -645,10 +716,13 @@ Recall queue
 ------------
 
 Three kinds of pass need a recall tracker: the victim recall and the claim of
-an agent miss (section 9.5), and the recall of a maintenance walk pass
-(section 16.4). They are given recall trackers in age order through a recall
-queue of tickets. A miss uses the ticket of its general tracker (0 to 55) and
-the walk has one ticket of its own (56), so the queue holds at most 57 tickets.
+an agent miss (section 9.5), and the recall of a maintenance walk pass (section
+16.4). They are given recall trackers in age order through a recall queue of
+tickets. The victim recall of a stashing write also needs one, but it is only
+ever a pass without a ticket, and a refusal drops the stash instead of giving
+it a ticket (section 7.3). A miss uses the ticket of its general tracker (0 to
+55) and the walk has one ticket of its own (56), so the queue holds at most 57
+tickets.
 
 A pass is refused for want of a recall tracker when it needs one, nothing else
 refuses it and no recall tracker is available to it. An operation that holds
@@ -888,13 +962,19 @@ expects it from. The table below gives the expected senders.
    FwdAck, FwdAckData               The owner that the tracker's forwarding snoop went to
    SnpResp, SnpRespData             An agent that the tracker's SnpInv went to, while the
                                     tracker's ack count is not zero
+   StashAck                         The target of the tracker's stashing write, with the
+                                    line's address, once the StashData has been sent and
+                                    until one StashAck has been taken
    ===============================  ==========================================================
 
 Any other response or data message is dropped before it changes any state or
 data, its credit is returned, and it is reported to the error log as a
 protocol error with its line and ``src``. The report says *stray* when the
 tracker waits for no such message and *sender* when it waits for one from
-another agent. A data message is reported once, by its beat 0.
+another agent. A data message is reported once, by its beat 0. A StashAck
+whose tracker waits for one but that comes from another agent or names
+another line is reported as *sender*. A StashAck whose tracker waits for
+none, a second StashAck for one stash included, is reported as *stray*.
 
 The home does not keep, for every tracker, the set of agents it snooped and
 that have not answered, which would take one bit per tracker and agent. Each
@@ -910,6 +990,9 @@ been counted. The checks have these limits:
 * A second answer from a snooped agent is taken while other answers are still
   owed, or in the few cycles after its first answer arrives, before that
   answer is counted.
+* A second StashAck that arrives after its tracker has been released and
+  given to a later stashing write of the same line and target, which has sent
+  its StashData, is taken as that write's answer.
 
 Each such message takes the place of an answer still owed, so the tracker can
 end its wait before that answer arrives. Only an agent that breaks the agent
@@ -1007,7 +1090,8 @@ I/O port
 The I/O slave gives an AXI4 master coherent access to the lines of this slice.
 Every I/O operation covers one line. A read takes a copy of the current data
 and changes no directory entry. A write invalidates every cached copy and
-writes the whole line to memory. I/O operations use the general trackers and
+writes the whole line to memory, and it can also place the line in one
+agent's cache (section 17). I/O operations use the general trackers and
 the per-line wait lists of agent requests, so they are ordered with agent
 requests on each line (section 9.1). Up to 16 operations, reads and writes
 together, are outstanding at once.
@@ -1016,10 +1100,11 @@ Accepted bursts
 ---------------
 
 A burst is served when it meets every condition below. Any other burst is
-answered with SLVERR and has no other effect: it takes no tracker, snoops no
-agent, changes no entry and reads or writes no memory. A read answered this
-way returns all of its beats (AxLEN + 1) with SLVERR. A write answered this
-way takes all of its W beats and then returns one B with SLVERR.
+answered with SLVERR and has no other effect than a count of a dropped stash
+when it is a write that asks for one (section 17.4). It takes no tracker,
+snoops no agent, changes no entry and reads or writes no memory. A read
+answered this way returns all of its beats (AxLEN + 1) with SLVERR. A write
+answered this way takes all of its W beats and then returns one B with SLVERR.
 
 * AxSIZE is 5 or less.
 * AxBURST is FIXED, INCR or WRAP.
@@ -1070,9 +1155,10 @@ full-line write. Any other write, including one with no strobe set, is a
 partial write.
 
 A write looks its line up once its last W beat is in and the previous write
-with the same ID has released its line (section 15.5). Every holder of the
-line (the owner, or every sharer) is sent SnpInv and the entry is committed
-as I. The write then waits for an ack from every snooped agent.
+with the same ID is visible (section 15.5). Every holder of the line (the
+owner, or every sharer) is sent SnpInv and the entry is committed as I, or as
+E with the target as owner for a stashing write (section 7.3). The write then
+waits for an ack from every snooped agent.
 
 * A full-line write discards any dirty data the owner returns and writes the
   new line to memory, not poisoned.
@@ -1081,11 +1167,13 @@ as I. The write then waits for an ack from every snooped agent.
   data otherwise, and writes the whole merged line to memory. The merged line
   keeps the poison of the data it was merged into.
 
-A write that misses commits nothing. A write is *visible* once its line is in
-the write buffer: from then on every read of the line, by an agent or by the
-I/O port, returns the new data. The write releases its line only once it is
-visible, and B is sent only after that. B is SLVERR when a partial write
-merged into poisoned data, and OKAY otherwise.
+A write that misses commits nothing unless it is a stashing write. A write is
+*visible* once every ack is in and its line is in the write buffer: from then
+on every read of the line, by an agent or by the I/O port, returns the new
+data. B is sent only after the write is visible. An ordinary write releases
+its line when it is visible, and a stashing write keeps it until its stash is
+answered (section 17.3). B is SLVERR when a partial write merged into poisoned
+data, and OKAY otherwise.
 
 Errors and fenced sets
 ----------------------
@@ -1125,8 +1213,9 @@ before it. The orders below hold between I/O operations.
   beats of two bursts.
 * Writes with one ID become visible in the order they were accepted on AW,
   because a write starts its lookup only after the previous write with that ID
-  has released its line. B responses for one ID leave in AW order. Writes with
-  different IDs proceed in parallel and are unordered.
+  is visible. B responses for one ID leave in AW order. Stashing and ordinary
+  writes follow the same rule, so a stash never delays a later write with its
+  ID. Writes with different IDs proceed in parallel and are unordered.
 * Reads enter the trackers in the order AR accepted them, whatever their IDs,
   so two reads of one line are committed in AR order. A write enters once its
   last W beat is in and the rule above allows, and writes with different IDs
@@ -1136,7 +1225,9 @@ before it. The orders below hold between I/O operations.
   later value.
 * A write never holds a line while it waits for another write, and a read
   never holds a line while it waits for its turn on R, so I/O operations
-  cannot block a victim recall or a claim in a full set.
+  cannot block a victim recall or a claim in a full set. A stashing write
+  holds its line after it is visible only until the target's StashAck, which
+  agents send without waiting for any request (rule 9 of section 8).
 
 Flow control and limits
 -----------------------
@@ -1144,7 +1235,12 @@ Flow control and limits
 The I/O unit holds 16 operation slots. An operation takes a slot when AR or AW
 accepts it and frees it with its last R beat or its B handshake. A slot is in
 use from the cycle after that acceptance up to and including the cycle of that
-last beat or handshake. AWREADY and ARREADY are low while every slot is in use.
+last beat or handshake. A stashing write keeps its slot after its B handshake
+until its tracker is released (section 17.3). The release is not seen at the
+ports. It follows the StashAck, or the release pass, by a few cycles that this
+specification does not fix, so such a slot is known only to stay in use until
+both the B handshake and the arrival of the StashAck (or the release pass's
+commit) are past. AWREADY and ARREADY are low while every slot is in use.
 Section 2 gives their values during reset and filter initialization.
 
 Outside reset, ARREADY and AWREADY in a cycle depend only on the number of slots
@@ -1181,12 +1277,13 @@ W beats never arrive ahead of their AW, and W beats follow AW order as AXI4
 requires. Outside reset, every ready, valid, ID, response and data output of
 the I/O port is driven from state that was registered at the clock edge that
 starts the cycle, so no output depends on an input in the same cycle. An
-operation holds at most one general tracker, so
-I/O operations hold at most 16 of the 56 general trackers (``IO_TRK_MAX``)
-and a master that stalls R or B cannot take the trackers agents need. I/O
-operations are never retried. Because a slot is freed only by its response,
-the master must eventually accept every R and B beat without waiting for
-another transfer on this port.
+operation holds at most one general tracker, and a stashing write keeps its
+slot until its tracker is released, so I/O operations hold at most 16 of the 56
+general trackers (``IO_TRK_MAX``) and a master that stalls R or B cannot take
+the trackers agents need. I/O operations are never retried. Because a slot is
+freed only by its response, the master must eventually accept every R and B
+beat without waiting for another transfer on this port. The slot of a stashing
+write also waits for the target's StashAck, which rule 9 of section 8 requires.
 
 An I/O operation enters the trackers through the request port that agent
 requests use. It takes the port in a cycle in which no agent request is
@@ -1205,9 +1302,9 @@ Reset
 
 Section 2 gives the cycles of a reset's assertion and deassertion in which the
 I/O port works, and requires the I/O master to be reset with the block. An
-operation in flight when reset is asserted ends without a response. No
-operation is accepted before edge 258 of the deassertion, so WREADY, BVALID
-and RVALID stay low until then.
+operation in flight when reset is asserted ends without a response, and so
+does its stash (section 17.6). No operation is accepted before edge 258 of the
+deassertion, so WREADY, BVALID and RVALID stay low until then.
 
 Maintenance port
 ================
@@ -1270,7 +1367,7 @@ only, reads as 0). Reset values are given in hexadecimal.
    Address  Register           Field       Bits   Access  Reset         Meaning
    =======  =================  ==========  =====  ======  ============  =============================================
    0x000    HK_ID              MAGIC       31:16  RO      484E          Block identifier
-   0x000    HK_ID              VERSION     15:8   RO      01            Register map version
+   0x000    HK_ID              VERSION     15:8   RO      02            Register map version
    0x000    HK_ID              VARIANT     0      RO      0 or 1        0 for FM32, 1 for LP64
    0x004    HK_CONFIG          LOG_DEPTH   31:28  RO      8             Records the error log holds
    0x004    HK_CONFIG          RECALL_TRK  27:24  RO      8             Reserved recall trackers
@@ -1306,6 +1403,11 @@ only, reads as 0). Reset values are given in hexadecimal.
    0x040    FENCE_SEQ          CURRENT     15:0   RO      0             Stamp given to new fences
    0x044    FLUSH_DONE         (any)       31:0   WO      0             Agents flushed: FLUSHED takes CURRENT and
                                                                         CURRENT advances by one, modulo 65,536
+   0x050    STASH_CTRL         CLEAR       1      WO      0             Write 1 to clear the three stash counts
+   0x050    STASH_CTRL         ENABLE      0      RW      0             I/O writes may stash (section 17.1)
+   0x054    STASH_ACCEPTED     COUNT       15:0   RO      0             Stashes accepted, saturating at FFFF
+   0x058    STASH_DECLINED     COUNT       15:0   RO      0             Stashes declined, saturating at FFFF
+   0x05C    STASH_DROPPED      COUNT       15:0   RO      0             Stashes dropped, saturating at FFFF
    0x080    ERR_STATUS         CLASS       6:0    W1C     0             Sticky status, bit c for error class c
    0x084    ERR_ENABLE         CLASS       6:0    RW      0             Interrupt enable, bit c for class c
    0x088    ERR_QUEUE          OVERFLOW    31:16  RO      0             Reports not queued, saturating at FFFF
@@ -1569,6 +1671,163 @@ initialization (section 2) erases every fence entry. A walk command written
 during the initialization is accepted, and its passes, like scrub passes, start
 when the initialization ends.
 
+I/O stash
+=========
+
+A write on the I/O port can place the line it writes in the cache of one
+agent, its *target*, in state E. A core that consumes the data a device writes
+then finds the line in its own cache instead of missing to memory. The stash is
+a hint, which the home may drop and the target may decline. The write itself
+is served as section 15.3 gives, with the same snoops, memory write, B
+response and same-ID order, and the stash never makes its B response later.
+The stash adds three things: a commit with the target as owner (section 7.3),
+a StashData to the target once the write is visible, and a wait for the
+target's StashAck, during which the line stays busy.
+
+Stash requests
+--------------
+
+A write asks for a stash through ``io_awuser``, which is sampled with the
+other AW fields at the AW handshake. The table below gives its fields.
+
+.. table:: io_awuser fields
+
+   ======  =========  =========  ==============================================
+   Field   FM32 bits  LP64 bits  Meaning
+   ======  =========  =========  ==============================================
+   valid   5          6          The write asks for a stash
+   target  4:0        5:0        Agent whose cache is to receive the line
+   ======  =========  =========  ==============================================
+
+A write whose ``valid`` bit is set is a stashing write unless its stash is
+dropped at the AW handshake or at its lookup. It is dropped at the AW
+handshake when STASH_CTRL.ENABLE is clear or when the burst is answered with
+SLVERR (section 15.1). It is dropped at the lookup when the write misses in a
+set with a fenced way (section 15.4), or misses and can take no way under the
+rule of section 7.3. A write whose stash is dropped is an ordinary write in
+every respect. Any agent may be named as the target, and ``target`` is
+ignored when ``valid`` is clear.
+
+ENABLE is sampled at each write's AW handshake. A handshake at the clock edge
+that ends an APB write to STASH_CTRL uses the value from before that write,
+because the write takes effect at that edge (section 16.1). A change of ENABLE
+therefore applies only to writes whose AW handshake is later than the edge
+that ends the APB write. Writes accepted earlier keep their decision, and
+clearing ENABLE does not stop a stash in progress. Every write to STASH_CTRL
+loads ENABLE from bit 0, so software that sets CLEAR writes bit 0 with the
+ENABLE value it wants.
+
+Delivery
+--------
+
+A stashing write is visible, as any write is, once every ack is in and its
+line is in the write buffer (section 15.3). From that cycle its B response may
+be sent and the next write with its ID may start its lookup, as for an
+ordinary write, and the home sends StashData to the target. The order of the
+B response, the StashData and the successor's lookup is free.
+
+StashData is two beats, beat 0 then beat 1, read from the line that the
+write's tracker holds in the data buffer. That line is the written line,
+merged for a partial write. Memory holds the same line by then, so the copy is
+clean and is sent in state E. The header carries the target in ``dst``, the
+write's tracker in ``htid``, the line address with bits 5:0 zero in ``addr``
+and E in ``state``. Its ``txn`` and ``poison`` fields are zero.
+
+A partial write that merged into poisoned data sends no StashData. Its B
+response is SLVERR (section 15.3), and its stash ends with a release pass, as
+a declined stash does.
+
+Answer and release
+------------------
+
+The target answers the StashData with one StashAck (rule 9 of section 8). A
+``state`` of E accepts the stash, and any other value declines it. The home
+takes a StashAck only under the sender check of section 13.1.
+
+* An accepted stash ends the transaction. The committed entry, E with the
+  target as owner, stands, and the tracker is released.
+* A declined stash, and a poisoned one that sent no StashData, end with a
+  *release pass*. The tracker issues a pass into the filter pipeline that
+  writes as I the way it recorded at the lookup, and it is released after
+  that write.
+
+The release pass is the stashing write's second commit (section 6). It needs no
+tracker and no way. The way it writes has been held for the write since the
+lookup, so no other operation has taken it, and the pass writes no other way of
+the row. It enters the pipeline with the priority of a request that leaves a
+wait list, ahead of new requests, I/O operations and maintenance passes. Its
+order against operations on other lines is free and changes no outcome. For a
+poisoned stash, the order of the release pass and the B response is free.
+
+The line stays busy from the stashing write's lookup to its release, and the
+write's I/O slot stays in use until the release (section 15.6). Section 9.2
+gives the outcome of operations that cross the stash on its line.
+
+Outcomes and counts
+-------------------
+
+Every write whose ``valid`` bit is set at its AW handshake ends in the first
+case of the table below that applies to it, and adds one to the count that the
+table gives once its case is decided.
+
+.. table:: Stash outcomes
+
+   ======================================  ============  ==========================================  ==============
+   Case                                    Decided at    Effect                                      Count
+   ======================================  ============  ==========================================  ==============
+   STASH_CTRL.ENABLE clear                 AW handshake  Ordinary write                              STASH_DROPPED
+   Burst outside the accepted set (15.1)   AW handshake  SLVERR, no other effect                     STASH_DROPPED
+   Miss in a set with a fenced way         Lookup        B SLVERR, no other effect (15.4)            STASH_DROPPED
+   Miss with no empty way, and no recall   Lookup        Ordinary write, nothing committed           STASH_DROPPED
+   tracker given to the pass at once
+   (none free, or tickets waiting)
+   Miss with no empty way, and every way   Lookup        Ordinary write, nothing committed           STASH_DROPPED
+   held by a tracker or claimed
+   Miss whose victim line the CAM search   Lookup        Ordinary write, nothing committed           STASH_DROPPED
+   finds held
+   Partial write merged into poisoned      Visibility    B SLVERR, no StashData, release pass        STASH_DROPPED
+   data
+   Target declines                         StashAck      Release pass                                STASH_DECLINED
+   Target accepts                          StashAck      Target holds the line in E, entry stands    STASH_ACCEPTED
+   ======================================  ============  ==========================================  ==============
+
+The three counts are 16 bits wide and saturate at FFFF. A stash in progress is
+in no count, and a StashAck that is dropped as a protocol error (section 13.1)
+changes none. While no count has saturated or been cleared since reset and no
+stash is in progress, the three counts therefore add up to the number of
+writes that asked for a stash. A count is updated a few cycles after the event
+that decides its case, by a delay that this specification does not fix. The
+order of an update and an APB read in those cycles is free, so a read is exact
+once every stashing write has ended and the block is idle.
+
+A write of STASH_CTRL with CLEAR set clears the three counts at the edge that
+ends its access. A case counted in the last cycle of that access is lost, and
+its count ends at 0.
+
+LP64
+----
+
+In LP64 ``target`` is 6 bits wide and names any of the 64 agents. A stashing
+write invalidates as any I/O write does (section 14.3). On a coarse entry it
+snoops every agent of every set group, the target included, and with all
+eight group bits set it waits for 64 acks. Its committed entry, like every E
+entry, is in pointer mode with a zero sharer field and the target in the
+6-bit owner field, so a stash that hits a coarse entry returns it to pointer
+mode.
+
+Reset
+-----
+
+A reset ends every stash in progress with the other operations in flight, and
+a StashData or StashAck in flight is lost. The agents are reset with the block
+(section 2), so after the reset no agent keeps a stashed line or owes a
+StashAck, and the filter initialization erases every entry, a committed stash
+included. STASH_CTRL.ENABLE and the three counts return to 0, so no write
+stashes after a reset until software sets ENABLE again. The APB port works
+during the filter initialization, so ENABLE can be set before the first AW
+handshake at edge 258 of the deassertion. That first write stashes when the
+APB write that sets ENABLE ends at edge 257 or earlier.
+
 Performance
 ===========
 
@@ -1601,7 +1860,9 @@ entry, with the line, the new entry and the tracker, and ``vic_valid`` with the
 line and recall tracker of a victim that leaves the filter in the same write.
 Two consecutive commits of the same entry for one line count as one. A walk
 recall commits the recalled line with an entry of state I and the recall
-tracker, in the pass that moves the entry into the tracker. Scrub passes,
+tracker, in the pass that moves the entry into the tracker. A stashing write
+commits its E entry with its own tracker at its lookup, and a release pass
+commits the line with an entry of state I and the same tracker. Scrub passes,
 corrections, fences and fence clears commit nothing.
 
 The filter's error injection works on the RAM model's rows. Set *s* is kept in

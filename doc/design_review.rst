@@ -195,3 +195,38 @@ assignment within budget.
         sampled low                                     write       specification names the one cycle in which a       assertion a_gated of the reset
                                                                     transfer can still complete and be lost            checker
    ===  ==============================================  ==========  =================================================  ==============================
+
+Review of the I/O stash
+=======================
+
+The requirements and the plan, with the stashing of I/O writes added to it,
+were reviewed independently. The stash was worked against agent requests and
+their crossings, snoops, I/O reads and writes, victim recalls, full-set claims,
+walks, scrub, poison, fences, LP64 coarse entries and reset. No coherence fault
+was found, because the line stays busy until the target's StashAck and
+StashData leaves only after every invalidation ack is in. The three faults
+below were shown, and each fix is in the plan and in the specification.
+
+.. table:: Review of the I/O stash
+
+   ===  ==============================================  ==========  =================================================  ==============================
+   No.  Failing case                                    Severity    Fix                                                Covered by
+   ===  ==============================================  ==========  =================================================  ==============================
+   26   Sixteen stashing writes send B and free their   Bound       A stashing write keeps its I/O slot after B until  top/stash_ack_held,
+        I/O slots while their trackers wait for         missed,     its tracker is released, so I/O holds at most 16   top64/stash_ack_held
+        StashAck. Sixteen more writes take new          agents      general trackers
+        trackers, so I/O holds more than 16 general     retried
+        trackers and agent requests are retried
+   27   A stashing write misses in a full set while     Unbounded   A stash miss takes an empty way, or a victim only  top/stash_drop_tickets,
+        every reserved recall tracker is busy and       B latency   when its pass is given a recall tracker at once    top64/stash_drop_tickets,
+        tickets wait. Taking a way as an agent miss                 and the victim's line is not busy. Otherwise the   protocol model
+        does gives it a ticket, and its invalidations,              stash is dropped and the write goes on as an
+        B and same-ID successor wait rounds of the                  ordinary write, so a stash never takes a ticket,
+        queue, where the write without the stash                    claims or replays
+        sends B at once
+   28   The same-ID rule started a write only after     Conflict    A write looks up once the previous same-ID write   top/stash_same_id,
+        the previous one released its line, which                   is visible. The release pass of a declined or      top64/stash_same_id,
+        holds it through the stash round trip, and the              poisoned stash is named as the one second commit   protocol model
+        commit rule said that every transaction writes              of a transaction
+        its entry once, which a declined stash breaks
+   ===  ==============================================  ==========  =================================================  ==============================

@@ -44,7 +44,7 @@ $(addprefix lint-,$(VARIANTS)): lint-%:
 # The Verilator builds count coverage, and every run leaves its data for
 # make coverage. The stamp marks a complete passing run.
 MODEL_SRC = dv/model/hk_model.c dv/model/hk_model_agent.c dv/model/hk_model_home.c \
-            dv/model/hk_model_io.c dv/model/hk_model_maint.c
+            dv/model/hk_model_io.c dv/model/hk_model_maint.c dv/model/hk_model_stash.c
 
 test: model-test
 	rm -f $(BUILD)/test/coverage.stamp

@@ -112,6 +112,7 @@ const char *hkm_op_name(int op) {
     case OP_SNP_RESP:       return "SnpResp";
     case OP_FWD_ACK:        return "FwdAck";
     case OP_COMP_ACK:       return "CompAck";
+    case OP_STASH_ACK:      return "StashAck";
     case OP_SNP_RESP_DATA:  return "SnpRespData";
     case OP_FWD_ACK_DATA:   return "FwdAckData";
     case OP_WRITE_DATA:     return "WriteData";
@@ -125,6 +126,7 @@ const char *hkm_op_name(int op) {
     case OP_SNP_COPY:       return "SnpCopy";
     case OP_COMP_DATA:      return "CompData";
     case OP_ATOMIC_RESULT:  return "AtomicResult";
+    case OP_STASH_DATA:     return "StashData";
     case OP_FWD_DATA:       return "FwdData";
     default:                return "opcode?";
   }
@@ -171,6 +173,7 @@ int hkm_nbeats(int op) {
     case OP_WRITE_DATA:
     case OP_COMP_DATA:
     case OP_FWD_DATA:
+    case OP_STASH_DATA:
       return 2;
     default:
       return 1;
@@ -611,6 +614,7 @@ void hkm_init(int num_agents, int seed, int verbose) {
   hash_grow();
   hkm_maint_reset();
   hkm_io_init();
+  hkm_stash_init();
 }
 
 void hkm_slice(int slice_id) {
@@ -755,17 +759,29 @@ int hkm_final(int cycle) {
   hkm_home_final();
   hkm_agent_final();
   hkm_io_final();
+  hkm_stash_final();
   return (int)(hkm.errors - before);
 }
 
 // ---- Statistics ----------------------------------------------------------------------------
 
+// Statistic ids run through the home's, then the I/O rules', then the stash
+// rules' own lists.
+static int io_stat_count(void) {
+  int n = 0;
+  while (hkm_io_stat_name(n)[0]) n++;
+  return n;
+}
+
 long long hkm_stat(int id) {
+  if (id >= HKM_STAT_COUNT + io_stat_count()) return hkm_stash_stat(id - HKM_STAT_COUNT - io_stat_count());
   if (id >= HKM_STAT_COUNT) return hkm_io_stat(id - HKM_STAT_COUNT);
   return id >= 0 ? hkm.stat[id] : 0;
 }
 
 const char *hkm_stat_name(int id) {
+  if (id >= HKM_STAT_COUNT + io_stat_count())
+    return hkm_stash_stat_name(id - HKM_STAT_COUNT - io_stat_count());
   if (id >= HKM_STAT_COUNT) return hkm_io_stat_name(id - HKM_STAT_COUNT);
   return id >= 0 ? stat_names[id] : "";
 }
@@ -780,6 +796,10 @@ void hkm_report(void) {
   }
   for (int i = 0; hkm_io_stat_name(i)[0]; i++) {
     if (hkm_io_stat(i) != 0) printf("MODEL STAT %-28s %lld\n", hkm_io_stat_name(i), hkm_io_stat(i));
+  }
+  for (int i = 0; hkm_stash_stat_name(i)[0]; i++) {
+    if (hkm_stash_stat(i) != 0)
+      printf("MODEL STAT %-28s %lld\n", hkm_stash_stat_name(i), hkm_stash_stat(i));
   }
   fflush(stdout);
 }

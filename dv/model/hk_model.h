@@ -70,10 +70,17 @@ int       hkm_maint_regs_check(void);
 // ---- I/O port --------------------------------------------------------------------
 // Handshakes seen at the I/O slave. W beats belong to the AW bursts in order.
 int  hkm_io_ar(int cycle, int id, long long addr, int len, int size, int burst, int lock);
-int  hkm_io_aw(int cycle, int id, long long addr, int len, int size, int burst, int lock);
+// stash_valid and stash_target are the AWUSER fields of the write.
+int  hkm_io_aw(int cycle, int id, long long addr, int len, int size, int burst, int lock,
+               int stash_valid, int stash_target);
 int  hkm_io_w(int cycle, const svBitVecVal *data, const svBitVecVal *strb, int last);
 int  hkm_io_r(int cycle, int id, const svBitVecVal *data, int resp, int last);
 int  hkm_io_b(int cycle, int id, int resp);
+
+// ---- Register port ---------------------------------------------------------------
+// An APB transfer that completed without PSLVERR. Writes of STASH_CTRL set the
+// model's ENABLE and clear its counts; reads of the stash registers are checked.
+int  hkm_apb(int cycle, int write, int addr, int data);
 
 // ---- Statistics ----------------------------------------------------------------
 enum {
@@ -165,6 +172,7 @@ enum {
   OP_SNP_RESP         = 0x08,
   OP_FWD_ACK          = 0x09,
   OP_COMP_ACK         = 0x0a,
+  OP_STASH_ACK        = 0x0b,
   OP_SNP_RESP_DATA    = 0x0c,
   OP_FWD_ACK_DATA     = 0x0d,
   OP_WRITE_DATA       = 0x0e,
@@ -178,6 +186,7 @@ enum {
   OP_SNP_COPY         = 0x17,
   OP_COMP_DATA        = 0x18,
   OP_ATOMIC_RESULT    = 0x19,
+  OP_STASH_DATA       = 0x1a,
   OP_FWD_DATA         = 0x1c
 };
 
@@ -390,6 +399,14 @@ typedef struct {
   int       mem_read_seen;
   int       io;
   long long retry_cause;
+
+  // Stashing write: its phase, target and the line it sends
+  int       stash_phase;
+  int       stash_target;
+  int       stash_rec;
+  int       stash_known;
+  int       stash_maybe_poison;
+  hkm_val   stash_val;
 } hkm_htxn;
 
 // ---- Lines ----------------------------------------------------------------------
@@ -598,6 +615,22 @@ void        hkm_entry_write(int line, const hkm_entry *e);
 void        hkm_entry_text(const hkm_entry *e, char *buf, size_t len);
 void        hkm_post_write(int line, const hkm_val *v, int poison, int known);
 
+// Stash rules (hk_model_stash.c)
+enum { SP_NONE, SP_LOOKED, SP_DATA, SP_ACK, SP_RELEASE, SP_DONE };
+enum { SO_OPEN, SO_ACCEPTED, SO_DECLINED, SO_DROPPED };
+void        hkm_stash_init(void);
+int         hkm_stash_enabled_at(long long cycle);
+int         hkm_stash_open(long long aw_cycle);
+void        hkm_stash_resolve(int rec, int outcome);
+int         hkm_stash_hold(int ti);
+int         hkm_stash_data(hkm_event *e);
+void        hkm_stash_ack(int a, const hkm_hdr *h, int line);
+int         hkm_stash_expects(int a, const hkm_hdr *h, int line);
+int         hkm_stash_commit(int line, const hkm_entry *seen, int tid);
+void        hkm_stash_final(void);
+long long   hkm_stash_stat(int id);
+const char *hkm_stash_stat_name(int id);
+
 // I/O rules
 void        hkm_io_init(void);
 int         hkm_io_event(hkm_event *e);
@@ -608,6 +641,8 @@ int         hkm_io_commit_bind(int line, const hkm_entry *seen, int tid);
 int         hkm_io_take_lookup(int ta);
 int         hkm_io_mem_write_bind(int line, const hkm_event *e);
 int         hkm_io_explain(int line, int beat, const uint64_t *data);
+int         hkm_io_stash_commit_bind(int line, const hkm_entry *seen, int tid);
+int         hkm_io_stash_take(int line, int target, int tid);
 void        hkm_io_end_cycle(void);
 void        hkm_io_final(void);
 long long   hkm_io_stat(int id);

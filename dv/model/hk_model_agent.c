@@ -325,6 +325,70 @@ static int agent_answer(hkm_event *e) {
   return 1;
 }
 
+// ---- Stash answers ----------------------------------------------------------------------
+// A StashAck answers a StashData the agent took. Accepting keeps the line in
+// E, and is allowed only with the line in I, no request outstanding and no
+// Evict or WriteBack pending. Declining is always allowed.
+static int agent_stash_ack(hkm_event *e) {
+  int a = e->src;
+  hkm_hdr *h = &e->h;
+  hkm_agent *ag = &hkm.agents[a];
+  const char *rule = "agent StashAck";
+  int line = hkm_line_get(h->addr >> 6);
+  hkm_copy *cp = hkm_copy_of(a, line);
+  int found = -1;
+  hkm_owe o;
+  char seen[160];
+
+  if (e->dst != hkm.home) {
+    hkm_why("StashAck to the home");
+    return 0;
+  }
+  for (int i = 0; i < ag->n_owe; i++) {
+    if (ag->owe[i].op == OP_STASH_ACK && ag->owe[i].line == line && ag->owe[i].htid == (int)h->htid) {
+      found = i;
+      break;
+    }
+  }
+  if (found < 0) {
+    owe_list(a, hkm.why, sizeof hkm.why);
+    return 0;
+  }
+  o = ag->owe[found];
+  owe_remove(a, found);
+
+  check_field(rule, "src", (unsigned)a, h->src);
+  check_field(rule, "dst", 0, h->dst);
+  check_field(rule, "txn", 0, h->txn);
+  check_field(rule, "addr", hkm_line_addr(line) << 6, h->addr);
+  check_field(rule, "fwd_id", 0, h->fwd_id);
+  check_field(rule, "fwd_txn", 0, h->fwd_txn);
+  check_field(rule, "atom_op", 0, h->atom_op);
+  check_field(rule, "beat", 0, h->beat);
+  check_field(rule, "poison", 0, h->poison);
+  check_field(rule, "credit", 0, h->credit);
+  check_field(rule, "err", 0, h->err);
+  if (!data_zero(e->data)) check_field(rule, "data", 0, 1);
+
+  if (h->state == ST_E) {
+    if (cp->st != ST_I || cp->ret != ST_I || cp->txn >= 0) {
+      snprintf(seen, sizeof seen, "agent %d accepts line %llx holding %s%s%s", a,
+               (unsigned long long)hkm_line_addr(line), hkm_state_name(cp->st),
+               cp->ret != ST_I ? " with a drop pending" : "", cp->txn >= 0 ? " with a request outstanding" : "");
+      hkm_error(rule, "acceptance only in I with nothing outstanding", seen);
+    }
+    cp->st = ST_E;
+    cp->ret = ST_I;
+    cp->val = o.val;
+    cp->poison = 0;
+    hkm_check_swmr(line, "StashAck");
+  }
+  hkm_msg_sent(a, e->dst, h, line, e->data);
+  hkm_trace("agent %d %s the stash of line=%llx htid=%u", a, h->state == ST_E ? "accepts" : "declines",
+            (unsigned long long)hkm_line_addr(line), h->htid);
+  return 1;
+}
+
 int hkm_agent_send(hkm_event *e) {
   switch (e->h.op) {
     case OP_READ_SHARED:
@@ -342,6 +406,11 @@ int hkm_agent_send(hkm_event *e) {
     case OP_WRITE_DATA:
     case OP_FWD_DATA:
       return agent_answer(e);
+    case OP_STASH_ACK:
+      return agent_stash_ack(e);
+    case OP_STASH_DATA:
+      hkm_why("no home message sent by agent %d", e->src);
+      return 0;
     case OP_COMP:
     case OP_COMP_DBID:
     case OP_RETRY:
@@ -373,6 +442,7 @@ int hkm_agent_fault(hkm_event *e) {
     case OP_SNP_RESP_DATA:
     case OP_FWD_ACK_DATA:
     case OP_WRITE_DATA:
+    case OP_STASH_ACK:
       break;
     default:
       return 0;
@@ -627,6 +697,13 @@ int hkm_agent_deliver(hkm_event *e) {
     case OP_SNP_COPY:
       deliver_snoop(a, line, &h);
       break;
+
+    case OP_STASH_DATA: {
+      hkm_owe *o = owe_add(a, OP_STASH_ACK, hkm.home, line);
+      o->htid = (int)h.htid;
+      o->val = val;
+      break;
+    }
 
     default:
       snprintf(seen, sizeof seen, "%s delivered to agent %d", hkm_op_name((int)h.op), a);

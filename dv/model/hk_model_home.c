@@ -431,6 +431,7 @@ static void try_release(int ti) {
   if (t->snp_todo || t->ack_wait || t->compack_wait || t->wdata_wait) return;
   if (t->d.resp_op != OP_NONE && (!t->resp_sent || t->resp_beats > 0)) return;
   if (t->kind == K_IO && !hkm_io_may_release(ti)) return;
+  if (t->kind == K_IO && hkm_stash_hold(ti)) return;
   ln = &hkm.lines[t->line];
   if (ln->active == ti) ln->active = -1;
   if (t->tid >= 0 && hkm.tid_map[t->tid] == ti) hkm.tid_map[t->tid] = -1;
@@ -818,6 +819,8 @@ static int tracker_expects(int a, const hkm_hdr *h, int line) {
       return t->agent == a && t->txn == (int)h->txn && t->compack_wait;
     case OP_WRITE_DATA:
       return t->agent == a && t->txn == (int)h->txn && t->wdata_wait;
+    case OP_STASH_ACK:
+      return hkm_stash_expects(a, h, line);
     default:
       return 0;
   }
@@ -879,6 +882,9 @@ int hkm_home_accept(hkm_event *e) {
       break;
     case OP_WRITE_DATA:
       home_write_data(a, &h, &v, line);
+      break;
+    case OP_STASH_ACK:
+      hkm_stash_ack(a, &h, line);
       break;
     default:
       home_request(a, &h, v.w, line);
@@ -1336,6 +1342,8 @@ int hkm_home_send(hkm_event *e) {
     case OP_SNP_FWD_UNIQUE:
     case OP_SNP_COPY:
       return home_snoop(e);
+    case OP_STASH_DATA:
+      return hkm_stash_data(e);
     default:
       snprintf(seen, sizeof seen, "%s (opcode %u) to agent %d", hkm_op_name((int)h->op), h->op, a);
       hkm_error("home message", "a message the home may send", seen);
@@ -1429,6 +1437,7 @@ int hkm_home_commit(hkm_event *e) {
     hkm.stat[HKM_STAT_DUP_COMMITS]++;
     return 1;
   }
+  if (hkm_stash_commit(line, &seen_e, e->tid)) return 1;
   if (ln->active >= 0) {
     hkm_why("line %llx idle, tid %d (%s) still active", (unsigned long long)ln->addr,
             hkm.tx[ln->active].tid, dec_name(hkm.tx[ln->active].d.dec));
@@ -1448,6 +1457,13 @@ int hkm_home_commit(hkm_event *e) {
   }
   if (found < 0 && hkm_maint_walk_commit(e)) return 1;
   if (found < 0 && hkm_io_commit_bind(line, &seen_e, e->tid)) return 1;
+  if (found < 0 && hkm_io_stash_commit_bind(line, &seen_e, e->tid)) {
+    if (seen_e.st == DIR_E && ln->active >= 0 && hkm.tx[ln->active].pre.st == DIR_I) {
+      hkm.installs[hkm_set_of(line)]++;
+      touch_set(hkm_set_of(line));
+    }
+    return 1;
+  }
   if (found < 0) {
     int c = ln->qhead;
     while (c >= 0 && !waiting(&hkm.tx[c])) c = hkm.tx[c].qnext;

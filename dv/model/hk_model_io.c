@@ -66,6 +66,13 @@ typedef struct {
   int       copy_spent;
   uint64_t  rmask;
   uint8_t   rbytes[LINE_BYTES];
+
+  // Stash request: eligible (enabled, burst accepted), the target, the
+  // outcome record, and whether a miss took a way for it
+  int       stash;
+  int       target;
+  int       stash_rec;
+  int       stash_miss;
 } io_op;
 
 enum {
@@ -331,6 +338,12 @@ static void decide(const io_op *o, const hkm_entry *e, hkm_dec *d) {
   if (d->snp_to) d->snp_op = OP_SNP_INV;
   memset(&d->entry, 0, sizeof d->entry);
   d->changed = e->st != DIR_I;
+  if (o->stash && (e->st != DIR_I || o->stash_miss)) {
+    d->entry.st = DIR_E;
+    d->entry.owner = o->target;
+    d->changed = !(e->st == DIR_E && e->owner == o->target);
+    d->needs_way = e->st == DIR_I;
+  }
 }
 
 // A write looks up only after every older write with its ID has released
@@ -381,6 +394,8 @@ static void merge(const io_op *o, hkm_val *v) {
   }
 }
 
+static void stash_applied(io_op *o, const hkm_val *v, int known, int poison);
+
 static void apply_write(io_op *o, int dirty, const hkm_val *dirty_val, int dirty_poison) {
   hkm_line *ln = &hkm.lines[o->line];
   hkm_val v = dirty ? *dirty_val : ln->cur;
@@ -398,6 +413,7 @@ static void apply_write(io_op *o, int dirty, const hkm_val *dirty_val, int dirty
   ln->cur = v;
   ln->cur_known = known;
   hkm_post_write(o->line, &v, poison, known);
+  stash_applied(o, &v, known, poison);
   o->state = IOS_APPLIED;
   hkm_trace("I/O %s applied to line=%llx poison=%d", io_name(o), (unsigned long long)ln->addr, poison);
 }
@@ -420,6 +436,14 @@ static void count_acks(const io_op *o, const hkm_entry *pre, const hkm_dec *d) {
   if (acks > io_stat[IO_STAT_MAX_ACKS]) io_stat[IO_STAT_MAX_ACKS] = acks;
 }
 
+// A lookup that commits E for the target makes the transaction a stashing one.
+static void stash_mark(hkm_htxn *t, const io_op *o, const hkm_dec *d) {
+  if (!o->write || !o->stash || d->entry.st != DIR_E) return;
+  t->stash_phase = SP_LOOKED;
+  t->stash_target = o->target;
+  t->stash_rec = o->stash_rec;
+}
+
 // Look the operation up now, with the tracker tid when one is known.
 static int lookup(int i, const hkm_dec *d, int tid, const hkm_entry *pre) {
   io_op *o = &ops[i];
@@ -432,6 +456,8 @@ static int lookup(int i, const hkm_dec *d, int tid, const hkm_entry *pre) {
     o->state = IOS_APPLIED;
     o->pw_known = 1;
     io_stat[IO_STAT_FENCED]++;
+    if (o->stash_rec >= 0) hkm_stash_resolve(o->stash_rec, SO_DROPPED);
+    o->stash_rec = -1;
     hkm_trace("I/O %s misses in a fenced set", io_name(o));
     return -1;
   }
@@ -457,6 +483,7 @@ static int lookup(int i, const hkm_dec *d, int tid, const hkm_entry *pre) {
   t->accept_cycle = o->accept;
   t->snp_todo = d->snp_to;
   t->fwd_owner = -1;
+  stash_mark(t, o, d);
   hkm_tx_claim(ti, tid);
   ln->active = ti;
   if (d->changed) hkm_entry_write(o->line, &d->entry);
@@ -474,7 +501,9 @@ static int lookup(int i, const hkm_dec *d, int tid, const hkm_entry *pre) {
 
 int hkm_io_may_release(int ti) {
   hkm_htxn *t = &hkm.tx[ti];
-  io_op *o = &ops[t->io];
+  io_op *o;
+  if (t->io < 0) return 1;
+  o = &ops[t->io];
   if (o->state == IOS_APPLIED) return 1;
   if (o->write && o->wbeats <= o->len) return 0;
   if (o->write) {
@@ -482,14 +511,27 @@ int hkm_io_may_release(int ti) {
   } else {
     apply_read(o, t->dirty, &t->dirty_val, t->dirty_poison);
   }
+  // A stashing write is visible now and leaves its tracker to the stash: its
+  // B may go while the tracker waits for StashAck.
+  if (t->stash_phase != SP_NONE) {
+    o->ti = -1;
+    t->io = -1;
+  }
   return 1;
 }
 
 void hkm_io_released(int ti) {
-  ops[hkm.tx[ti].io].ti = -1;
+  if (hkm.tx[ti].io >= 0) ops[hkm.tx[ti].io].ti = -1;
 }
 
 // ---- Binding from home evidence ------------------------------------------------------------
+
+// An agent's read miss and a stash miss for that agent commit the same E
+// entry, so the lookup bound to the agent may have been the stash.
+static int stash_miss_fits(const io_op *o, const hkm_htxn *t) {
+  return o->write && o->stash && t->pre.st == DIR_I && t->d.entry.st == DIR_E &&
+         t->d.entry.owner == o->target;
+}
 
 // The agent request the model bound to the line's active lookup may have
 // been this I/O operation instead: both snoop the same agents and commit the
@@ -507,8 +549,13 @@ static int take_over(int i, int tid) {
   t = &hkm.tx[ta];
   if (t->kind != K_REQ || t->state != H_ACTIVE || t->resp_sent || t->applied) return -1;
   if (tid >= 0 && t->tid >= 0 && t->tid != tid) return -1;
+  o->stash_miss = stash_miss_fits(o, t);
   decide(o, &t->pre, &d);
-  if (d.changed != t->d.changed || d.entry.st != t->d.entry.st || op_fenced(o, &t->pre)) return -1;
+  if (d.changed != t->d.changed || d.entry.st != t->d.entry.st || op_fenced(o, &t->pre) ||
+      (d.entry.st == DIR_E && d.entry.owner != t->d.entry.owner)) {
+    o->stash_miss = 0;
+    return -1;
+  }
   // Other snoops fit only while the agent request has sent none.
   if ((d.snp_op != t->d.snp_op || d.snp_to != t->d.snp_to) &&
       (t->snp_todo != t->d.snp_to || t->ack_wait))
@@ -532,6 +579,7 @@ static int take_over(int i, int tid) {
   n->dirty_val = t->dirty_val;
   n->dirty_poison = t->dirty_poison;
   n->fwd_owner = -1;
+  stash_mark(n, o, &d);
   n->tid = t->tid;
   if (t->tid >= 0 && hkm.tid_map[t->tid] == ta) hkm.tid_map[t->tid] = ti;
   if (n->tid < 0 && tid >= 0) hkm_tx_claim(ti, tid);
@@ -660,6 +708,7 @@ static int quiet_fits(const io_op *o, hkm_entry *pre) {
   } else {
     hkm_htxn *t = &hkm.tx[ln->active];
     if (t->kind != K_REQ || t->applied || t->dirty) return 0;
+    if (stash_miss_fits(o, t)) return 0;
     if (t->resp_sent && t->resp_beats == 0) {
       hkm_val v = ln->cur;
       merge(o, &v);
@@ -737,7 +786,7 @@ static int pass_lookup_on(int line, const hkm_event *e) {
   int next = -1;
   if (ln->active < 0) return 0;
   t = &hkm.tx[ln->active];
-  if (t->kind != K_IO || t->state != H_ACTIVE || t->io < 0) return 0;
+  if (t->kind != K_IO || t->state != H_ACTIVE || t->io < 0 || t->stash_phase != SP_NONE) return 0;
   o = &ops[t->io];
   if (!o->write || o->state != IOS_ACTIVE || o->wbeats <= o->len || t->dirty || e->poison) return 0;
   if (!o->full && !ln->cur_known) return 0;
@@ -899,6 +948,18 @@ static int accept(hkm_event *e, int write) {
   o->state = IOS_FLOAT;
   o->ti = -1;
   o->resp = RESP_OKAY;
+  o->stash_rec = -1;
+  if (write && e->poison) {
+    // AWUSER asked for a stash: it stashes only with ENABLE set at the AW
+    // handshake and the burst accepted.
+    o->target = e->sh < (uint64_t)hkm.num_agents ? (int)e->sh : 0;
+    o->stash_rec = hkm_stash_open(e->cycle);
+    o->stash = hkm_stash_enabled_at(e->cycle) && !o->cross;
+    if (!o->stash) {
+      hkm_stash_resolve(o->stash_rec, SO_DROPPED);
+      o->stash_rec = -1;
+    }
+  }
   io_stat[write ? IO_STAT_WRITES : IO_STAT_READS]++;
   if (o->cross) {
     io_stat[IO_STAT_REFUSED]++;
@@ -1322,8 +1383,12 @@ int hkm_io_ar(int cycle, int id, long long addr, int len, int size, int burst, i
   return addr_event(IO_AR, cycle, id, addr, len, size, burst, lock);
 }
 
-int hkm_io_aw(int cycle, int id, long long addr, int len, int size, int burst, int lock) {
-  return addr_event(IO_AW, cycle, id, addr, len, size, burst, lock);
+int hkm_io_aw(int cycle, int id, long long addr, int len, int size, int burst, int lock,
+              int stash_valid, int stash_target) {
+  addr_event(IO_AW, cycle, id, addr, len, size, burst, lock);
+  hkm.ev[hkm.n_ev - 1].poison = stash_valid != 0;
+  hkm.ev[hkm.n_ev - 1].sh = (uint64_t)(unsigned)stash_target;
+  return 0;
 }
 
 int hkm_io_w(int cycle, const svBitVecVal *data, const svBitVecVal *strb, int last) {
@@ -1347,5 +1412,60 @@ int hkm_io_b(int cycle, int id, int resp) {
   hkm_event *e = io_push(EV_IO_OUT, IO_B, cycle);
   e->tid = id;
   e->poison = resp;
+  return 0;
+}
+
+// ---- Stashing writes -----------------------------------------------------------------------------
+
+// The write is visible. A stashing transaction now owes StashData, or, for a
+// poisoned line, its release pass. Any other stash request was dropped.
+static void stash_applied(io_op *o, const hkm_val *v, int known, int poison) {
+  hkm_htxn *t = o->ti >= 0 ? &hkm.tx[o->ti] : NULL;
+  if (o->stash_rec < 0) return;
+  if (!t || t->stash_phase != SP_LOOKED) {
+    hkm_stash_resolve(o->stash_rec, SO_DROPPED);
+  } else {
+    t->stash_val = *v;
+    t->stash_known = known;
+    t->stash_maybe_poison = hkm.lines[o->line].rd_err_credit > 0;
+    t->stash_phase = poison ? SP_RELEASE : SP_DATA;
+    if (poison) hkm_stash_resolve(o->stash_rec, SO_DROPPED);
+  }
+  o->stash_rec = -1;
+}
+
+// An E commit for a stash target with no agent request to explain it
+int hkm_io_stash_commit_bind(int line, const hkm_entry *seen, int tid) {
+  hkm_line *ln = &hkm.lines[line];
+  hkm_dec d;
+  int best = -1;
+  if (ln->active >= 0 || seen->st != DIR_E) return 0;
+  for (int i = 0; i < n_ops; i++) {
+    io_op *o = &ops[i];
+    if (!o->used || !o->write || !o->stash || o->line != line || o->target != seen->owner) continue;
+    if (!order_ready(o) || !line_ready(o)) continue;
+    if (best < 0 || o->seq < ops[best].seq) best = i;
+  }
+  if (best < 0) return 0;
+  ops[best].stash_miss = ln->dir.st == DIR_I;
+  decide(&ops[best], &ln->dir, &d);
+  if (!d.changed || d.entry.st != DIR_E || op_fenced(&ops[best], &ln->dir)) {
+    ops[best].stash_miss = 0;
+    return 0;
+  }
+  lookup(best, &d, tid, &ln->dir);
+  return 1;
+}
+
+// StashData on a line whose lookup the model gave to the target's own read
+// miss: the lookup was the stash.
+int hkm_io_stash_take(int line, int target, int tid) {
+  int age[MAX_LINE_OPS];
+  int n = by_age(line, age, MAX_LINE_OPS);
+  for (int k = 0; k < n; k++) {
+    io_op *o = &ops[age[k]];
+    if (!o->write || !o->stash || o->target != target || !order_ready(o)) continue;
+    if (take_over(age[k], tid) >= 0) return 1;
+  }
   return 0;
 }

@@ -15,7 +15,8 @@ enum {
   SNP_RESP = 0x08, FWD_ACK = 0x09, COMP_ACK = 0x0a, SNP_RESP_DATA = 0x0c,
   FWD_ACK_DATA = 0x0d, WRITE_DATA = 0x0e, COMP = 0x10, COMP_DBID = 0x11,
   RETRY = 0x12, GRANT = 0x13, SNP_INV = 0x14, SNP_FWD_S = 0x15, SNP_FWD_U = 0x16,
-  SNP_COPY = 0x17, COMP_DATA = 0x18, ATOMIC_RESULT = 0x19, FWD_DATA = 0x1c
+  SNP_COPY = 0x17, COMP_DATA = 0x18, ATOMIC_RESULT = 0x19, FWD_DATA = 0x1c,
+  STASH_ACK = 0x0b, STASH_DATA = 0x1a
 };
 enum { I = 0, S = 1, E = 2, M = 3 };
 
@@ -74,7 +75,7 @@ static void words(const uint64_t *w, int n, svBitVecVal *v) {
 
 static int two_beats(unsigned op) {
   return op == SNP_RESP_DATA || op == FWD_ACK_DATA || op == WRITE_DATA || op == COMP_DATA ||
-         op == FWD_DATA;
+         op == FWD_DATA || op == STASH_DATA;
 }
 
 static hdr_t mk(unsigned op, unsigned src, unsigned dst, unsigned txn, unsigned htid,
@@ -2385,7 +2386,7 @@ static void io_ar(int id, unsigned long long addr, int len, int size, int burst)
 }
 
 static void io_aw(int id, unsigned long long addr, int len, int size, int burst) {
-  errs += hkm_io_aw(cyc, id, (long long)addr, len, size, burst, 0);
+  errs += hkm_io_aw(cyc, id, (long long)addr, len, size, burst, 0, 0, 0);
 }
 
 static void io_w(const uint64_t *beat, uint32_t strb, int last) {
@@ -2934,6 +2935,282 @@ static void bad_io_same_id_order(void) {
   tick();
 }
 
+// ---- Stashing writes ------------------------------------------------------------------------
+
+#define STASH_CTRL     0x050
+#define STASH_ACCEPTED 0x054
+#define STASH_DECLINED 0x058
+#define STASH_DROPPED  0x05C
+
+static void stash_ctrl(int value) {
+  errs += hkm_apb(cyc, 1, STASH_CTRL, value);
+  tick();
+}
+
+// Reads of the three counts, late enough for every outcome so far to count
+static void stash_counts(int accepted, int declined, int dropped) {
+  for (int i = 0; i < 40; i++) tick();
+  errs += hkm_apb(cyc, 0, STASH_ACCEPTED, accepted);
+  errs += hkm_apb(cyc, 0, STASH_DECLINED, declined);
+  errs += hkm_apb(cyc, 0, STASH_DROPPED, dropped);
+  tick();
+}
+
+static void io_aw_stash(int id, unsigned long long addr, int len, int size, int target) {
+  errs += hkm_io_aw(cyc, id, (long long)addr, len, size, 1, 0, 1, target);
+}
+
+static void stash_data(int a, int tid, unsigned long long line, const line_t *v) {
+  hdr_t h = mk(STASH_DATA, 0, (unsigned)a, 0, (unsigned)tid, line);
+  h.state = E;
+  msg(HOME, a, h, v->w);
+}
+
+static void stash_ack(int a, int tid, unsigned long long line, int st) {
+  hdr_t h = mk(STASH_ACK, (unsigned)a, 0, 0, (unsigned)tid, line);
+  h.state = (unsigned)st;
+  msg(a, HOME, h, NULL);
+}
+
+// A full-line stashing write to a line no agent holds, for agent target
+static void stash_miss(int id, unsigned long long l, int target, int tid, const line_t *vw) {
+  io_aw_stash(id, l << 6, 1, 5, target);
+  tick();
+  io_write_line_data(vw);
+  commit(l, E, 0, target, tid);
+  tick();
+  mem_write(l, vw, 0);
+  io_b(id, 0);
+  tick();
+}
+
+// Accepted on a miss, then a ReadShared forwarded by the target
+static void sc_stash_accept_forward(void) {
+  unsigned long long l = lineaddr(40, 24);
+  line_t vw = pattern(40);
+  stash_ctrl(1);
+  stash_miss(3, l, 1, 22, &vw);
+  stash_data(1, 22, l, &vw);
+  stash_ack(1, 22, l, E);
+  share_clean(1, 2, 1, 23, l, &vw);
+  stash_counts(1, 0, 0);
+}
+
+// A hit on an E line: the old owner is invalidated, the target declines, and
+// the release pass writes I before a read misses on the line
+static void stash_hit_declined(int release) {
+  unsigned long long l = lineaddr(41, 24);
+  line_t vw = pattern(41);
+  stash_ctrl(1);
+  read_miss(0, RS, 1, 5, l);
+  io_aw_stash(3, l << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&vw);
+  commit(l, E, 0, 1, 22);
+  tick();
+  snp_inv(0, 22, l);
+  snp_resp(0, 22, l);
+  mem_write(l, &vw, 0);
+  io_b(3, 0);
+  tick();
+  stash_data(1, 22, l, &vw);
+  stash_ack(1, 22, l, I);
+  if (release) commit(l, I, 0, 0, 22);
+  tick();
+  read_miss_v(2, RS, 2, 23, l, &vw);
+  stash_counts(0, 1, 0);
+}
+
+static void sc_stash_hit_declined(void) {
+  stash_hit_declined(1);
+}
+
+static void bad_stash_no_release(void) {
+  stash_hit_declined(0);
+}
+
+// A partial stashing write merges into poisoned memory: B gets SLVERR, no
+// StashData is sent, and the release pass follows the stash commit.
+static void stash_poisoned_merge(int send_data) {
+  unsigned long long l = lineaddr(42, 24);
+  line_t junk = pattern(42);
+  line_t st = pattern(43);
+  line_t vm = st;
+  uint64_t beat[4] = {0, UINT64_C(0x1122334455667788), 0, 0};
+  hdr_t h;
+  request(8, RU, 1, l);
+  commit(l, E, 0, 8, 60);
+  mem_read(l, &junk, 1);
+  tick();
+  h = mk(COMP_DATA, 0, 8, 1, 60, l);
+  h.state = E;
+  h.poison = 1;
+  msg(HOME, 8, h, junk.w);
+  comp_ack(8, 1, 60, l);
+  store(8, l, &st);
+  tick();
+  request(8, WB, 2, l);
+  commit(l, I, 0, 0, 61);
+  tick();
+  home_comp(8, COMP_DBID, 2, 61, l);
+  h = mk(WRITE_DATA, 8, 0, 2, 61, l);
+  h.state = M;
+  h.poison = 1;
+  msg(8, HOME, h, st.w);
+  mem_write(l, &st, 1);
+  tick();
+
+  stash_ctrl(1);
+  io_aw_stash(4, (l << 6) + 8, 0, 3, 1);
+  tick();
+  io_w(beat, 0xff00u, 1);
+  commit(l, E, 0, 1, 30);
+  tick();
+  mem_read(l, &st, 1);
+  tick();
+  vm.w[1] = beat[1];
+  mem_write(l, &vm, 1);
+  io_b(4, 2);
+  tick();
+  if (send_data) {
+    stash_data(1, 30, l, &vm);
+    stash_ack(1, 30, l, I);
+  }
+  commit(l, I, 0, 0, 30);
+  tick();
+  stash_counts(0, 0, 1);
+}
+
+static void sc_stash_poisoned_merge(void) {
+  stash_poisoned_merge(0);
+}
+
+static void bad_stash_data_poisoned(void) {
+  stash_poisoned_merge(1);
+}
+
+// A StashAck that no tracker waits for, and a second one after the first,
+// are dropped: the line and the counts do not change.
+static void sc_stash_stray_ack(void) {
+  unsigned long long l = lineaddr(44, 24);
+  unsigned long long other = lineaddr(45, 24);
+  line_t vw = pattern(44);
+  stash_ctrl(1);
+  errs += hkm_expect_agent_fault(cyc, 5);
+  flits(0, 5, HOME, mk(STASH_ACK, 5, 0, 0, 40, other), NULL);
+  tick();
+  flits(1, 5, HOME, mk(STASH_ACK, 5, 0, 0, 40, other), NULL);
+  tick();
+  stash_miss(3, l, 2, 22, &vw);
+  stash_data(2, 22, l, &vw);
+  stash_ack(2, 22, l, E);
+  errs += hkm_expect_agent_fault(cyc, 2);
+  {
+    hdr_t h = mk(STASH_ACK, 2, 0, 0, 22, l);
+    h.state = E;
+    flits(0, 2, HOME, h, NULL);
+    tick();
+    flits(1, 2, HOME, h, NULL);
+    tick();
+  }
+  share_clean(2, 1, 1, 23, l, &vw);
+  stash_counts(1, 0, 0);
+}
+
+// With ENABLE clear at its AW handshake the write is ordinary and counts as
+// dropped, even when ENABLE is set before its data.
+static void stash_disabled(int commit_e) {
+  unsigned long long l = lineaddr(46, 24);
+  line_t vw = pattern(46);
+  io_aw_stash(3, l << 6, 1, 5, 2);
+  stash_ctrl(1);
+  io_write_line_data(&vw);
+  if (commit_e) commit(l, E, 0, 2, 22);
+  tick();
+  mem_write(l, &vw, 0);
+  io_b(3, 0);
+  tick();
+  if (commit_e) {
+    stash_data(2, 22, l, &vw);
+    stash_ack(2, 22, l, E);
+  }
+  stash_counts(0, 0, 1);
+}
+
+static void sc_stash_disabled(void) {
+  stash_disabled(0);
+}
+
+static void bad_stash_disabled_commit(void) {
+  stash_disabled(1);
+}
+
+// Same-ID stashing writes: the second looks up once the first is visible,
+// while the first still waits for its StashAck.
+static void sc_stash_same_id(void) {
+  unsigned long long la = lineaddr(47, 24);
+  unsigned long long lb = lineaddr(48, 25);
+  line_t va = pattern(47);
+  line_t vb = pattern(48);
+  stash_ctrl(1);
+  io_aw_stash(3, la << 6, 1, 5, 1);
+  tick();
+  io_aw_stash(3, lb << 6, 1, 5, 2);
+  tick();
+  io_write_line_data(&va);
+  io_write_line_data(&vb);
+  commit(la, E, 0, 1, 22);
+  tick();
+  commit(lb, E, 0, 2, 23);
+  tick();
+  mem_write(la, &va, 0);
+  io_b(3, 0);
+  tick();
+  stash_data(2, 23, lb, &vb);
+  mem_write(lb, &vb, 0);
+  io_b(3, 0);
+  tick();
+  stash_data(1, 22, la, &va);
+  stash_ack(2, 23, lb, I);
+  commit(lb, I, 0, 0, 23);
+  tick();
+  stash_ack(1, 22, la, E);
+  stash_counts(1, 1, 0);
+}
+
+// The target accepts while its own ReadUnique for the line waits.
+static void bad_stash_accept_with_request(void) {
+  unsigned long long l = lineaddr(49, 24);
+  line_t vw = pattern(49);
+  stash_ctrl(1);
+  stash_miss(3, l, 2, 22, &vw);
+  request(2, RU, 1, l);
+  stash_data(2, 22, l, &vw);
+  stash_ack(2, 22, l, E);
+}
+
+static void bad_stash_data_value(void) {
+  unsigned long long l = lineaddr(50, 24);
+  line_t vw = pattern(50);
+  line_t other = pattern(51);
+  stash_ctrl(1);
+  stash_miss(3, l, 2, 22, &vw);
+  stash_data(2, 22, l, &other);
+  stash_ack(2, 22, l, I);
+  commit(l, I, 0, 0, 22);
+  tick();
+}
+
+static void bad_stash_count(void) {
+  unsigned long long l = lineaddr(51, 24);
+  line_t vw = pattern(51);
+  stash_ctrl(1);
+  stash_miss(3, l, 2, 22, &vw);
+  stash_data(2, 22, l, &vw);
+  stash_ack(2, 22, l, E);
+  stash_counts(0, 1, 0);
+}
+
 // ---- Runner ---------------------------------------------------------------------------------
 
 typedef struct {
@@ -3037,7 +3314,20 @@ static const scenario_t scenarios[] = {
   {"bad_io_copy_past_owned_read",   bad_io_copy_past_owned_read,      0, 32},
   {"bad_io_b_before_acks",          bad_io_b_before_acks,             0, 32},
   {"bad_io_same_id_order",          bad_io_same_id_order,             0, 32},
-  {"bad_io_overtaken_stale",        bad_io_overtaken_stale,           0, 32}
+  {"bad_io_overtaken_stale",        bad_io_overtaken_stale,           0, 32},
+  {"stash_accept_forward",          sc_stash_accept_forward,          1, 32},
+  {"stash_hit_declined",            sc_stash_hit_declined,            1, 32},
+  {"stash_poisoned_merge",          sc_stash_poisoned_merge,          1, 32},
+  {"stash_stray_ack",               sc_stash_stray_ack,               1, 32},
+  {"stash_disabled",                sc_stash_disabled,                1, 32},
+  {"stash_same_id",                 sc_stash_same_id,                 1, 32},
+  {"lp64_stash_accept_forward",     sc_stash_accept_forward,          1, 64},
+  {"bad_stash_no_release",          bad_stash_no_release,             0, 32},
+  {"bad_stash_data_poisoned",       bad_stash_data_poisoned,          0, 32},
+  {"bad_stash_disabled_commit",     bad_stash_disabled_commit,        0, 32},
+  {"bad_stash_accept_with_request", bad_stash_accept_with_request,    0, 32},
+  {"bad_stash_data_value",          bad_stash_data_value,             0, 32},
+  {"bad_stash_count",               bad_stash_count,                  0, 32}
 };
 
 int main(int argc, char **argv) {

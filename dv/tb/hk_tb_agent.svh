@@ -22,6 +22,15 @@ typedef struct {
   int         start;
 } tb_req_t;
 
+// StashData beats gathered per home tracker
+typedef struct {
+  longint     line;
+  bit [1:0]   beats;
+  line_data_t buffer;
+  bit         poison;
+  cstate_e    state;
+} tb_stash_rx_t;
+
 typedef struct {
   bit         store;
   opcode_e    op;
@@ -46,6 +55,7 @@ class hk_tb_agent;
   tb_cmd_t  cmd_q             [$];
   longint   evict_q           [$];
   int       snoop_cycle       [longint];
+  tb_stash_rx_t stash_rx      [int];
 
   // ---- Statistics ----------------------------------------------------------------
   int       done;
@@ -63,6 +73,7 @@ class hk_tb_agent;
   function void reset();
     cache.delete();
     snoop_cycle.delete();
+    stash_rx.delete();
     reqs.delete();
     line_txn.delete();
     retry_q.delete();
@@ -453,6 +464,58 @@ class hk_tb_agent;
     endcase
   endfunction
 
+  // ---- Stashes ------------------------------------------------------------------------
+  // A line is taken only in I with no request outstanding and no drop pending
+  // for it. Every StashData gets exactly one StashAck after its second beat.
+  function bit stash_acceptable(longint line);
+    if (state_of(line) != ST_I || line_txn.exists(line)) return 1'b0;
+    if (cache.exists(line) && cache[line].dropping) return 1'b0;
+    if (stash_decline_force[id]) return 1'b0;
+    return !rng.pct(stash_decline_pct);
+  endfunction
+
+  function void on_stash(tb_flit_t f);
+    int           htid;
+    int           beat;
+    tb_stash_rx_t rx;
+    tb_flit_t     ack;
+    htid = int'(f.hdr.htid);
+    beat = int'(f.hdr.beat);
+    if (!stash_rx.exists(htid)) begin
+      rx.line   = longint'(addr_line(f.hdr.addr));
+      rx.beats  = '0;
+      rx.buffer = '0;
+      rx.poison = 1'b0;
+      rx.state  = f.hdr.state;
+      stash_rx[htid] = rx;
+    end
+    rx = stash_rx[htid];
+    if (rx.line != longint'(addr_line(f.hdr.addr)))
+      tb_error($sformatf("agent %0d: StashData beats of htid %0d for lines %0h and %0h", id, htid,
+                         rx.line, addr_line(f.hdr.addr)));
+    if (rx.beats[beat])
+      tb_error($sformatf("agent %0d: StashData beat %0d twice for htid %0d", id, beat, htid));
+    rx.beats[beat] = 1'b1;
+    rx.buffer[beat*DATA_W+:DATA_W] = f.data;
+    rx.poison |= f.hdr.poison;
+    stash_rx[htid] = rx;
+    if (rx.beats != 2'b11) return;
+
+    stash_rx.delete(htid);
+    stash_data_seen++;
+    ack          = make(OP_STASH_ACK, CH_RSP, HOME, rx.line);
+    ack.hdr.htid = tid_t'(htid);
+    if (stash_acceptable(rx.line)) begin
+      cache[rx.line] = '{st: ST_E, data: rx.buffer, poison: rx.poison, dropping: 1'b0};
+      ack.hdr.state = ST_E;
+      stash_acc_sent++;
+    end else begin
+      ack.hdr.state = ST_I;
+      stash_dec_sent++;
+    end
+    send(ack);
+  endfunction
+
   function void receive(tb_flit_t f);
     int txn;
     report_flit(1, f);
@@ -465,6 +528,7 @@ class hk_tb_agent;
       OP_COMP, OP_COMP_DBID: on_comp(f, txn);
       OP_COMP_DATA, OP_FWD_DATA: on_data(f, txn);
       OP_ATOMIC_RESULT: on_atomic(f, txn);
+      OP_STASH_DATA: on_stash(f);
       default: tb_error($sformatf("agent %0d: unexpected %s", id, f.hdr.opcode.name()));
     endcase
     spend_grants();

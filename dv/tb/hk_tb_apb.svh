@@ -49,6 +49,7 @@ task automatic apb_transfer(bit write, int addr, bit [31:0] wdata, bit now, outp
   end
   rdata = apb_prdata;
   err = apb_pslverr;
+  if (model_on && !err) model_add(hkm_apb(cycle, int'(write), addr, int'(write ? wdata : rdata)));
   last_progress = cycle;
   apb_last_wait = waited;
   if (waited > apb_wait_max) apb_wait_max = waited;

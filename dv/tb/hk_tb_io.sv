@@ -68,7 +68,9 @@ module hk_tb_io
     input int len,
     input int size,
     input int burst,
-    input int lock
+    input int lock,
+    input int stash_valid,
+    input int stash_target
   );
   import "DPI-C" function int hkm_io_w(
     input int cycle,
@@ -112,6 +114,7 @@ module hk_tb_io
     int     burst;
     bit     lock;
     int     strb_mode;
+    int     stash;
   } io_cmd_t;
 
   typedef struct {
@@ -176,6 +179,13 @@ module hk_tb_io
   int         rd_outstanding_max = 0;
   int         r_burst_id = -1;
 
+  // Stash requests issued, and the W beats of the run with their first AW
+  // and last W cycles
+  int         stash_requests = 0;
+  int         w_beats = 0;
+  int         first_aw = -1;
+  int         last_w = -1;
+
   initial rng = new(1, 3000);
 
   function automatic void clear();
@@ -187,6 +197,10 @@ module hk_tb_io
     wr_line.delete();
     wr_line_id.delete();
     r_burst_id = -1;
+    stash_requests = 0;
+    w_beats = 0;
+    first_aw = -1;
+    last_w = -1;
     rng = new(seed, 3000);
   endfunction
 
@@ -201,6 +215,12 @@ module hk_tb_io
   // ---- Commands ------------------------------------------------------------------
   function automatic int push(bit write, int id, longint addr, int len, int size, int burst,
                               bit lock, int strb_mode);
+    return push_stash(write, id, addr, len, size, burst, lock, strb_mode, -1);
+  endfunction
+
+  // target names the agent a write asks to stash into, or is -1 for none
+  function automatic int push_stash(bit write, int id, longint addr, int len, int size, int burst,
+                                    bit lock, int strb_mode, int target);
     io_cmd_t c;
     c.seq       = next_seq++;
     c.write     = write;
@@ -211,6 +231,7 @@ module hk_tb_io
     c.burst     = burst;
     c.lock      = lock;
     c.strb_mode = strb_mode;
+    c.stash     = write ? target : -1;
     if (write) begin
       aw_q.push_back(c);
       wr_line.push_back(addr >> 6);
@@ -231,11 +252,26 @@ module hk_tb_io
   endfunction
 
   function automatic int write_part(int id, longint line, int offset, int bytes);
+    return write_part_stash(id, line, offset, bytes, -1);
+  endfunction
+
+  function automatic int write_line_stash(int id, longint line, int target);
+    return push_stash(1'b1, id, line << 6, 1, 5, int'(BURST_INCR), 1'b0, STRB_ALL, target);
+  endfunction
+
+  function automatic int write_part_stash(int id, longint line, int offset, int bytes, int target);
     int size;
     size = 0;
     while ((2 << size) <= bytes && size < 5 && offset % (2 << size) == 0) size++;
-    return push(1'b1, id, (line << 6) + offset, bytes / (1 << size) - 1, size, int'(BURST_INCR),
-                1'b0, STRB_ALL);
+    return push_stash(1'b1, id, (line << 6) + offset, bytes / (1 << size) - 1, size,
+                      int'(BURST_INCR), 1'b0, STRB_ALL, target);
+  endfunction
+
+  // Percent of cycles from the first AW handshake to the last W beat that
+  // carried a W beat
+  function automatic int write_busy_pct();
+    if (first_aw < 0 || last_w < first_aw) return 0;
+    return w_beats * 100 / (last_w - first_aw + 1);
   endfunction
 
   function automatic bit done(int seq_value);
@@ -346,8 +382,9 @@ module hk_tb_io
     line = lines[rng.range(0, lines.size() - 1)];
     if (write && !write_line_free(line, id)) return;
     random_burst(write, id, line, addr, len, size, burst);
-    void'(push(write, id, addr, len, size, burst, rng.pct(lock_pct),
-               rng.pct(30) ? STRB_ALL : (rng.pct(50) ? STRB_RANDOM : STRB_SPARSE)));
+    void'(push_stash(write, id, addr, len, size, burst, rng.pct(lock_pct),
+                     rng.pct(30) ? STRB_ALL : (rng.pct(50) ? STRB_RANDOM : STRB_SPARSE),
+                     write && rng.pct(stash_pct) ? rng.range(0, NUM_AGENTS - 1) : -1));
   endfunction
 
   // ---- Write beats -----------------------------------------------------------------
@@ -456,7 +493,10 @@ module hk_tb_io
         last_progress = cycle;
         if (model_on)
           model_add(hkm_io_aw(cycle, int'(awid), longint'(awaddr), int'(awlen), int'(awsize),
-                              int'(awburst), int'(awlock)));
+                              int'(awburst), int'(awlock), int'(awuser.valid),
+                              int'(awuser.target)));
+        if (awuser.valid) stash_requests++;
+        if (first_aw < 0) first_aw = cycle;
         wr_out.push_back('{seq: c.seq, beat: 0, len: c.len, id: c.id, start: cycle, worst: 0});
         for (int b = 0; b <= c.len; b++)
           w_q.push_back('{seq: c.seq, addr: c.addr, beat: b, len: c.len, size: c.size,
@@ -465,6 +505,8 @@ module hk_tb_io
       if (wvalid && wready) begin
         last_progress = cycle;
         if (model_on) model_add(hkm_io_w(cycle, wdata, wstrb, int'(wlast)));
+        w_beats++;
+        last_w = cycle;
         void'(w_q.pop_front());
       end
       if (rvalid && rready) begin
@@ -534,6 +576,7 @@ module hk_tb_io
           awburst <= 2'(aw_q[0].burst);
           awlock  <= aw_q[0].lock;
           awcache <= 4'b0010;
+          awuser  <= aw_q[0].stash >= 0 ? '{valid: 1'b1, target: agent_t'(aw_q[0].stash)} : '0;
         end else awvalid <= 1'b0;
       end
       if (!(wvalid && !wready)) begin

@@ -50,6 +50,7 @@ class hk_tb_net;
     int delay;
     delay = rng.range(net_delay_min, net_delay_max) + net_extra[f.hdr.opcode] +
         net_extra_src[f.src];
+    if (f.hdr.opcode == OP_STASH_ACK) delay += stash_ack_hold;
     if (delay > MAX_DELAY) delay = MAX_DELAY;
     if (delay < 0) delay = 0;
     wheel[(cycle+delay)%WHEEL].push_back(f);

@@ -68,6 +68,12 @@ package hk_tb_pkg;
   import "DPI-C" function longint hkm_stat(input int id);
   import "DPI-C" function string hkm_stat_name(input int id);
   import "DPI-C" function void hkm_report();
+  import "DPI-C" function int hkm_apb(
+    input int cycle,
+    input int write,
+    input int addr,
+    input int data
+  );
 
   // ---- Nodes and flits -------------------------------------------------------
   localparam int HOME = NUM_AGENTS;
@@ -147,6 +153,13 @@ package hk_tb_pkg;
   int cold_sets[$];
   bit random_on;
 
+  // Stashing: agents that decline, StashAck hold in the network, and the
+  // share of random I/O writes that ask for a stash
+  int stash_decline_pct;
+  bit [63:0] stash_decline_force;
+  int stash_ack_hold;
+  int stash_pct;
+
   // Memory
   int mem_lat;
   int mem_jitter;
@@ -173,6 +186,11 @@ package hk_tb_pkg;
   int hot_wait_start[NUM_AGENTS];
   int hot_wait_max;
   int hot_done;
+
+  // Stash messages seen at the agents
+  int stash_data_seen;
+  int stash_acc_sent;
+  int stash_dec_sent;
 
   // Event logs of the directed tests: every inbound flit and every commit
   typedef struct {
@@ -265,6 +283,13 @@ package hk_tb_pkg;
     cold_set    = -1;
     cold_sets.delete();
     random_on         = 1'b0;
+    stash_decline_pct   = 0;
+    stash_decline_force = '0;
+    stash_ack_hold      = 0;
+    stash_pct           = 0;
+    stash_data_seen     = 0;
+    stash_acc_sent      = 0;
+    stash_dec_sent      = 0;
     mem_lat           = 50;
     mem_jitter        = 0;
     mem_ar_pct        = 100;

@@ -130,6 +130,16 @@ task automatic need(string name);
   required.push_back(name);
 endtask
 
+// Stash outcomes of a run that asked for stashes, as the agents saw them
+task automatic stash_report();
+  if (u_io.stash_requests == 0) return;
+  $display("TARGET stash_requests %0d none INFO", u_io.stash_requests);
+  $display("TARGET stash_accepted %0d none INFO", stash_acc_sent);
+  $display("TARGET stash_declined %0d none INFO", stash_dec_sent);
+  $display("TARGET stash_dropped %0d none INFO", u_io.stash_requests - stash_data_seen);
+  $display("TARGET io_write_data_busy_stash %0d none INFO", u_io.write_busy_pct());
+endtask
+
 task automatic finish_test();
   random_on = 1'b0;
   hot_on    = 1'b0;
@@ -148,6 +158,7 @@ task automatic finish_test();
            "case not reached: model statistic %s is %0d", required[i], model_stat(required[i])));
   $display("tb_top: %0d requests completed, %0d retried, %0d cycles", total_done(),
            total_retries(), cycle);
+  stash_report();
   $display("TEST PASSED tb_top %s seed=%0d", test_name, seed);
   $finish;
 endtask

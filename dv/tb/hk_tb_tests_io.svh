@@ -45,6 +45,28 @@ task automatic io_write_at(int id, longint line, int offset, int size, int len, 
   seq_value = u_io.push(1'b1, id, (line << 6) + longint'(offset), len, size, burst, 1'b0, strb_mode);
 endtask
 
+// ---- Stash control ------------------------------------------------------------------
+// ENABLE takes effect for writes whose AW handshake follows the APB write.
+task automatic stash_enable(bit on);
+  apb_write(R_STASH_CTRL, on ? STASH_ENABLE : 32'h0);
+endtask
+
+// Clears the three counts and keeps ENABLE as given
+task automatic stash_clear(bit on);
+  apb_write(R_STASH_CTRL, STASH_CLEAR | (on ? STASH_ENABLE : 32'h0));
+endtask
+
+// The model checks each count read against the outcomes it has seen.
+task automatic stash_counts(output int accepted, output int declined, output int dropped);
+  bit [31:0] value;
+  apb_read(R_STASH_ACCEPTED, value);
+  accepted = int'(value[15:0]);
+  apb_read(R_STASH_DECLINED, value);
+  declined = int'(value[15:0]);
+  apb_read(R_STASH_DROPPED, value);
+  dropped = int'(value[15:0]);
+endtask
+
 // ---- Basic ------------------------------------------------------------------------
 task automatic t_io_smoke();
   longint line[4];
@@ -95,9 +117,16 @@ endtask
 // stores to it every 1,000 cycles, and a partial I/O write then lands on the
 // dirty line, so every seed merges into an owner's data.
 task automatic t_io_random();
+  int accepted;
+  int declined;
+  int dropped;
   io_random_setup();
+  stash_pct         = 30;
+  stash_decline_pct = 5;
+  if ($value$plusargs("stash_pct=%d", stash_pct)) $display("tb_top: stash_pct %0d", stash_pct);
   need("io_dirty_merges");
   start();
+  if (stash_pct > 0) stash_enable(1'b1);
   random_on = 1'b1;
   for (int k = 0; k < 10; k++) begin
     longint line;
@@ -116,6 +145,11 @@ task automatic t_io_random();
     void'(u_io.write_part(u_io.num_ids, line, 8 * (k % 8), 8));
   end
   repeat (5000) @(negedge clk);
+  if (stash_pct > 0) begin
+    random_on = 1'b0;
+    wait_idle();
+    stash_counts(accepted, declined, dropped);
+  end
   finish_test();
 endtask
 

@@ -3,3 +3,4 @@ dv/model/hk_model_agent.c
 dv/model/hk_model_home.c
 dv/model/hk_model_maint.c
 dv/model/hk_model_io.c
+dv/model/hk_model_stash.c

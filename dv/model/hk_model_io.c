@@ -676,12 +676,13 @@ int hkm_io_commit_bind(int line, const hkm_entry *seen, int tid) {
   for (int i = 0; i < n_ops; i++) {
     io_op *o = &ops[i];
     if (!o->used || !o->write || o->line != line || !order_ready(o) || !line_ready(o)) continue;
+    if (o->stash) continue;
     if (best < 0 || o->seq < ops[best].seq) best = i;
   }
   if (best < 0 && ln->dir.st != DIR_I) {
     for (int i = 0; i < n_ops; i++) {
       io_op *o = &ops[i];
-      if (!o->used || !o->write || o->line != line || !line_ready(o)) continue;
+      if (!o->used || !o->write || o->line != line || !line_ready(o) || o->stash) continue;
       if (best >= 0 && o->seq > ops[best].seq) continue;
       if (older_quiet(i)) best = i;
     }

@@ -261,7 +261,7 @@ int hkm_stash_commit(int line, const hkm_entry *seen, int tid) {
   if (t->stash_phase != SP_RELEASE && !(t->stash_phase == SP_DATA && t->stash_maybe_poison)) return 0;
   if (tid >= 0 && t->tid >= 0) field("stash release commit", "tid", (unsigned)t->tid, (unsigned)tid);
   if (t->stash_phase == SP_DATA) {
-    hkm.lines[line].rd_err_credit--;
+    if (hkm.lines[line].rd_err_credit > 0) hkm.lines[line].rd_err_credit--;
     hkm_stash_resolve(t->stash_rec, SO_DROPPED);
   }
   memset(&empty, 0, sizeof empty);

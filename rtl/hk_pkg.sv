@@ -207,11 +207,19 @@ package hk_pkg;
   typedef logic [ENTRY_RAW_W-1:0] entry_raw_t;
 
   // ---- Pipeline operations ---------------------------------------------------------
-  typedef enum logic [1:0] {
-    LK_REQ     = 2'd0,
-    LK_INSTALL = 2'd1,
-    LK_IO      = 2'd2,
-    LK_MAINT   = 2'd3
+  // Stash request of an I/O write (AWUSER): the target agent's cache takes
+  // the written line in E
+  typedef struct packed {
+    logic   valid;
+    agent_t target;
+  } stash_req_t;
+
+  typedef enum logic [2:0] {
+    LK_REQ     = 3'd0,
+    LK_INSTALL = 3'd1,
+    LK_IO      = 3'd2,
+    LK_MAINT   = 3'd3,
+    LK_RELEASE = 3'd4
   } lk_kind_e;
 
   // Maintenance passes (LK_MAINT). A set pass names its set in line (tag zero),
@@ -226,18 +234,20 @@ package hk_pkg;
 
   // LK_INSTALL: tid is the recall tracker (line is the victim), aux_tid the
   // waiting request whose line takes the claimed way. LK_MAINT: mop and the
-  // ways a set pass skips.
+  // ways a set pass skips. LK_IO: stash is the write's stash request.
+  // LK_RELEASE: the release pass of a stash, which empties way claim_way.
   typedef struct packed {
-    lk_kind_e  kind;
-    tid_t      tid;
-    line_t     line;
-    opcode_e   opcode;
-    agent_t    src;
-    tid_t      aux_tid;
-    line_t     aux_line;
-    way_t      claim_way;
-    mnt_op_e   mop;
-    way_mask_t skip;
+    lk_kind_e   kind;
+    tid_t       tid;
+    line_t      line;
+    opcode_e    opcode;
+    agent_t     src;
+    tid_t       aux_tid;
+    line_t      aux_line;
+    way_t       claim_way;
+    mnt_op_e    mop;
+    way_mask_t  skip;
+    stash_req_t stash;
   } lk_op_t;
 
   typedef enum logic [1:0] {
@@ -246,6 +256,18 @@ package hk_pkg;
     ALLOC_VICTIM = 2'd2,
     ALLOC_CLAIM  = 2'd3
   } alloc_kind_e;
+
+  // Way a stashing write takes, found in P4. STASH_VICTIM needs a recall
+  // tracker at once in P5. The last three drop the stash at the lookup.
+  typedef enum logic [2:0] {
+    STASH_NONE   = 3'd0,
+    STASH_HIT    = 3'd1,
+    STASH_EMPTY  = 3'd2,
+    STASH_VICTIM = 3'd3,
+    STASH_NO_WAY = 3'd4,
+    STASH_BUSY   = 3'd5,
+    STASH_FENCED = 3'd6
+  } stash_way_e;
 
   // Snoop jobs
   typedef enum logic [1:0] {
@@ -276,13 +298,6 @@ package hk_pkg;
   typedef logic [LINE_OFS_W-1:0] line_ofs_t;
   typedef logic [BEAT_BYTES-1:0] strb_t;
   typedef logic [LINE_BYTES-1:0] line_strb_t;
-
-  // Stash request of an I/O write (AWUSER): the target agent's cache takes
-  // the written line in E
-  typedef struct packed {
-    logic   valid;
-    agent_t target;
-  } stash_req_t;
 
   localparam int STASH_REQ_W = $bits(stash_req_t);
   localparam int STASH_CNT_W = 16;

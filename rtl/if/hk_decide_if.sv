@@ -13,7 +13,9 @@
 // with the entry and line it holds, ALLOC_CLAIM a held way to claim, or
 // ALLOC_NONE). For LK_INSTALL the pipeline reports the claimed way in alloc_*
 // as ALLOC_VICTIM when it still holds op.line, else ALLOC_EMPTY. fenced: the
-// set has a way with an uncorrectable error.
+// set has a way with an uncorrectable error. stash_way: the way a stashing
+// I/O write takes, or why its stash is dropped. An LK_RELEASE pass writes
+// its recorded way as I in the pipeline itself, and hk_race writes nothing.
 interface hk_decide_if;
   import hk_pkg::*;
 
@@ -27,6 +29,7 @@ interface hk_decide_if;
   dir_entry_t  alloc_entry;
   line_t       alloc_line;
   logic        fenced;
+  stash_way_e  stash_way;
 
   logic        wr_en;
   way_t        wr_way;
@@ -45,6 +48,7 @@ interface hk_decide_if;
       output alloc_entry,
       output alloc_line,
       output fenced,
+      output stash_way,
       input wr_en,
       input wr_way,
       input wr_entry,
@@ -62,6 +66,7 @@ interface hk_decide_if;
       input alloc_entry,
       input alloc_line,
       input fenced,
+      input stash_way,
       output wr_en,
       output wr_way,
       output wr_entry,
@@ -79,6 +84,7 @@ interface hk_decide_if;
       input alloc_entry,
       input alloc_line,
       input fenced,
+      input stash_way,
       input wr_en,
       input wr_way,
       input wr_entry,

@@ -2,8 +2,8 @@
 // hk_evt_if.sv  Inbound response and data events
 // ============================================================================
 
-// Ingress to hk_race. rsp: one RSP-channel message (SnpResp, FwdAck, CompAck),
-// with its htid also one-hot in rsp_hot.
+// Ingress to hk_race. rsp: one RSP-channel message (SnpResp, FwdAck, CompAck,
+// StashAck), with its htid also one-hot in rsp_hot.
 // dat: one data beat that has just been written into hk_dbuf. Both always
 // accepted. probe: a beat with a data opcode that leaves the inbound buffer
 // in this cycle. hk_race answers in the same cycle with dat_keep, and a beat

@@ -3,7 +3,7 @@
 // ============================================================================
 
 // Entry view (tracker to race and hk_snoop): the request fields of every
-// tracker entry. hk_mem reads the lines of trackers with a queued read.
+// tracker entry, and the stash request of an I/O write. hk_mem reads the lines of trackers with a queued read.
 // Operations (race to tracker), each at most one per cycle unless noted.
 // hold, park, replay and install arrive a cycle after the P5 decision:
 //   hold     record that tid holds way hold_way of set hold_set
@@ -26,6 +26,8 @@
 //   replay   tid looks up again
 //   install  the install pass of recall tracker tid has written the entry of
 //            waiting request aux (inst_aux): aux continues without a lookup
+//   rel_pass tid's stash was declined or its line poisoned: tid looks up
+//            again for its release pass, which empties its held way
 //   release  tid's transaction has ended (two ports, distinct tids)
 //   ack_load tid expects ack_cnt acks; ack_dec[k] takes one off (two ports)
 //   ack_zero[t] is registered state: tracker t's counter is zero
@@ -33,65 +35,70 @@ interface hk_trk_if;
   import hk_pkg::*;
 
   // Entry view
-  tid_mask_t       ent_valid;
-  line_t           ent_line       [NUM_TRK];
-  opcode_e         ent_opcode     [NUM_TRK];
-  agent_t          ent_src        [NUM_TRK];
-  txn_t            ent_txn        [NUM_TRK];
-  atom_op_e        ent_atom_op    [NUM_TRK];
-  logic      [2:0] ent_word       [NUM_TRK];
+  tid_mask_t        ent_valid;
+  line_t            ent_line       [NUM_TRK];
+  opcode_e          ent_opcode     [NUM_TRK];
+  agent_t           ent_src        [NUM_TRK];
+  txn_t             ent_txn        [NUM_TRK];
+  atom_op_e         ent_atom_op    [NUM_TRK];
+  logic       [2:0] ent_word       [NUM_TRK];
+  stash_req_t       ent_stash      [NUM_TRK];
 
   // Way holds
-  logic            hold_valid;
-  tid_t            hold_tid;
-  set_t            hold_set;
-  way_t            hold_way;
+  logic             hold_valid;
+  tid_t             hold_tid;
+  set_t             hold_set;
+  way_t             hold_way;
 
   // Victim recall
-  logic            rc_valid;
-  line_t           rc_line;
-  logic            rc_ok;
-  tid_t            rc_tid;
+  logic             rc_valid;
+  line_t            rc_line;
+  logic             rc_ok;
+  tid_t             rc_tid;
 
   // Claims
-  logic            cl_valid;
-  tid_t            cl_tid;
-  set_t            cl_set;
-  way_t            cl_way;
-  line_t           cl_line;
-  logic            cl_ok;
+  logic             cl_valid;
+  tid_t             cl_tid;
+  set_t             cl_set;
+  way_t             cl_way;
+  line_t            cl_line;
+  logic             cl_ok;
 
   // Walk recalls
-  logic            wk_valid;
-  line_t           wk_line;
-  logic            wk_ok;
-  logic            wk_queued;
+  logic             wk_valid;
+  line_t            wk_line;
+  logic             wk_ok;
+  logic             wk_queued;
 
   // Recall queue
-  logic            tk_need;
-  logic            tk_park;
-  logic            rel_hold;
+  logic             tk_need;
+  logic             tk_park;
+  logic             rel_hold;
 
   // Parking, replay, install pass
-  logic            park_valid;
-  tid_t            park_tid;
-  logic            replay_valid;
-  tid_t            replay_tid;
-  logic            inst_valid;
-  tid_t            inst_tid;
-  tid_t            inst_aux;
+  logic             park_valid;
+  tid_t             park_tid;
+  logic             replay_valid;
+  tid_t             replay_tid;
+  logic             inst_valid;
+  tid_t             inst_tid;
+  tid_t             inst_aux;
+
+  // Release pass
+  logic             rel_pass_valid;
+  tid_t             rel_pass_tid;
 
   // Release
-  logic            rel_valid      [      2];
-  tid_t            rel_tid        [      2];
+  logic             rel_valid      [      2];
+  tid_t             rel_tid        [      2];
 
   // Ack counters
-  logic            ack_load_valid;
-  tid_t            ack_load_tid;
-  ack_cnt_t        ack_cnt;
-  logic            ack_dec_valid  [      2];
-  tid_t            ack_dec_tid    [      2];
-  tid_mask_t       ack_zero;
+  logic             ack_load_valid;
+  tid_t             ack_load_tid;
+  ack_cnt_t         ack_cnt;
+  logic             ack_dec_valid  [      2];
+  tid_t             ack_dec_tid    [      2];
+  tid_mask_t        ack_zero;
 
   modport trk(
       output ent_valid,
@@ -101,6 +108,7 @@ interface hk_trk_if;
       output ent_txn,
       output ent_atom_op,
       output ent_word,
+      output ent_stash,
       input hold_valid,
       input hold_tid,
       input hold_set,
@@ -129,6 +137,8 @@ interface hk_trk_if;
       input inst_valid,
       input inst_tid,
       input inst_aux,
+      input rel_pass_valid,
+      input rel_pass_tid,
       input rel_valid,
       input rel_tid,
       input ack_load_valid,
@@ -146,6 +156,7 @@ interface hk_trk_if;
       input ent_txn,
       input ent_atom_op,
       input ent_word,
+      input ent_stash,
       output hold_valid,
       output hold_tid,
       output hold_set,
@@ -174,6 +185,8 @@ interface hk_trk_if;
       output inst_valid,
       output inst_tid,
       output inst_aux,
+      output rel_pass_valid,
+      output rel_pass_tid,
       output rel_valid,
       output rel_tid,
       output ack_load_valid,

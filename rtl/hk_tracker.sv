@@ -34,47 +34,49 @@ module hk_tracker
   endfunction
 
   // ---- Entry state ----------------------------------------------------------
-  tid_mask_t       ent_v;
-  line_t           line_q     [NUM_TRK];
-  opcode_e         opcode_q   [NUM_TRK];
-  agent_t          src_q      [NUM_TRK];
-  txn_t            txn_q      [NUM_TRK];
-  atom_op_e        atom_q     [NUM_TRK];
-  logic      [2:0] word_q     [NUM_TRK];
-  tid_t            next_q     [NUM_TRK];
-  tid_mask_t       tail_q;
-  phase_e          phase_q    [NUM_TRK];
-  tid_mask_t       hold_v;
-  set_t            hold_set_q [NUM_TRK];
-  way_t            hold_way_q [NUM_TRK];
-  tid_mask_t       claim_v;
-  set_t            claim_set_q[NUM_TRK];
-  way_t            claim_way_q[NUM_TRK];
-  tid_mask_t       inst_q;
-  tid_mask_t       io_q;
-  tid_mask_t       walk_q;
-  tid_t            aux_q      [NUM_TRK];
-  ack_cnt_t        ack_q      [NUM_TRK];
-  tid_mask_t       ack_zero_q;
+  tid_mask_t        ent_v;
+  line_t            line_q     [NUM_TRK];
+  opcode_e          opcode_q   [NUM_TRK];
+  agent_t           src_q      [NUM_TRK];
+  txn_t             txn_q      [NUM_TRK];
+  atom_op_e         atom_q     [NUM_TRK];
+  logic       [2:0] word_q     [NUM_TRK];
+  tid_t             next_q     [NUM_TRK];
+  tid_mask_t        tail_q;
+  phase_e           phase_q    [NUM_TRK];
+  tid_mask_t        hold_v;
+  set_t             hold_set_q [NUM_TRK];
+  way_t             hold_way_q [NUM_TRK];
+  tid_mask_t        claim_v;
+  set_t             claim_set_q[NUM_TRK];
+  way_t             claim_way_q[NUM_TRK];
+  tid_mask_t        inst_q;
+  tid_mask_t        io_q;
+  tid_mask_t        walk_q;
+  tid_mask_t        pass_q;
+  stash_req_t       stash_q    [NUM_TRK];
+  tid_t             aux_q      [NUM_TRK];
+  ack_cnt_t         ack_q      [NUM_TRK];
+  tid_mask_t        ack_zero_q;
 
   // The install flag of a recall is written a cycle after its allocation,
   // which keeps the recall CAM off its enables. Nothing reads it earlier.
-  tid_mask_t       rec_late_m;
-  tid_mask_t       new_late_m;
-  logic            rec_inst_q;
-  logic            rec_walk_q;
+  tid_mask_t        rec_late_m;
+  tid_mask_t        new_late_m;
+  logic             rec_inst_q;
+  logic             rec_walk_q;
 
-  trk_cnt_t        gen_free;
-  logic            pend_v;
-  tid_t            pend_tid;
-  logic            wake_v;
-  set_t            wake_set;
-  logic            n_kill_q;
+  trk_cnt_t         gen_free;
+  logic             pend_v;
+  tid_t             pend_tid;
+  logic             wake_v;
+  set_t             wake_set;
+  logic             n_kill_q;
 
-  tid_mask_t       wait_m;
-  tid_mask_t       ready_m;
-  tid_mask_t       parked_m;
-  tid_mask_t       wake_m;
+  tid_mask_t        wait_m;
+  tid_mask_t        ready_m;
+  tid_mask_t        parked_m;
+  tid_mask_t        wake_m;
 
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
@@ -131,16 +133,17 @@ module hk_tracker
   // Cycle-1 path: only the tail select and the hit OR follow the compare.
   hk_retry_if rty ();
 
-  line_t     req_line;
-  logic      req_fire;
-  logic      req_alloc;
-  logic      req_hit;
-  logic      n_fire;
-  tid_mask_t req_match;
-  tid_mask_t req_tail;
-  opcode_e   new_opcode;
-  agent_t    new_src;
-  txn_t      new_txn;
+  line_t      req_line;
+  logic       req_fire;
+  logic       req_alloc;
+  logic       req_hit;
+  logic       n_fire;
+  tid_mask_t  req_match;
+  tid_mask_t  req_tail;
+  opcode_e    new_opcode;
+  agent_t     new_src;
+  txn_t       new_txn;
+  stash_req_t new_stash;
 
   // ---- I/O operations on the request port -----------------------------------
   // An I/O operation takes the port in a cycle without a request, or, after
@@ -177,6 +180,7 @@ module hk_tracker
   assign new_opcode     = io_take ? io.req_opcode : req.hdr.opcode;
   assign new_src        = io_take ? agent_t'(io.req_slot) : req.hdr.src;
   assign new_txn        = io_take ? '0 : req.hdr.txn;
+  assign new_stash      = io_take ? io.req_stash : '0;
   assign req.ready      = rty.req_ready & ~pend_v & ~io_steal & ~req_hold;
   assign req_fire       = req.valid & req.ready;
   assign req_alloc      = rty.admit | io_alloc;
@@ -384,6 +388,7 @@ module hk_tracker
   tid_mask_t park_m;
   tid_mask_t inst_m;
   tid_mask_t aux_m;
+  tid_mask_t pass_m;
   tid_mask_t wake_set_m;
   logic      q_valid;
   logic      q_fire;
@@ -399,6 +404,7 @@ module hk_tracker
   assign park_m   = tid_bit(trk.park_valid, trk.park_tid);
   assign inst_m   = tid_bit(trk.inst_valid, trk.inst_tid);
   assign aux_m    = tid_bit(trk.inst_valid, trk.inst_aux);
+  assign pass_m   = tid_bit(trk.rel_pass_valid, trk.rel_pass_tid);
 
   // ---- Parking --------------------------------------------------------------
   // A resolved claim wakes its set one cycle later. A miss parking in that
@@ -422,6 +428,7 @@ module hk_tracker
       io_q    <= '0;
       io_keep <= '0;
       walk_q  <= '0;
+      pass_q  <= '0;
       for (int i = 0; i < NUM_TRK; i++) begin
         next_q[i]  <= '0;
         phase_q[i] <= PH_WAIT;
@@ -462,7 +469,7 @@ module hk_tracker
           phase_q[i] <= PH_READY;
         end else if (take_m[i]) begin
           phase_q[i] <= PH_ISSUED;
-        end else if (replay_m[i]) begin
+        end else if (replay_m[i] || pass_m[i]) begin
           phase_q[i] <= PH_READY;
         end else if (park_m[i]) begin
           phase_q[i] <= wake_set_m[i] ? PH_READY : PH_PARKED;
@@ -493,6 +500,10 @@ module hk_tracker
         else if (io.free_valid && io.free_tid == tid_t'(i)) io_keep[i] <= 1'b0;
         if (rec_late_m[i]) walk_q[i] <= rec_walk_q;
         else if (rel_m[i]) walk_q[i] <= 1'b0;
+
+        // Release pass of a stash
+        if (pass_m[i]) pass_q[i] <= 1'b1;
+        else if (rel_m[i] || hold_m[i]) pass_q[i] <= 1'b0;
       end
     end
   end
@@ -510,6 +521,7 @@ module hk_tracker
         txn_q[i]    <= new_txn;
         atom_q[i]   <= req.hdr.atom_op;
         word_q[i]   <= req.hdr.addr[5:3];
+        stash_q[i]  <= new_stash;
       end else if (rec_cand[i]) begin
         line_q[i]   <= cam_line;
         opcode_q[i] <= OP_NONE;
@@ -517,6 +529,7 @@ module hk_tracker
         txn_q[i]    <= '0;
         atom_q[i]   <= ATOM_ADD;
         word_q[i]   <= '0;
+        stash_q[i]  <= '0;
         aux_q[i]    <= trk.cl_tid;
       end
 
@@ -611,6 +624,8 @@ module hk_tracker
   logic      next_inst;
   logic      next_io;
   logic      next_walk;
+  logic      next_pass;
+  way_t      next_way;
   tid_t      next_aux;
 
   hk_tracker_issue u_issue (
@@ -635,26 +650,33 @@ module hk_tracker
     next_inst = 1'b0;
     next_io   = 1'b0;
     next_walk = 1'b0;
+    next_pass = 1'b0;
+    next_way  = '0;
     next_aux  = '0;
     for (int i = 0; i < NUM_TRK; i++) begin
       if (next_m[i]) begin
         next_inst      = next_inst | inst_q[i];
         next_io        = next_io | io_q[i];
         next_walk      = next_walk | walk_q[i];
+        next_pass      = next_pass | pass_q[i];
+        next_way       = next_way | hold_way_q[i];
         next_aux       = next_aux | aux_q[i];
         next_op.line   = next_op.line | line_q[i];
         next_op.opcode = opcode_e'(next_op.opcode | opcode_q[i]);
         next_op.src    = next_op.src | src_q[i];
+        next_op.stash  = next_op.stash | stash_q[i];
       end
     end
-    next_op.kind = next_inst ? LK_INSTALL : next_walk ? LK_MAINT : next_io ? LK_IO : LK_REQ;
-    next_op.mop  = next_walk ? MNT_RECALL : MNT_SCRUB;
-    next_op.tid  = next_tid;
+    next_op.kind = next_pass ? LK_RELEASE : next_inst ? LK_INSTALL : next_walk ? LK_MAINT
+        : next_io ? LK_IO : LK_REQ;
+    next_op.mop = next_walk ? MNT_RECALL : MNT_SCRUB;
+    next_op.tid = next_tid;
     if (next_inst) begin
       next_op.aux_tid   = next_aux;
       next_op.aux_line  = line_q[next_aux];
       next_op.claim_way = claim_way_q[next_aux];
     end
+    if (next_pass) next_op.claim_way = next_way;
   end
 
   always_ff @(posedge clk) begin
@@ -679,6 +701,7 @@ module hk_tracker
     lookup.n_op.line   = req_line;
     lookup.n_op.opcode = new_opcode;
     lookup.n_op.src    = new_src;
+    lookup.n_op.stash  = new_stash;
   end
 
   assign lookup.n_valid = req_alloc;
@@ -725,6 +748,7 @@ module hk_tracker
   assign trk.ent_txn     = txn_q;
   assign trk.ent_atom_op = atom_q;
   assign trk.ent_word    = word_q;
+  assign trk.ent_stash   = stash_q;
 
   // ---- Retry and credit grants ----------------------------------------------
   hk_retry u_retry (

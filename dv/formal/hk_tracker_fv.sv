@@ -144,6 +144,8 @@ module hk_tracker_fv
   assign trk.inst_valid   = inst_valid;
   assign trk.inst_tid     = inst_tid;
   assign trk.inst_aux     = inst_aux;
+  assign trk.rel_pass_valid = 1'b0;
+  assign trk.rel_pass_tid   = '0;
   assign trk.rel_valid[0] = rel0_valid;
   assign trk.rel_tid[0]   = rel0_tid;
   assign trk.rel_valid[1] = rel1_valid;
@@ -163,6 +165,7 @@ module hk_tracker_fv
   assign io.req_opcode = (io_kind_sel == 2'd0) ? OP_IO_READ :
                          (io_kind_sel == 2'd1) ? OP_IO_FULL : OP_IO_PART;
   assign io.req_slot   = '0;
+  assign io.req_stash  = '0;
   assign io.free_valid = io_free_valid;
   assign io.free_tid   = io_free_tid;
 
@@ -226,6 +229,8 @@ module hk_tracker_fv
       .inst_valid    (trk.inst_valid),
       .inst_tid      (trk.inst_tid),
       .inst_aux      (trk.inst_aux),
+      .rel_pass_valid(trk.rel_pass_valid),
+      .rel_pass_tid  (trk.rel_pass_tid),
       .rel_valid     (trk.rel_valid),
       .rel_tid       (trk.rel_tid),
       .ent_valid     (trk.ent_valid),

@@ -54,6 +54,7 @@ module tb_tracker;
   assign io_bus.req_line   = '0;
   assign io_bus.req_opcode = OP_NONE;
   assign io_bus.req_slot   = '0;
+  assign io_bus.req_stash  = '0;
   assign io_bus.free_valid = 1'b0;
   assign io_bus.free_tid   = '0;
 
@@ -668,6 +669,8 @@ module tb_tracker;
     trk_bus.park_valid       = 1'b0;
     trk_bus.replay_valid     = 1'b0;
     trk_bus.inst_valid       = 1'b0;
+    trk_bus.rel_pass_valid   = 1'b0;
+    trk_bus.rel_pass_tid     = '0;
     trk_bus.ack_load_valid   = 1'b0;
     trk_bus.rel_valid[0]     = 1'b0;
     trk_bus.rel_valid[1]     = 1'b0;

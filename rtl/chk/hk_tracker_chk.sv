@@ -103,6 +103,8 @@ module hk_tracker_chk
     input logic      inst_valid,
     input tid_t      inst_tid,
     input tid_t      inst_aux,
+    input logic      rel_pass_valid,
+    input tid_t      rel_pass_tid,
     input tid_mask_t ent_valid,
     input line_t     ent_line     [NUM_TRK]
 );
@@ -742,6 +744,8 @@ module hk_tracker_chk
       .inst_valid    (inst_valid),
       .inst_tid      (inst_tid),
       .inst_aux      (inst_aux),
+      .rel_pass_valid(rel_pass_valid),
+      .rel_pass_tid  (rel_pass_tid),
       .rel_valid     (rel_valid),
       .rel_tid       (rel_tid),
       .ent_valid     (ent_valid),

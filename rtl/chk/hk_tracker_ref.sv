@@ -62,6 +62,8 @@ module hk_tracker_ref
     input logic   inst_valid,
     input tid_t   inst_tid,
     input tid_t   inst_aux,
+    input logic   rel_pass_valid,
+    input tid_t   rel_pass_tid,
     input logic   rel_valid [2],
     input tid_t   rel_tid   [2],
 
@@ -112,6 +114,7 @@ module hk_tracker_ref
   tid_mask_t               fresh;
   tid_mask_t               keep;
   tid_mask_t               install;
+  tid_mask_t               pass_s;
   tid_t                    aux_s       [NUM_TRK];
   logic                    pend_v;
   tid_t                    pend_tid;
@@ -167,6 +170,7 @@ module hk_tracker_ref
       fresh    <= '0;
       keep     <= '0;
       install  <= '0;
+      pass_s   <= '0;
       pend_v   <= 1'b0;
       pend_tid <= '0;
       n_fire_q <= 1'b0;
@@ -190,6 +194,7 @@ module hk_tracker_ref
           sv[i]      <= 1'b0;
           st[i]      <= ST_FREE;
           install[i] <= 1'b0;
+          pass_s[i]  <= 1'b0;
         end
 
         // Requests and I/O operations
@@ -223,6 +228,11 @@ module hk_tracker_ref
           if (park_valid && park_tid == tid_t'(i)) st[i] <= ST_PARKED;
           if (cl_ok && cl_tid == tid_t'(i)) st[i] <= ST_CLAIM;
           if (inst_valid && (inst_tid == tid_t'(i) || inst_aux == tid_t'(i))) st[i] <= ST_ACTIVE;
+          if (hold_valid && hold_tid == tid_t'(i)) pass_s[i] <= 1'b0;
+          if (rel_pass_valid && rel_pass_tid == tid_t'(i)) begin
+            st[i]     <= ST_WAIT;
+            pass_s[i] <= 1'b1;
+          end
         end
 
         if (io_free_valid && io_free_tid == tid_t'(i)) keep[i] <= 1'b0;
@@ -275,6 +285,7 @@ module hk_tracker_ref
       if (q_op.line != line_s[q_op.tid]) order_q = 1'b0;
       if ((q_op.kind == LK_INSTALL) != install[q_op.tid]) order_q = 1'b0;
       if (q_op.kind == LK_INSTALL && q_op.aux_tid != aux_s[q_op.tid]) order_q = 1'b0;
+      if ((q_op.kind == LK_RELEASE) != pass_s[q_op.tid]) order_q = 1'b0;
     end
   end
 
@@ -364,7 +375,8 @@ module hk_tracker_ref
   // ---- Pipeline obligations -----------------------------------------------------------
   // A decision names a tracker the pipeline has held for at least a cycle,
   // an install pass names its recall and the claiming miss, and a release
-  // names a head that is not waiting for a lookup or an install.
+  // names a head that is not waiting for a lookup or an install. A release
+  // pass returns an active head to the lookup queue.
   function automatic logic decided(tid_t t);
     return sv[t] && st[t] == ST_PIPE && !fresh[t];
   endfunction
@@ -393,12 +405,19 @@ module hk_tracker_ref
                        || st[inst_aux] != ST_CLAIM))
       dec_ok = 1'b0;
 
+    // A release pass is asked for by an active head with no other operation
+    if (rel_pass_valid && (!sv[rel_pass_tid] || ahead[rel_pass_tid] != '0
+                           || st[rel_pass_tid] != ST_ACTIVE || install[rel_pass_tid]
+                           || (hold_valid && hold_tid == rel_pass_tid)))
+      dec_ok = 1'b0;
+
     rel_ok = !(rel_valid[0] && rel_valid[1] && rel_tid[0] == rel_tid[1]);
     for (int k = 0; k < 2; k++) begin
       if (rel_valid[k]) begin
         if (!sv[rel_tid[k]] || ahead[rel_tid[k]] != '0) rel_ok = 1'b0;
         if (st[rel_tid[k]] != ST_ACTIVE && !decided(rel_tid[k])) rel_ok = 1'b0;
         if (install[rel_tid[k]] && st[rel_tid[k]] != ST_ACTIVE) rel_ok = 1'b0;
+        if (rel_pass_valid && rel_pass_tid == rel_tid[k]) rel_ok = 1'b0;
         if ((hold_valid && hold_tid == rel_tid[k]) || (replay_valid && replay_tid == rel_tid[k])
             || (park_valid && park_tid == rel_tid[k]) || (cl_valid && cl_tid == rel_tid[k])
             || (inst_valid && (inst_tid == rel_tid[k] || inst_aux == rel_tid[k])))

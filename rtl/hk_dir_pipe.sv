@@ -75,6 +75,9 @@ module hk_dir_pipe
   dir_entry_t                   p5_alloc_entry;
   line_t                        p5_alloc_line;
   logic                         p5_fenced;
+  stash_way_e                   p5_stash_way;
+  logic                         p5_release;
+  logic                         p5_release_hit;
   entry_raw_t  [      WAYS-1:0] p5_fixed;
   way_mask_t                    p5_rewrite;
   way_mask_t                    p5_uncorrectable;
@@ -472,6 +475,36 @@ module hk_dir_pipe
       .fenced         (fenced)
   );
 
+  // ---- P4 stash and release pass --------------------------------------------
+  // A stashing write keeps its hit way, or takes the way a miss would take if
+  // it is empty or a victim; a claim, no way or a fenced miss drops the stash.
+  // A release pass empties its recorded way only while that way still holds
+  // its line, so a fence written over it in the meantime stays.
+  logic       stash_write;
+  stash_way_e stash_way;
+  logic       release_pass;
+  logic       release_hit;
+
+  assign stash_write = p4_op.kind == LK_IO && p4_op.stash.valid
+      && (p4_op.opcode == OP_IO_FULL || p4_op.opcode == OP_IO_PART);
+
+  always_comb begin
+    if (!stash_write) stash_way = STASH_NONE;
+    else if (hit) stash_way = STASH_HIT;
+    else if (fenced) stash_way = STASH_FENCED;
+    else begin
+      unique case (alloc_kind)
+        ALLOC_EMPTY:  stash_way = STASH_EMPTY;
+        ALLOC_VICTIM: stash_way = STASH_VICTIM;
+        ALLOC_CLAIM:  stash_way = STASH_BUSY;
+        default:      stash_way = STASH_NO_WAY;
+      endcase
+    end
+  end
+
+  assign release_pass = p4_op.kind == LK_RELEASE;
+  assign release_hit  = (p4_match & (way_mask_t'(1) << p4_op.claim_way)) != '0;
+
   assign alloc_entry   = select_entry(p4_fixed, alloc_select);
   assign p4_alloc_line = make_line(alloc_entry.tag, line_set(p4_op.line), line_slice(p4_op.line));
   assign busy.vic_line = p4_alloc_line;
@@ -482,8 +515,13 @@ module hk_dir_pipe
   logic race_replay;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) p5_valid <= 1'b0;
-    else p5_valid <= p4_valid;
+    if (!rst_n) begin
+      p5_valid   <= 1'b0;
+      p5_release <= 1'b0;
+    end else begin
+      p5_valid   <= p4_valid;
+      p5_release <= p4_valid && release_pass;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -496,6 +534,8 @@ module hk_dir_pipe
     p5_alloc_entry   <= alloc_entry;
     p5_alloc_line    <= p4_alloc_line;
     p5_fenced        <= fenced;
+    p5_stash_way     <= stash_way;
+    p5_release_hit   <= release_hit;
     p5_fixed         <= p4_written;
     p5_rewrite       <= p4_corrected | p4_upset | clear_mask;
     p5_uncorrectable <= p4_uncorrectable;
@@ -582,10 +622,15 @@ module hk_dir_pipe
   assign decide.alloc_entry  = p5_alloc_entry;
   assign decide.alloc_line   = p5_alloc_line;
   assign decide.fenced       = p5_fenced;
+  assign decide.stash_way    = p5_stash_way;
 
-  assign race_wr_en          = decide.wr_en;
-  assign race_wr_way         = decide.wr_way;
-  assign race_replay         = decide.replay;
+  // The release pass writes its own way, whatever hk_race answers
+  dir_entry_t race_wr_entry;
+
+  assign race_wr_en          = p5_release ? p5_release_hit : decide.wr_en;
+  assign race_wr_way         = p5_release ? p5_op.claim_way : decide.wr_way;
+  assign race_wr_entry       = p5_release ? '0 : decide.wr_entry;
+  assign race_replay         = !p5_release && decide.replay;
 
   // ---- P6 write ------------------------------------------------------------
   // The macros to write are decided here rather than in P6, because the bank
@@ -617,7 +662,7 @@ module hk_dir_pipe
     p6_fixed         <= p5_fixed;
     p6_uncorrectable <= p5_uncorrectable;
     p6_wr_way        <= race_wr_way;
-    p6_wr_entry      <= decide.wr_entry;
+    p6_wr_entry      <= race_wr_entry;
     p6_vic_tid       <= decide.vic_tid;
   end
 

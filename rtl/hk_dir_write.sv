@@ -85,6 +85,6 @@ module hk_dir_write
   assign commit_vic_entry = old_entry;
 
   logic unused_op;
-  assign unused_op = ^{op.opcode, op.src, op.claim_way, op.mop, op.skip};
+  assign unused_op = ^{op.opcode, op.src, op.claim_way, op.mop, op.skip, op.stash};
 
 endmodule

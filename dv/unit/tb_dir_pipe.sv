@@ -113,6 +113,8 @@ module tb_dir_pipe;
   logic        replay_all;
   logic        requeue;
   logic        n_retry;
+  int          refuse_pct;
+  lk_op_t      stash_done        [        $];
   int          install_count;
   int          double_count;
 
@@ -140,6 +142,10 @@ module tb_dir_pipe;
   int          alloc_exclusive;
   int          claim_shared;
   int          claim_exclusive;
+  int          stash_count       [        7];
+  int          stash_refused;
+  int          release_writes;
+  int          release_skips;
   set_t        histogram_set;
   int          histogram         [     WAYS];
 
@@ -155,6 +161,11 @@ module tb_dir_pipe;
         "corrected rows %0d fenced lookups %0d set stalls %0d bank stalls %0d installs %0d/%0d resets %0d",
         corrected_rows, fenced_lookups, set_stalls, bank_stalls, installs_victim, installs_empty,
         resets);
+    $display(
+        "stash hit %0d empty %0d victim %0d (refused %0d) no way %0d busy %0d fenced %0d, release writes %0d skips %0d",
+        stash_count[STASH_HIT], stash_count[STASH_EMPTY], stash_count[STASH_VICTIM], stash_refused,
+        stash_count[STASH_NO_WAY], stash_count[STASH_BUSY], stash_count[STASH_FENCED],
+        release_writes, release_skips);
   endtask
 
   task automatic fail(string message);
@@ -376,6 +387,29 @@ module tb_dir_pipe;
     op.claim_way = way_t'($urandom);
     op.mop       = MNT_SCRUB;
     op.skip      = '0;
+    op.stash     = '0;
+    return op;
+  endfunction
+
+  // A stashing I/O write to line index of the set
+  function automatic lk_op_t stash_op(set_t set, int index);
+    /* verilator no_inline_task */
+    lk_op_t op;
+    op              = request_op(set, ($urandom_range(1) == 0) ? OP_IO_FULL : OP_IO_PART, index);
+    op.kind         = LK_IO;
+    op.stash.valid  = 1'b1;
+    op.stash.target = random_agent();
+    return op;
+  endfunction
+
+  // The release pass of a committed stash, which empties the way it took
+  function automatic lk_op_t release_op(lk_op_t stash, way_t way);
+    /* verilator no_inline_task */
+    lk_op_t op;
+    op           = stash;
+    op.kind      = LK_RELEASE;
+    op.claim_way = way;
+    op.stash     = '0;
     return op;
   endfunction
 
@@ -471,7 +505,33 @@ module tb_dir_pipe;
     decide.wr_entry = dir_entry_t'({$urandom, $urandom, $urandom});
     decide.vic_tid  = tid_t'($urandom);
     if (!rec.valid) return;
-    if (replay_all || $urandom_range(99) < replay_pct) begin
+    if (rec.op.kind == LK_RELEASE) begin
+      // The pipeline writes the pass itself and ignores this answer
+      decide.wr_en = 1'($urandom_range(1));
+      decide.replay = 1'($urandom_range(1));
+      stage[5].wr_en = holds(line_set(rec.op.line), int'(rec.op.claim_way)) &&
+          ref_entry[line_set(rec.op.line)][rec.op.claim_way].tag == line_tag(rec.op.line);
+      stage[5].replay = 1'b0;
+      stage[5].wr_way = rec.op.claim_way;
+      stage[5].wr_entry = '0;
+      stage[5].vic_tid = decide.vic_tid;
+      if (stage[5].wr_en) release_writes++;
+      else release_skips++;
+      return;
+    end
+    if (rec.op.kind == LK_IO && rec.op.stash.valid
+        && decide.stash_way inside {STASH_HIT, STASH_EMPTY, STASH_VICTIM}) begin
+      // A victim may be refused its recall tracker, which drops the stash
+      if (decide.stash_way == STASH_VICTIM && $urandom_range(99) < refuse_pct) begin
+        stash_refused++;
+      end else begin
+        decide.wr_en    = 1'b1;
+        decide.wr_way   = (decide.stash_way == STASH_HIT) ? decide.hit_way : decide.alloc_way;
+        decide.wr_entry = new_entry(rec.op.line, rec.op.stash.target);
+        decide.vic_tid  = tid_t'($urandom);
+        stash_done.push_back(release_op(rec.op, decide.wr_way));
+      end
+    end else if (replay_all || $urandom_range(99) < replay_pct) begin
       // A replay cancels the write even when wr_en is also raised
       decide.replay = 1'b1;
       decide.wr_en  = 1'($urandom_range(1));
@@ -656,8 +716,9 @@ module tb_dir_pipe;
     logic    read;
     rec = stage[2];
     live = rec.valid && !(rec.from_n && rec.kill);
-    read = live && rec.op.kind == LK_REQ
-        && rec.op.opcode inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_ATOMIC};
+    read = live && ((rec.op.kind == LK_REQ
+        && rec.op.opcode inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_ATOMIC})
+        || (rec.op.kind == LK_IO && rec.op.opcode inside {OP_IO_READ, OP_IO_PART}));
     if (busy.q_valid !== live)
       fail($sformatf("busy query expected %0b seen %0b", live, busy.q_valid));
     if (live && busy.q_set !== line_set(rec.op.line)) fail("busy query set");
@@ -764,6 +825,24 @@ module tb_dir_pipe;
         if (pass == 3) claim_shared++;
         if (pass == 4) claim_exclusive++;
       end
+    end
+    // The way a stashing write takes, or why its stash drops
+    begin
+      stash_way_e expect_stash;
+      expect_stash = STASH_NONE;
+      if (rec.op.kind == LK_IO && rec.op.stash.valid
+          && rec.op.opcode inside {OP_IO_FULL, OP_IO_PART}) begin
+        if (hit) expect_stash = STASH_HIT;
+        else if (fenced) expect_stash = STASH_FENCED;
+        else if (kind == ALLOC_EMPTY) expect_stash = STASH_EMPTY;
+        else if (kind == ALLOC_VICTIM) expect_stash = STASH_VICTIM;
+        else if (kind == ALLOC_CLAIM) expect_stash = STASH_BUSY;
+        else expect_stash = STASH_NO_WAY;
+      end
+      if (decide.stash_way !== expect_stash)
+        fail($sformatf("stash way expected %s seen %s", expect_stash.name(), decide.stash_way.name()
+             ));
+      stash_count[expect_stash]++;
     end
     alloc_count[kind]++;
     if (decide.alloc_kind !== kind)
@@ -960,6 +1039,7 @@ module tb_dir_pipe;
     replay_all  = 1'b0;
     requeue     = 1'b0;
     n_retry     = 1'b1;
+    refuse_pct  = 0;
   endtask
 
   task automatic random_knobs();
@@ -1226,6 +1306,67 @@ module tb_dir_pipe;
     expect_count("installs into a changed way", installs_empty, 30);
   endtask
 
+  // Stashing writes over every kind of set, then the release passes of the
+  // stashes that took a way, some of them after the way was fenced.
+  task automatic test_stash();
+    refuse_pct = 30;
+    for (int i = 0; i < 600; i++) begin
+      set_t set;
+      int   index;
+      set = set_t'($urandom_range(NUM_SETS - 1));
+      wait_idle();
+      case (i % 5)
+        0: begin
+          preload_set(set, 0);
+          busy_table[set]  = way_mask_t'($urandom) & way_mask_t'($urandom);
+          claim_table[set] = '0;
+        end
+        1: begin
+          preload_set(set, 0, 1);
+          busy_table[set]  = way_mask_t'($urandom) & way_mask_t'($urandom);
+          claim_table[set] = way_mask_t'($urandom) & way_mask_t'($urandom) & ~busy_table[set];
+        end
+        2: begin
+          preload_set(set, 0, 1);
+          busy_table[set]  = '1;
+          claim_table[set] = way_mask_t'($urandom) & way_mask_t'($urandom);
+        end
+        3: begin
+          preload_set(set, 20, 0);
+          busy_table[set]  = way_mask_t'($urandom);
+          claim_table[set] = way_mask_t'($urandom) & way_mask_t'($urandom);
+        end
+        default: begin
+          preload_set(set, 0, 1);
+          busy_table[set]  = '1;
+          claim_table[set] = '1;
+        end
+      endcase
+      index = ($urandom_range(3) == 0) ? $urandom_range(WAYS - 1) : TAG_POOL - 1;
+      q_queue.push_back(stash_op(set, index));
+      wait_idle();
+      if (stash_done.size() > 0 && $urandom_range(1) == 0) begin
+        lk_op_t pass;
+        pass = stash_done.pop_front();
+        // Now and then the way is fenced before its pass, which then leaves it
+        if ($urandom_range(9) == 0) inject(line_set(pass.line), int'(pass.claim_way), 2);
+        q_queue.push_back(pass);
+      end
+    end
+    while (stash_done.size() > 0) q_queue.push_back(stash_done.pop_front());
+    wait_idle();
+    refuse_pct = 0;
+    expect_count("stash hits", stash_count[STASH_HIT], 60);
+    expect_count("stash empty ways", stash_count[STASH_EMPTY], 30);
+    expect_count("stash victims", stash_count[STASH_VICTIM], 60);
+    expect_count("stash victims refused", stash_refused, 15);
+    expect_count("stash drops with no way", stash_count[STASH_NO_WAY], 40);
+    expect_count("stash drops with every way busy", stash_count[STASH_BUSY], 40);
+    expect_count("stash drops in a fenced set", stash_count[STASH_FENCED], 20);
+    expect_count("release pass writes", release_writes, 150);
+    expect_count("release passes over a fence", release_skips, 5);
+  endtask
+
   task automatic test_random(int cycles);
     random_knobs();
     step(cycles);
@@ -1343,6 +1484,10 @@ module tb_dir_pipe;
       "random": begin
         wait_init();
         test_random(20000);
+      end
+      "stash": begin
+        wait_init();
+        test_stash();
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase

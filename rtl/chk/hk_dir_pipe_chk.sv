@@ -169,7 +169,7 @@ module hk_dir_pipe_chk
 
   // ---- Committed entry -----------------------------------------------------
   // The entry proof of make formal: an E entry has one owner, the requester of
-  // a request pass, and no sharer. An S entry has sharers and no owner, with
+  // a request pass or the target of a stashing write, and no sharer. An S entry has sharers and no owner, with
   // the LP64 field well formed, and an I entry is empty. The requester of an
   // install pass is not seen here, so its owner is not compared.
   function automatic logic sharers_ok(sharers_t s);
@@ -189,7 +189,8 @@ module hk_dir_pipe_chk
 
   a_commit_exclusive :
   assert property (commit_valid && p6_wr_entry.state == DIR_E |-> p6_wr_entry.sharers == '0
-                   && (p6_op.kind == LK_INSTALL || p6_wr_entry.owner == p6_op.src))
+                   && (p6_op.kind == LK_INSTALL || p6_wr_entry.owner == (
+      p6_op.kind == LK_IO && p6_op.stash.valid ? p6_op.stash.target : p6_op.src)))
   else $error("E entry committed with sharers or another owner");
   a_commit_shared :
   assert property (commit_valid && p6_wr_entry.state == DIR_S |-> p6_wr_entry.owner == '0

@@ -36,7 +36,7 @@ module hk_ingress
   always_comb begin
     req_opcode_ok = in_flit.opcode inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_CLEAN_UNIQUE,
                                            OP_WRITE_BACK, OP_EVICT, OP_ATOMIC};
-    rsp_opcode_ok = in_flit.opcode inside {OP_SNP_RESP, OP_FWD_ACK, OP_COMP_ACK};
+    rsp_opcode_ok = in_flit.opcode inside {OP_SNP_RESP, OP_FWD_ACK, OP_COMP_ACK, OP_STASH_ACK};
     dat_opcode_ok = in_flit.opcode inside {OP_SNP_RESP_DATA, OP_FWD_ACK_DATA, OP_WRITE_DATA};
     req_bad = !req_opcode_ok || (line_slice(addr_line(in_flit.addr)) != slice_id);
   end

@@ -20,6 +20,7 @@ module hk_race
           hk_atom_if.race   atom,
           hk_ioev_if.race   io,
           hk_maint_if.race  maint,
+          hk_stash_if.race  stash,
           hk_err_if.src     err_owner,
           hk_err_if.src     err_out
 );
@@ -117,15 +118,20 @@ module hk_race
   tid_t      dat_tid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_lookup = ^{decide.op.claim_way, decide.op.skip, decide.alloc_entry.tag, evt.dat_hdr};
-  assign unused_memory = ^{mem.rd_poison, mem.rd_err, mem.wr_err, mem.err_line};
+  assign unused_lookup = ^{decide.op.skip, decide.op.stash.valid, decide.alloc_entry.tag, evt.dat_hdr};
+  assign unused_memory = ^{mem.rd_err, mem.wr_err, mem.err_line};
   assign unused_tracker = ^{trk.ent_valid, rsp_out.done, rsp_out.done_tid};
   assign snp_done = snpjob.done;
 
   // ---- P5 decision ---------------------------------------------------------
   logic       hold_valid;
   set_t       hold_set;
+  way_t       hold_way;
   logic       rc_valid;
+  logic       stash_rc;
+  logic       stash_drop;
+  logic       pass_done;
+  logic       plan_stash;
   logic       cl_valid;
   logic       park_valid;
   logic       retry_valid;
@@ -201,6 +207,9 @@ module hk_race
       .alloc_owner    (dec_alloc_owner),
       .alloc_line     (dec_alloc_line),
       .fenced         (dec_fenced),
+      .stash_way      (decide.stash_way),
+      .stash_target   (decide.op.stash.target),
+      .claim_way      (decide.op.claim_way),
       .ent_opcode     (trk.ent_opcode),
       .ent_src        (trk.ent_src),
       .ent_txn        (trk.ent_txn),
@@ -221,7 +230,9 @@ module hk_race
       .vic_tid        (vic_tid),
       .hold_valid     (hold_valid),
       .hold_set       (hold_set),
+      .hold_way       (hold_way),
       .rc_valid       (rc_valid),
+      .stash_rc       (stash_rc),
       .cl_valid       (cl_valid),
       .park_valid     (park_valid),
       .retry_valid    (retry_valid),
@@ -231,6 +242,8 @@ module hk_race
       .walk_valid     (walk_valid),
       .walk_res       (walk_res),
       .owner_error    (owner_error),
+      .stash_drop     (stash_drop),
+      .pass_done      (pass_done),
       .snp_valid      (snp_valid),
       .snp_tid        (snp_tid),
       .snp_kind       (snp_kind),
@@ -267,7 +280,8 @@ module hk_race
       .plan_snp_post  (plan_snp_post),
       .plan_io        (plan_io),
       .plan_io_merge  (plan_io_merge),
-      .plan_io_fail   (plan_io_fail)
+      .plan_io_fail   (plan_io_fail),
+      .plan_stash     (plan_stash)
   );
 
   // ---- Directory write and tracker operations ------------------------------
@@ -277,7 +291,7 @@ module hk_race
   assign decide.replay   = replay;
   assign decide.vic_tid  = vic_tid;
 
-  assign trk.rc_valid    = rc_valid;
+  assign trk.rc_valid    = rc_valid || stash_rc;
   assign trk.rc_line     = dec_alloc_line;
   assign trk.cl_valid    = cl_valid;
   assign trk.cl_tid      = dec_tid;
@@ -321,7 +335,7 @@ module hk_race
       .dec_src        (dec_src),
       .hold_valid     (hold_valid),
       .hold_set       (hold_set),
-      .wr_way         (wr_way),
+      .wr_way         (hold_way),
       .park_valid     (park_valid),
       .retry_valid    (retry_valid),
       .inst_valid     (inst_valid),
@@ -381,10 +395,14 @@ module hk_race
   tid_mask_t want_post;
   tid_mask_t want_exec;
   tid_mask_t want_io;
+  tid_mask_t want_vis;
+  tid_mask_t want_pass;
   tid_mask_t take_send;
   tid_mask_t take_post;
   tid_mask_t take_exec;
   tid_mask_t take_io;
+  tid_mask_t take_vis;
+  tid_mask_t take_pass;
   opcode_e   send_op    [NUM_TRK];
   logic      send_err   [NUM_TRK];
   cstate_e   send_state [NUM_TRK];
@@ -426,6 +444,9 @@ module hk_race
       .plan_io        (plan_io),
       .plan_io_merge  (plan_io_merge),
       .plan_io_fail   (plan_io_fail),
+      .plan_stash     (plan_stash),
+      .stash_drop_in  (stash_drop),
+      .pass_done      (pass_done),
       .rd1_valid      (rd1_valid),
       .load_valid     (load_valid),
       .load_tid       (load_tid),
@@ -437,6 +458,8 @@ module hk_race
       .job_skip       (snp_skip),
       .job_skip_id    (snp_skip_id),
       .ent_src        (trk.ent_src),
+      .ent_line       (trk.ent_line),
+      .ent_stash      (trk.ent_stash),
       .rsp_valid_in   (rsp_valid_in),
       .rsp_hdr        (evt.rsp_hdr),
       .rsp_hot        (evt.rsp_hot),
@@ -447,8 +470,10 @@ module hk_race
       .dat_htid       (dat_htid),
       .dat_beat       (dat_beat),
       .dat_state      (dat_state),
+      .dat_poison     (evt.dat_hdr.poison),
       .rd_done        (rd_done),
       .rd_done_tid    (rd_done_tid),
+      .rd_poison      (mem.rd_poison),
       .drop_valid     (drop_valid),
       .drop_tid       (drop_tid),
       .wr_posted      (wr_posted),
@@ -467,6 +492,8 @@ module hk_race
       .take_post      (take_post),
       .take_exec      (take_exec),
       .take_io        (take_io),
+      .take_vis       (take_vis),
+      .take_pass      (take_pass),
       .drop_waiting   (drop_waiting),
       .busy           (busy),
       .want_rsp       (want_rsp),
@@ -474,6 +501,8 @@ module hk_race
       .want_post      (want_post),
       .want_exec      (want_exec),
       .want_io        (want_io),
+      .want_vis       (want_vis),
+      .want_pass      (want_pass),
       .want_drop      (want_drop),
       .dat_ok         (dat_ok),
       .ack_wait       (ack_wait),
@@ -494,7 +523,10 @@ module hk_race
       .ack_dec_tid    (trk.ack_dec_tid),
       .rel_hold       (trk.rel_hold),
       .rel_valid      (rel_valid),
-      .rel_tid        (rel_tid)
+      .rel_tid        (rel_tid),
+      .stash_acc      (stash.acc),
+      .stash_dec      (stash.dec),
+      .stash_drop     (stash.drop)
   );
 
   // ---- Outbound messages, posts, atomics and I/O events --------------------
@@ -512,6 +544,7 @@ module hk_race
       .trk_txn         (trk.ent_txn),
       .trk_atom_op     (trk.ent_atom_op),
       .trk_word        (trk.ent_word),
+      .trk_stash       (trk.ent_stash),
       .slot_send_op    (send_op),
       .slot_send_err   (send_err),
       .slot_send_state (send_state),
@@ -523,10 +556,14 @@ module hk_race
       .want_post       (want_post),
       .want_exec       (want_exec),
       .want_io         (want_io),
+      .want_vis        (want_vis),
+      .want_pass       (want_pass),
       .take_send       (take_send),
       .take_post       (take_post),
       .take_exec       (take_exec),
       .take_io         (take_io),
+      .take_vis        (take_vis),
+      .take_pass       (take_pass),
       .rsp_ready       (rsp_ready),
       .rsp_valid       (rsp_valid),
       .rsp_tid         (rsp_tid),
@@ -550,8 +587,16 @@ module hk_race
       .exec_fail       (atom.exec_fail),
       .io_ev_valid     (io.ev_valid),
       .io_ev_tid       (io.ev_tid),
-      .io_ev_fail      (io.ev_fail)
+      .io_ev_fail      (io.ev_fail),
+      .vis_valid       (io.vis_valid[0]),
+      .vis_tid         (io.vis_tid[0]),
+      .pass_valid      (trk.rel_pass_valid),
+      .pass_tid        (trk.rel_pass_tid)
   );
+
+  // One visibility port is enough, since at most one pulse leaves a cycle
+  assign io.vis_valid[1]    = 1'b0;
+  assign io.vis_tid[1]      = '0;
 
   assign rsp_out.valid      = rsp_valid;
   assign rsp_out.data       = '0;

@@ -16,14 +16,17 @@ module hk_race_check
     input agent_t   job_skip_id,
 
     // ---- Tracker expectations ------------------------------------------------
-    input agent_t    ent_src    [NUM_TRK],
-    input tid_mask_t ack_wait,
-    input tid_mask_t ack_zero,
-    input tid_mask_t ack_loading,
-    input tid_mask_t comp_wait,
-    input tid_mask_t fwd_ack_ok,
-    input tid_mask_t fwd_dat_ok,
-    input tid_mask_t wd_wait,
+    input agent_t     ent_src    [NUM_TRK],
+    input line_t      ent_line   [NUM_TRK],
+    input stash_req_t ent_stash  [NUM_TRK],
+    input tid_mask_t  stash_wait,
+    input tid_mask_t  ack_wait,
+    input tid_mask_t  ack_zero,
+    input tid_mask_t  ack_loading,
+    input tid_mask_t  comp_wait,
+    input tid_mask_t  fwd_ack_ok,
+    input tid_mask_t  fwd_dat_ok,
+    input tid_mask_t  wd_wait,
 
     // ---- Messages --------------------------------------------------------------
     input  logic      rsp_valid,
@@ -32,6 +35,7 @@ module hk_race_check
     output logic      rsp_take,
     output opcode_e   rsp_take_op,
     output tid_t      rsp_take_tid,
+    output logic      rsp_take_acc,
     input  logic      probe_valid,
     input  flit_hdr_t probe_hdr,
     output logic      dat_keep,
@@ -123,6 +127,9 @@ module hk_race_check
     logic   single;
     code_t  code;
     agent_t src;
+    logic   stash;
+    agent_t target;
+    line_t  line;
   } view_t;
 
   tid_mask_t owed;
@@ -141,6 +148,9 @@ module hk_race_check
       trk_view[t].single  = tgt_single[t];
       trk_view[t].code    = tgt_code[t];
       trk_view[t].src     = ent_src[t];
+      trk_view[t].stash   = stash_wait[t];
+      trk_view[t].target  = ent_stash[t].target;
+      trk_view[t].line    = ent_line[t];
     end
   end
 
@@ -185,6 +195,10 @@ module hk_race_check
         rsp_expect = rsp_view.owed;
         rsp_sender = target_ok(rsp_view.single, rsp_view.code, rsp_hdr.src);
       end
+      OP_STASH_ACK: begin
+        rsp_expect = rsp_view.stash;
+        rsp_sender = rsp_hdr.src == rsp_view.target && addr_line(rsp_hdr.addr) == rsp_view.line;
+      end
       default: ;
     endcase
   end
@@ -200,10 +214,12 @@ module hk_race_check
       rsp_take     <= 1'b0;
       rsp_take_op  <= OP_NONE;
       rsp_take_tid <= '0;
+      rsp_take_acc <= 1'b0;
     end else begin
       rsp_take     <= rsp_ok;
       rsp_take_op  <= rsp_hdr.opcode;
       rsp_take_tid <= rsp_tid;
+      rsp_take_acc <= rsp_hdr.state == ST_E;
     end
   end
 
@@ -285,7 +301,8 @@ module hk_race_check
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
   assign unused_fields = ^{
-    rsp_hdr, probe_hdr, rsp_view.fwd_dat, rsp_view.wd, probe_view.comp, probe_view.fwd_ack
+    rsp_hdr, probe_hdr, rsp_view.fwd_dat, rsp_view.wd, probe_view.comp, probe_view.fwd_ack,
+    probe_view.stash, probe_view.target, probe_view.line
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

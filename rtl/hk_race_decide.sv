@@ -25,6 +25,9 @@ module hk_race_decide
     input agent_t      alloc_owner,
     input line_t       alloc_line,
     input logic        fenced,
+    input stash_way_e  stash_way,
+    input agent_t      stash_target,
+    input way_t        claim_way,
 
     // ---- Tracker state -----------------------------------------------------
     input opcode_e   ent_opcode [NUM_TRK],
@@ -51,7 +54,9 @@ module hk_race_decide
     // ---- Tracker operations ------------------------------------------------
     output logic hold_valid,
     output set_t hold_set,
+    output way_t hold_way,
     output logic rc_valid,
+    output logic stash_rc,
     output logic cl_valid,
     output logic park_valid,
     output logic retry_valid,
@@ -63,6 +68,10 @@ module hk_race_decide
     output logic      walk_valid,
     output walk_res_e walk_res,
     output logic      owner_error,
+
+    // ---- Stash and release pass --------------------------------------------
+    output logic stash_drop,
+    output logic pass_done,
 
     // ---- Snoop job ---------------------------------------------------------
     output logic      snp_valid,
@@ -105,7 +114,8 @@ module hk_race_decide
     output logic    plan_snp_post,
     output logic    plan_io,
     output logic    plan_io_merge,
-    output logic    plan_io_fail
+    output logic    plan_io_fail,
+    output logic    plan_stash
 );
 
   // ---- Helpers -------------------------------------------------------------
@@ -211,6 +221,26 @@ module hk_race_decide
   assign io_mem   = io_read || io_part;
   assign io_data  = io_mem && !io_fail;
 
+  // A stashing write commits E for its target in its hit way, an empty way or
+  // a victim's way. A victim needs a recall tracker at once: a refusal drops
+  // the stash rather than replaying the write, and so does every other way.
+  logic st_hit;
+  logic st_empty;
+  logic st_victim;
+  logic st_fill;
+  logic st_take;
+  logic st_keep;
+  logic is_pass;
+
+  assign st_hit    = io_write && stash_way == STASH_HIT;
+  assign st_empty  = io_write && stash_way == STASH_EMPTY;
+  assign stash_rc  = io_write && stash_way == STASH_VICTIM && snp_ready;
+  assign st_victim = stash_rc && rc_ok;
+  assign st_fill   = st_empty || stash_rc;
+  assign st_take   = st_hit || st_fill;
+  assign st_keep   = st_hit || st_empty || st_victim;
+  assign is_pass   = valid && kind == LK_RELEASE;
+
   snp_kind_e fwd_kind;
 
   assign fwd_kind = read_shared ? SNP_FWD_S : SNP_FWD_U;
@@ -314,7 +344,10 @@ module hk_race_decide
   always_comb begin
     commit = 1'b1;
     entry  = '0;
-    if (a_shared) begin
+    if (st_take) begin
+      entry  = make_entry(new_tag, DIR_E, '0, stash_target);
+      commit = st_keep;
+    end else if (a_shared) begin
       entry = make_entry(new_tag, DIR_S, sh_add(hit_entry.sharers, op_src), '0);
     end else if (a_forward && read_shared) begin
       entry = make_entry(new_tag, DIR_S, sh_add(sh_one(hit_entry.owner), op_src), '0);
@@ -330,22 +363,26 @@ module hk_race_decide
   end
 
   assign wr_en = (decided && commit) || walk_now || wrec_go;
-  assign wr_way = (a_fill || is_walk) ? alloc_way : hit_way;
+  assign wr_way = (a_fill || is_walk || st_fill) ? alloc_way : hit_way;
   assign wr_entry = (is_walk || is_wrec) ? '0 : entry;
-  assign hold_valid = decided && (a_fill || (hit && !(commit && entry.state == DIR_I)));
+  assign hold_valid = (decided && (a_fill || (st_fill && st_keep)
+      || (hit && !(commit && entry.state == DIR_I)))) || is_pass;
   assign hold_set = line_set(line);
+  assign hold_way = is_pass ? claim_way : wr_way;
+  assign stash_drop = decided && stash_way != STASH_NONE && !st_keep;
+  assign pass_done = is_pass;
 
   // ---- Snoop job -----------------------------------------------------------
   assign snp_valid = hit_job || io_job || (vic_job && (is_inst || (rc_valid && rc_ok))) || walk_now
-      || wrec_go;
-  assign snp_tid = (vic_job || is_walk || is_wrec) ? vic_tid : req_tid;
+      || wrec_go || st_victim;
+  assign snp_tid = (vic_job || stash_rc || is_walk || is_wrec) ? vic_tid : req_tid;
   assign snp_kind = io_copy ? SNP_COPY : a_forward ? fwd_kind : SNP_INV;
-  assign snp_targets = (vic_job || is_walk) ? vic_targets : is_wrec ? holders(
+  assign snp_targets = (vic_job || stash_rc || is_walk) ? vic_targets : is_wrec ? holders(
       hit_entry.state, hit_entry.sharers, hit_entry.owner
   ) : hit_targets;
   assign snp_skip = a_inval && hit_coarse;
   assign snp_skip_id = op_src;
-  assign snp_line = (vic_job || is_walk) ? alloc_line : line;
+  assign snp_line = (vic_job || stash_rc || is_walk) ? alloc_line : line;
   assign snp_fwd_id = a_forward ? op_src : '0;
   assign snp_fwd_txn = a_forward ? ent_txn[tid] : '0;
 
@@ -364,44 +401,46 @@ module hk_race_decide
   logic req_drop;
   logic inst_drop;
 
-  assign p2_read         = (is_req && (read_shared || read_unique || atomic)) || io_mem;
-  assign fill_read       = a_fill && is_req && !clean_unique;
-  assign atomic_read     = a_atomic && (hit || !fenced);
-  assign other_read      = atomic_read || io_data;
-  assign uses_read       = a_shared || (a_inval && read_unique) || fill_read || other_read;
-  assign read_done       = rd_done && rd_done_tid == req_tid;
-  assign keep_read       = p2_read && ((decided && uses_read) || claimed);
-  assign read_reset      = (is_req || is_io) && replay;
-  assign req_late        = clean_unique && (a_inval || a_fill);
-  assign inst_late       = a_fill && inst_clean_unique;
-  assign late_read       = decided && (is_inst ? inst_late : req_late);
-  assign req_drop        = p2_read && !keep_read && !mem_in[tid];
-  assign inst_drop       = is_inst && decided && a_poison && rd_live[aux_tid];
-  assign drop_read       = !read_done && (req_drop || inst_drop);
+  assign p2_read = (is_req && (read_shared || read_unique || atomic)) || io_mem;
+  assign fill_read = a_fill && is_req && !clean_unique;
+  assign atomic_read = a_atomic && (hit || !fenced);
+  assign other_read = atomic_read || io_data;
+  assign uses_read = a_shared || (a_inval && read_unique) || fill_read || other_read;
+  assign read_done = rd_done && rd_done_tid == req_tid;
+  assign keep_read = p2_read && ((decided && uses_read) || claimed);
+  assign read_reset = (is_req || is_io) && replay;
+  assign req_late = clean_unique && (a_inval || a_fill);
+  assign inst_late = a_fill && inst_clean_unique;
+  assign late_read = decided && (is_inst ? inst_late : req_late);
+  assign req_drop = p2_read && !keep_read && !mem_in[tid];
+  assign inst_drop = is_inst && decided && a_poison && rd_live[aux_tid];
+  assign drop_read = !read_done && (req_drop || inst_drop);
 
   // ---- Progress set-up -----------------------------------------------------
-  assign set_req         = decided;
-  assign set_recall      = (decided && (is_inst || vic_job)) || walk_now || wrec_go || wrec_end;
-  assign recall_tid      = vic_tid;
-  assign recall_job      = vic_job || walk_now || wrec_go;
-  assign owner_error     = decided && a_error;
-  assign plan_need_data  = a_shared || a_inval || a_fill || atomic_read || io_data;
-  assign plan_acks       = (hit_job && !a_forward) || io_job;
-  assign plan_fwd        = a_forward;
-  assign plan_fwd_data   = a_forward && read_shared;
-  assign plan_comp_ack   = miss || (is_read && !a_error);
+  assign set_req = decided;
+  assign set_recall      = (decided && (is_inst || vic_job)) || st_victim || walk_now || wrec_go
+      || wrec_end;
+  assign recall_tid = vic_tid;
+  assign recall_job = vic_job || stash_rc || walk_now || wrec_go;
+  assign owner_error = decided && a_error;
+  assign plan_need_data = a_shared || a_inval || a_fill || atomic_read || io_data;
+  assign plan_acks = (hit_job && !a_forward) || io_job;
+  assign plan_fwd = a_forward;
+  assign plan_fwd_data = a_forward && read_shared;
+  assign plan_comp_ack = miss || (is_read && !a_error);
   assign plan_write_data = a_drop && write_back;
-  assign plan_wb_post    = is_owner || (!recorded && fenced);
-  assign plan_send       = miss || (is_read && !a_forward) || a_drop;
-  assign plan_send_err   = a_error;
-  assign plan_state      = a_poison ? ST_I : a_shared ? ST_S : ST_E;
-  assign plan_poison     = a_poison;
-  assign plan_exec       = a_atomic;
-  assign plan_exec_fail  = a_atomic && !hit && fenced;
-  assign plan_snp_post   = !a_atomic && !is_io;
-  assign plan_io         = is_io;
-  assign plan_io_merge   = io_write && !io_fail;
-  assign plan_io_fail    = io_fail;
+  assign plan_wb_post = is_owner || (!recorded && fenced);
+  assign plan_send = miss || (is_read && !a_forward) || a_drop;
+  assign plan_send_err = a_error;
+  assign plan_state = a_poison ? ST_I : a_shared ? ST_S : ST_E;
+  assign plan_poison = a_poison;
+  assign plan_exec = a_atomic;
+  assign plan_exec_fail = a_atomic && !hit && fenced;
+  assign plan_snp_post = !a_atomic && !is_io;
+  assign plan_io = is_io;
+  assign plan_io_merge = io_write && !io_fail;
+  assign plan_io_fail = io_fail;
+  assign plan_stash = st_keep;
 
   always_comb begin
     if (a_drop && write_back) plan_send_op = OP_COMP_DBID;

@@ -36,19 +36,24 @@ module hk_race_progress
     input logic    plan_io,
     input logic    plan_io_merge,
     input logic    plan_io_fail,
+    input logic    plan_stash,
+    input logic    stash_drop_in,
+    input logic    pass_done,
 
     // ---- Registered side effects and snoop jobs ----------------------------
-    input logic     rd1_valid,
-    input logic     load_valid,
-    input tid_t     load_tid,
-    input logic     loaded_valid,
-    input tid_t     loaded_tid,
-    input logic     job_valid,
-    input tid_t     job_tid,
-    input sharers_t job_targets,
-    input logic     job_skip,
-    input agent_t   job_skip_id,
-    input agent_t   ent_src     [NUM_TRK],
+    input logic       rd1_valid,
+    input logic       load_valid,
+    input tid_t       load_tid,
+    input logic       loaded_valid,
+    input tid_t       loaded_tid,
+    input logic       job_valid,
+    input tid_t       job_tid,
+    input sharers_t   job_targets,
+    input logic       job_skip,
+    input agent_t     job_skip_id,
+    input agent_t     ent_src     [NUM_TRK],
+    input line_t      ent_line    [NUM_TRK],
+    input stash_req_t ent_stash   [NUM_TRK],
 
     // ---- Events ------------------------------------------------------------
     input logic      rsp_valid_in,
@@ -61,8 +66,10 @@ module hk_race_progress
     input tid_t      dat_htid,
     input logic      dat_beat,
     input cstate_e   dat_state,
+    input logic      dat_poison,
     input logic      rd_done,
     input tid_t      rd_done_tid,
+    input logic      rd_poison,
     input logic      drop_valid,
     input tid_t      drop_tid,
     input logic      wr_posted,
@@ -83,6 +90,8 @@ module hk_race_progress
     input tid_mask_t take_post,
     input tid_mask_t take_exec,
     input tid_mask_t take_io,
+    input tid_mask_t take_vis,
+    input tid_mask_t take_pass,
     input tid_mask_t drop_waiting,
 
     // ---- Requests and state ------------------------------------------------
@@ -92,6 +101,8 @@ module hk_race_progress
     output tid_mask_t want_post,
     output tid_mask_t want_exec,
     output tid_mask_t want_io,
+    output tid_mask_t want_vis,
+    output tid_mask_t want_pass,
     output tid_mask_t want_drop,
     output tid_mask_t dat_ok,
     output tid_mask_t ack_wait,
@@ -114,7 +125,12 @@ module hk_race_progress
     output tid_t     ack_dec_tid  [2],
     input  logic     rel_hold,
     output logic     rel_valid    [2],
-    output tid_t     rel_tid      [2]
+    output tid_t     rel_tid      [2],
+
+    // ---- Stash outcomes ----------------------------------------------------
+    output logic stash_acc,
+    output logic stash_dec,
+    output logic stash_drop
 );
 
   // ---- P5 set-up register --------------------------------------------------
@@ -144,6 +160,9 @@ module hk_race_progress
   logic    setup_io;
   logic    setup_io_merge;
   logic    setup_io_fail;
+  logic    setup_stash;
+  logic    setup_stash_drop;
+  logic    setup_pass;
 
   // The set-up trackers are also kept one-hot, so no decoder sits in front of
   // the 64 slots. A late read always names the set-up request's tracker.
@@ -185,6 +204,9 @@ module hk_race_progress
       setup_io         <= 1'b0;
       setup_io_merge   <= 1'b0;
       setup_io_fail    <= 1'b0;
+      setup_stash      <= 1'b0;
+      setup_stash_drop <= 1'b0;
+      setup_pass       <= 1'b0;
     end else begin
       setup_req        <= set_req;
       setup_recall     <= set_recall;
@@ -209,6 +231,9 @@ module hk_race_progress
       setup_io         <= plan_io;
       setup_io_merge   <= plan_io_merge;
       setup_io_fail    <= plan_io_fail;
+      setup_stash      <= plan_stash;
+      setup_stash_drop <= stash_drop_in;
+      setup_pass       <= pass_done;
     end
   end
 
@@ -243,10 +268,13 @@ module hk_race_progress
   tid_mask_t sent_hit;
   tid_mask_t atom_done_hit;
   tid_mask_t io_merged_hit;
+  tid_mask_t stash_ack_hit;
+  tid_mask_t pass_done_hit;
   tid_mask_t ack_loading;
   logic      rsp_take;
   opcode_e   rsp_take_op;
   tid_t      rsp_take_tid;
+  logic      rsp_take_acc;
   logic      rsp_moved;
 
   assign alloc_hit      = tid_bit(alloc_seen, alloc_seen_tid);
@@ -264,6 +292,8 @@ module hk_race_progress
   assign sent_hit       = tid_bit(rsp_moved, rsp_tid) | tid_bit(dat_done, dat_done_tid);
   assign atom_done_hit  = tid_bit(atom_done, atom_done_tid);
   assign io_merged_hit  = tid_bit(io_merged_valid, io_merged_tid);
+  assign stash_ack_hit  = tid_bit(rsp_take && rsp_take_op == OP_STASH_ACK, rsp_take_tid);
+  assign pass_done_hit  = setup_pass ? setup_req_hot : '0;
   assign ack_loading    = tid_bit(load_valid, load_tid) | tid_bit(loaded_valid, loaded_tid);
   assign rsp_moved      = rsp_valid && rsp_ready;
 
@@ -275,6 +305,8 @@ module hk_race_progress
   tid_mask_t wd_wait;
   tid_mask_t snp_data_done;
   tid_mask_t take_rel;
+  tid_mask_t stash_wait;
+  tid_mask_t stash_bad;
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_slot
     hk_race_slot u_slot (
@@ -305,13 +337,16 @@ module hk_race_progress
         .plan_io        (setup_io),
         .plan_io_merge  (setup_io_merge),
         .plan_io_fail   (setup_io_fail),
+        .plan_stash     (setup_stash),
         .fwd_ack        (fwd_ack_hit[t]),
         .comp_ack       (comp_ack_hit[t]),
         .dat_beat       (dat_hit[t]),
         .dat_opcode     (dat_opcode),
         .dat_index      (dat_beat),
         .dat_dirty      (dat_state == ST_M),
+        .dat_poison     (dat_poison),
         .rd_done        (rd_done_hit[t]),
+        .rd_poison      (rd_poison),
         .drop_now       (drop_hit[t]),
         .wr_posted      (posted_hit[t]),
         .sent           (sent_hit[t]),
@@ -319,11 +354,16 @@ module hk_race_progress
         .io_merged      (io_merged_hit[t]),
         .ack_zero       (ack_zero[t]),
         .ack_loading    (ack_loading[t]),
+        .stash_ack      (stash_ack_hit[t]),
+        .stash_acc      (rsp_take_acc),
+        .pass_done      (pass_done_hit[t]),
         .take_send      (take_send[t]),
         .take_post      (take_post[t]),
         .take_exec      (take_exec[t]),
         .take_io        (take_io[t]),
         .take_rel       (take_rel[t]),
+        .take_vis       (take_vis[t]),
+        .take_pass      (take_pass[t]),
         .drop_waiting   (drop_waiting[t]),
         .busy           (busy[t]),
         .want_rsp       (want_rsp[t]),
@@ -333,6 +373,10 @@ module hk_race_progress
         .want_io        (want_io[t]),
         .want_drop      (want_drop[t]),
         .want_rel       (want_rel[t]),
+        .want_vis       (want_vis[t]),
+        .want_pass      (want_pass[t]),
+        .stash_wait     (stash_wait[t]),
+        .stash_bad      (stash_bad[t]),
         .dat_ok         (dat_ok[t]),
         .ack_wait       (ack_wait[t]),
         .comp_wait      (comp_wait[t]),
@@ -364,6 +408,9 @@ module hk_race_progress
       .job_skip    (job_skip),
       .job_skip_id (job_skip_id),
       .ent_src     (ent_src),
+      .ent_line    (ent_line),
+      .ent_stash   (ent_stash),
+      .stash_wait  (stash_wait),
       .ack_wait    (ack_wait),
       .ack_zero    (ack_zero),
       .ack_loading (ack_loading),
@@ -377,6 +424,7 @@ module hk_race_progress
       .rsp_take    (rsp_take),
       .rsp_take_op (rsp_take_op),
       .rsp_take_tid(rsp_take_tid),
+      .rsp_take_acc(rsp_take_acc),
       .probe_valid (probe_valid),
       .probe_hdr   (probe_hdr),
       .dat_keep    (dat_keep),
@@ -406,6 +454,34 @@ module hk_race_progress
 
   assign ack_dec_valid[1] = ack_data_q;
   assign ack_dec_tid[1]   = ack_data_tid_q;
+
+  // ---- Stash outcomes ------------------------------------------------------
+  // A stash dropped at its lookup and a poisoned one may end in one cycle, so
+  // drops are counted out one per cycle.
+  localparam int DROP_OWED_W = IO_SLOT_W + 2;
+
+  typedef logic [DROP_OWED_W-1:0] drop_owed_t;
+
+  logic       poison_drop;
+  drop_owed_t drop_owed;
+  drop_owed_t drop_sum;
+
+  assign poison_drop = (take_vis & stash_bad) != '0;
+  assign drop_sum    = drop_owed + drop_owed_t'(setup_stash_drop) + drop_owed_t'(poison_drop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stash_acc  <= 1'b0;
+      stash_dec  <= 1'b0;
+      stash_drop <= 1'b0;
+      drop_owed  <= '0;
+    end else begin
+      stash_acc  <= rsp_take && rsp_take_op == OP_STASH_ACK && rsp_take_acc;
+      stash_dec  <= rsp_take && rsp_take_op == OP_STASH_ACK && !rsp_take_acc;
+      stash_drop <= drop_sum != '0;
+      drop_owed  <= (drop_sum != '0) ? drop_sum - drop_owed_t'(1) : '0;
+    end
+  end
 
   // ---- Release -------------------------------------------------------------
   // Two round-robin picks, one over even and one over odd trackers, so the two

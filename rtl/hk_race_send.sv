@@ -9,26 +9,31 @@ module hk_race_send
     input logic rst_n,
 
     // ---- Tracker entries and slots -----------------------------------------
-    input  line_t           trk_line        [NUM_TRK],
-    input  agent_t          trk_src         [NUM_TRK],
-    input  txn_t            trk_txn         [NUM_TRK],
-    input  atom_op_e        trk_atom_op     [NUM_TRK],
-    input  logic      [2:0] trk_word        [NUM_TRK],
-    input  opcode_e         slot_send_op    [NUM_TRK],
-    input  logic            slot_send_err   [NUM_TRK],
-    input  cstate_e         slot_send_state [NUM_TRK],
-    input  logic            slot_send_poison[NUM_TRK],
-    input  logic            slot_exec_fail  [NUM_TRK],
-    input  logic            slot_io_fail    [NUM_TRK],
-    input  tid_mask_t       want_rsp,
-    input  tid_mask_t       want_dat,
-    input  tid_mask_t       want_post,
-    input  tid_mask_t       want_exec,
-    input  tid_mask_t       want_io,
-    output tid_mask_t       take_send,
-    output tid_mask_t       take_post,
-    output tid_mask_t       take_exec,
-    output tid_mask_t       take_io,
+    input  line_t            trk_line        [NUM_TRK],
+    input  agent_t           trk_src         [NUM_TRK],
+    input  txn_t             trk_txn         [NUM_TRK],
+    input  atom_op_e         trk_atom_op     [NUM_TRK],
+    input  logic       [2:0] trk_word        [NUM_TRK],
+    input  stash_req_t       trk_stash       [NUM_TRK],
+    input  opcode_e          slot_send_op    [NUM_TRK],
+    input  logic             slot_send_err   [NUM_TRK],
+    input  cstate_e          slot_send_state [NUM_TRK],
+    input  logic             slot_send_poison[NUM_TRK],
+    input  logic             slot_exec_fail  [NUM_TRK],
+    input  logic             slot_io_fail    [NUM_TRK],
+    input  tid_mask_t        want_rsp,
+    input  tid_mask_t        want_dat,
+    input  tid_mask_t        want_post,
+    input  tid_mask_t        want_exec,
+    input  tid_mask_t        want_io,
+    input  tid_mask_t        want_vis,
+    input  tid_mask_t        want_pass,
+    output tid_mask_t        take_send,
+    output tid_mask_t        take_post,
+    output tid_mask_t        take_exec,
+    output tid_mask_t        take_io,
+    output tid_mask_t        take_vis,
+    output tid_mask_t        take_pass,
 
     // ---- Comp, CompDBID and CompData ---------------------------------------
     input  logic      rsp_ready,
@@ -60,7 +65,13 @@ module hk_race_send
     // ---- I/O events --------------------------------------------------------
     output logic io_ev_valid,
     output tid_t io_ev_tid,
-    output logic io_ev_fail
+    output logic io_ev_fail,
+
+    // ---- Stash visibility and release passes -------------------------------
+    output logic vis_valid,
+    output tid_t vis_tid,
+    output logic pass_valid,
+    output tid_t pass_tid
 );
 
   // ---- Comp, CompDBID and error Comp ---------------------------------------
@@ -95,7 +106,7 @@ module hk_race_send
     rsp_hdr.err    = slot_send_err[rsp_tid];
   end
 
-  // ---- CompData ------------------------------------------------------------
+  // ---- CompData and StashData -----------------------------------------------
   tid_mask_t take_dat;
 
   hk_race_queue u_queue_dat (
@@ -109,11 +120,15 @@ module hk_race_send
       .tid      (dat_tid)
   );
 
+  logic dat_stash;
+
+  assign dat_stash = slot_send_op[dat_tid] == OP_STASH_DATA;
+
   always_comb begin
     dat_hdr        = '0;
-    dat_hdr.opcode = OP_COMP_DATA;
-    dat_hdr.dst    = trk_src[dat_tid];
-    dat_hdr.txn    = trk_txn[dat_tid];
+    dat_hdr.opcode = dat_stash ? OP_STASH_DATA : OP_COMP_DATA;
+    dat_hdr.dst    = dat_stash ? trk_stash[dat_tid].target : trk_src[dat_tid];
+    dat_hdr.txn    = dat_stash ? '0 : trk_txn[dat_tid];
     dat_hdr.htid   = dat_tid;
     dat_hdr.addr   = line_addr(trk_line[dat_tid]);
     dat_hdr.state  = slot_send_state[dat_tid];
@@ -186,5 +201,35 @@ module hk_race_send
   );
 
   assign io_ev_fail = slot_io_fail[io_ev_tid];
+
+  // ---- Stash visibility and release passes ---------------------------------
+  // The I/O unit takes a visibility pulse and the trackers a release pass
+  // in every cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  tid_mask_t vis_loaded;
+  tid_mask_t pass_loaded;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hk_race_queue u_queue_vis (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request  (want_vis),
+      .ready    (1'b1),
+      .take     (take_vis),
+      .load_mask(vis_loaded),
+      .valid    (vis_valid),
+      .tid      (vis_tid)
+  );
+
+  hk_race_queue u_queue_pass (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request  (want_pass),
+      .ready    (1'b1),
+      .take     (take_pass),
+      .load_mask(pass_loaded),
+      .valid    (pass_valid),
+      .tid      (pass_tid)
+  );
 
 endmodule

@@ -34,6 +34,7 @@ module hk_race_slot
     input  logic    plan_io,
     input  logic    plan_io_merge,
     input  logic    plan_io_fail,
+    input  logic    plan_stash,
 
     // ---- Events ------------------------------------------------------------
     input  logic    fwd_ack,
@@ -42,7 +43,9 @@ module hk_race_slot
     input  opcode_e dat_opcode,
     input  logic    dat_index,
     input  logic    dat_dirty,
+    input  logic    dat_poison,
     input  logic    rd_done,
+    input  logic    rd_poison,
     input  logic    drop_now,
     input  logic    wr_posted,
     input  logic    sent,
@@ -50,6 +53,9 @@ module hk_race_slot
     input  logic    io_merged,
     input  logic    ack_zero,
     input  logic    ack_loading,
+    input  logic    stash_ack,
+    input  logic    stash_acc,
+    input  logic    pass_done,
 
     // ---- Picks -------------------------------------------------------------
     input logic take_send,
@@ -57,6 +63,8 @@ module hk_race_slot
     input logic take_exec,
     input logic take_io,
     input logic take_rel,
+    input logic take_vis,
+    input logic take_pass,
     input logic drop_waiting,
 
     // ---- Requests and state ------------------------------------------------
@@ -68,6 +76,10 @@ module hk_race_slot
     output logic    want_io,
     output logic    want_drop,
     output logic    want_rel,
+    output logic    want_vis,
+    output logic    want_pass,
+    output logic    stash_wait,
+    output logic    stash_bad,
     output logic    dat_ok,
     output logic    ack_wait,
     output logic    comp_wait,
@@ -106,6 +118,13 @@ module hk_race_slot
   logic io_pend, io_pend_d;
   logic io_busy, io_busy_d;
   logic io_merge, io_merge_d;
+  logic stash_live, stash_live_d;
+  logic vis_done, vis_done_d;
+  logic sack_wait, sack_wait_d;
+  logic pass_pend, pass_pend_d;
+  logic pass_busy, pass_busy_d;
+  logic mem_poison, mem_poison_d;
+  logic agent_poison, agent_poison_d;
   logic    busy_d;
   logic    ack_wait_d;
   logic    mem_in_d;
@@ -126,6 +145,8 @@ module hk_race_slot
   logic send_ready_d;
   logic sending_d;
   logic waiting_d;
+  logic working_d;
+  logic settled_d;
 
   assign sending = send_pend || send_busy || exec_pend || exec_busy || post_pend || post_busy
                 || io_pend || io_busy;
@@ -134,8 +155,12 @@ module hk_race_slot
   assign send_ready_d = send_pend_d && !ack_wait_d && (!need_data_d || data_ok_d);
   assign sending_d    = send_pend_d || send_busy_d || exec_pend_d || exec_busy_d
                      || post_pend_d || post_busy_d || io_pend_d || io_busy_d;
-  assign waiting_d    = ack_wait_d || fwd_wait_d || comp_ack_wait_d || write_data_d || rd_live_d
+  assign working_d    = ack_wait_d || fwd_wait_d || comp_ack_wait_d || write_data_d || rd_live_d
                      || (|seen_d);
+  assign waiting_d = working_d || stash_live_d;
+
+  // A stashing write is visible where an ordinary write would be released
+  assign settled_d = !working_d && !sending_d;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -145,13 +170,17 @@ module hk_race_slot
       want_post <= 1'b0;
       want_io   <= 1'b0;
       want_rel  <= 1'b0;
+      want_vis  <= 1'b0;
+      want_pass <= 1'b0;
     end else begin
-      want_rsp  <= send_ready_d && send_op_d != OP_COMP_DATA;
-      want_dat  <= send_ready_d && send_op_d == OP_COMP_DATA;
+      want_rsp  <= send_ready_d && send_op_d != OP_COMP_DATA && send_op_d != OP_STASH_DATA;
+      want_dat  <= send_ready_d && (send_op_d == OP_COMP_DATA || send_op_d == OP_STASH_DATA);
       want_exec <= exec_pend_d && !ack_wait_d && (exec_fail_d || data_ok_d);
       want_post <= post_pend_d && !post_busy_d;
       want_io   <= io_pend_d && !ack_wait_d && (!need_data_d || data_ok_d);
       want_rel  <= busy_d && !waiting_d && !sending_d;
+      want_vis  <= stash_live_d && !vis_done_d && settled_d;
+      want_pass <= pass_pend_d;
     end
   end
 
@@ -161,6 +190,11 @@ module hk_race_slot
   assign fwd_dat_ok = fwd_wait && fwd_data;
   assign wd_wait    = write_data;
   assign dat_ok     = write_data || ack_wait || fwd_dat_ok;
+  assign stash_wait = sack_wait;
+
+  // The merged line of a partial write carries the poison of the data it
+  // merged into: dirty snoop data when there was some, else memory's.
+  assign stash_bad  = need_data && (dirty_in ? agent_poison : mem_poison);
 
   // ---- Data beats ----------------------------------------------------------
   logic snp_beat;
@@ -207,15 +241,23 @@ module hk_race_slot
     io_busy_d       = io_busy;
     io_merge_d      = io_merge;
     io_fail_d       = io_fail;
+    stash_live_d    = stash_live;
+    vis_done_d      = vis_done;
+    sack_wait_d     = sack_wait;
+    pass_pend_d     = pass_pend;
+    pass_busy_d     = pass_busy;
+    mem_poison_d    = mem_poison;
+    agent_poison_d  = agent_poison;
 
     // New occupant. A recall tracker is allocated in the cycle of its P5
     // set-up, which takes precedence below.
     if (alloc && !busy) begin
-      need_data_d = 1'b0;
-      dirty_in_d  = 1'b0;
-      seen_d      = '0;
-      mem_in_d    = 1'b0;
-      rd_live_d   = 1'b0;
+      need_data_d  = 1'b0;
+      dirty_in_d   = 1'b0;
+      seen_d       = '0;
+      mem_in_d     = 1'b0;
+      rd_live_d    = 1'b0;
+      mem_poison_d = 1'b0;
     end
 
     // Acks counted down
@@ -250,6 +292,12 @@ module hk_race_slot
       io_busy_d       = 1'b0;
       io_merge_d      = set_req && plan_io_merge;
       io_fail_d       = set_req && plan_io_fail;
+      stash_live_d    = set_req && plan_stash;
+      vis_done_d      = 1'b0;
+      sack_wait_d     = 1'b0;
+      pass_pend_d     = 1'b0;
+      pass_busy_d     = 1'b0;
+      agent_poison_d  = 1'b0;
       if (set_recall) begin
         mem_in_d  = 1'b0;
         rd_live_d = 1'b0;
@@ -261,13 +309,15 @@ module hk_race_slot
     if (keep_read && !mem_in && !rd_done) rd_live_d = 1'b1;
     if (late_read) rd_live_d = 1'b1;
     if (rd_done && !drop_now) begin
-      mem_in_d  = 1'b1;
-      rd_live_d = 1'b0;
+      mem_in_d     = 1'b1;
+      rd_live_d    = 1'b0;
+      mem_poison_d = rd_poison;
     end
     if (drop_now) rd_live_d = 1'b0;
     if (read_reset) begin
-      mem_in_d  = 1'b0;
-      rd_live_d = 1'b0;
+      mem_in_d     = 1'b0;
+      rd_live_d    = 1'b0;
+      mem_poison_d = 1'b0;
     end
 
     // Responses
@@ -306,6 +356,7 @@ module hk_race_slot
     if (beat_taken) begin
       seen_d[dat_index] = 1'b1;
       if (wd_beat && dat_dirty) wd_dirty_d = 1'b1;
+      if (snp_beat && dat_poison) agent_poison_d = 1'b1;
     end
     if (msg_done) begin
       seen_d     = '0;
@@ -322,6 +373,35 @@ module hk_race_slot
         fwd_wait_d  = 1'b0;
         post_pend_d = 1'b1;
       end
+    end
+
+    // Stash delivery. Once visible the write sends StashData, or for a
+    // poisoned line goes straight to its release pass, as after a decline.
+    if (take_vis) begin
+      vis_done_d = 1'b1;
+      if (stash_bad) begin
+        pass_pend_d = 1'b1;
+      end else begin
+        send_pend_d   = 1'b1;
+        send_op_d     = OP_STASH_DATA;
+        send_err_d    = 1'b0;
+        send_state_d  = ST_E;
+        send_poison_d = 1'b0;
+      end
+    end
+    if (take_send && stash_live) sack_wait_d = 1'b1;
+    if (stash_ack) begin
+      sack_wait_d = 1'b0;
+      if (stash_acc) stash_live_d = 1'b0;
+      else pass_pend_d = 1'b1;
+    end
+    if (take_pass) begin
+      pass_pend_d = 1'b0;
+      pass_busy_d = 1'b1;
+    end
+    if (pass_done && pass_busy) begin
+      pass_busy_d  = 1'b0;
+      stash_live_d = 1'b0;
     end
 
     // Release
@@ -368,6 +448,13 @@ module hk_race_slot
       io_busy       <= 1'b0;
       io_merge      <= 1'b0;
       io_fail       <= 1'b0;
+      stash_live    <= 1'b0;
+      vis_done      <= 1'b0;
+      sack_wait     <= 1'b0;
+      pass_pend     <= 1'b0;
+      pass_busy     <= 1'b0;
+      mem_poison    <= 1'b0;
+      agent_poison  <= 1'b0;
     end else begin
       busy          <= busy_d;
       need_data     <= need_data_d;
@@ -398,6 +485,13 @@ module hk_race_slot
       io_busy       <= io_busy_d;
       io_merge      <= io_merge_d;
       io_fail       <= io_fail_d;
+      stash_live    <= stash_live_d;
+      vis_done      <= vis_done_d;
+      sack_wait     <= sack_wait_d;
+      pass_pend     <= pass_pend_d;
+      pass_busy     <= pass_busy_d;
+      mem_poison    <= mem_poison_d;
+      agent_poison  <= agent_poison_d;
     end
   end
 

@@ -10,6 +10,7 @@ rtl/chk/hk_tracker_chk.sv
 rtl/chk/hk_retry_chk.sv
 rtl/chk/hk_race_chk.sv
 rtl/chk/hk_race_effect_chk.sv
+rtl/chk/hk_stash_chk.sv
 rtl/chk/hk_io_chk.sv
 rtl/chk/hk_maint_chk.sv
 rtl/chk/hk_chk_arm.sv

@@ -256,6 +256,48 @@ bind hk_race hk_race_chk u_chk (
     .ack_load_cnt(trk.ack_cnt)
 );
 
+bind hk_race hk_stash_chk u_stash_chk (
+    .clk           (clk),
+    .rst_n         (u_arm.armed),
+    .dec_valid     (decide.valid),
+    .dec_op        (decide.op),
+    .dec_hit       (decide.hit),
+    .dec_hit_way   (decide.hit_way),
+    .stash_way     (decide.stash_way),
+    .snp_ready     (snp_ready),
+    .stash_rc      (stash_rc),
+    .rc_ok         (trk.rc_ok),
+    .rc_hit        (hk_top.u_tracker.rc_hit),
+    .set_req       (set_req),
+    .req_tid       (req_tid),
+    .plan_stash    (plan_stash),
+    .lookup_drop   (stash_drop),
+    .wr_way        (wr_way),
+    .pipe_wr_en    (hk_top.u_dir_pipe.race_wr_en),
+    .pipe_wr_way   (hk_top.u_dir_pipe.race_wr_way),
+    .pipe_wr_entry (hk_top.u_dir_pipe.race_wr_entry),
+    .take_vis      (take_vis),
+    .stash_bad     (u_progress.stash_bad),
+    .ack_take      (u_progress.rsp_take && u_progress.rsp_take_op == hk_pkg::OP_STASH_ACK),
+    .ack_tid       (u_progress.rsp_take_tid),
+    .ack_acc       (u_progress.rsp_take_acc),
+    .dat_valid     (dat_out.valid),
+    .dat_ready     (dat_out.ready),
+    .dat_hdr       (dat_out.hdr),
+    .rel_valid     (rel_valid),
+    .rel_tid       (rel_tid),
+    .merged_valid  (io.merged_valid),
+    .merged_tid    (io.merged_tid),
+    .merged_poison (hk_top.u_io.merged_poison),
+    .stash_acc     (stash.acc),
+    .stash_dec     (stash.dec),
+    .stash_drop    (stash.drop),
+    .drop_owed_full(&u_progress.drop_owed),
+    .hold_v        (hk_top.u_tracker.hold_v),
+    .hold_set      (hk_top.u_tracker.hold_set_q),
+    .hold_way      (hk_top.u_tracker.hold_way_q)
+);
+
 bind hk_race_effect hk_race_effect_chk u_chk (
     .*,
     .rst_n(u_arm.armed)

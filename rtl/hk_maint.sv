@@ -22,6 +22,7 @@ module hk_maint
 
     // ---- Units -------------------------------------------------------------------
     hk_maint_if.maint walk,
+    hk_stash_if.maint stash,
     hk_drain_if.dst   drain,
     hk_err_if.dst     err_corr,
     hk_err_if.dst     err_fence,
@@ -47,6 +48,7 @@ module hk_maint
   logic                        err_enable_write;
   logic                        err_pop;
   logic                        err_clear;
+  logic                        stash_clear;
   logic  [               31:0] write_data;
   logic  [               31:0] scrub_status;
   logic  [               31:0] walk_status;
@@ -58,6 +60,9 @@ module hk_maint
   logic  [               31:0] err_queue;
   logic  [               31:0] err_head         [              4];
   logic  [      ERR_CNT_W-1:0] err_count        [NUM_ERR_CLASSES];
+  logic  [    STASH_CNT_W-1:0] stash_accepted;
+  logic  [    STASH_CNT_W-1:0] stash_declined;
+  logic  [    STASH_CNT_W-1:0] stash_dropped;
 
   hk_maint_apb u_apb (
       .clk             (clk),
@@ -74,6 +79,7 @@ module hk_maint
       .scrub_interval  (scrub_interval),
       .walk_start      (walk_start),
       .walk_end        (walk_end),
+      .stash_enable    (stash.enable),
       .walk_cmd        (walk_cmd),
       .walk_range      (walk_range),
       .walk_sweep      (walk_sweep),
@@ -83,6 +89,7 @@ module hk_maint
       .err_enable_write(err_enable_write),
       .err_pop         (err_pop),
       .err_clear       (err_clear),
+      .stash_clear     (stash_clear),
       .write_data      (write_data),
       .scrub_status    (scrub_status),
       .walk_status     (walk_status),
@@ -93,7 +100,10 @@ module hk_maint
       .err_enable      (err_enable),
       .err_queue       (err_queue),
       .err_head        (err_head),
-      .err_count       (err_count)
+      .err_count       (err_count),
+      .stash_accepted  (stash_accepted),
+      .stash_declined  (stash_declined),
+      .stash_dropped   (stash_dropped)
   );
 
   // ---- Fence sequence ------------------------------------------------------------
@@ -183,6 +193,32 @@ module hk_maint
   always_ff @(posedge clk) begin
     if (!rst_n) scrub_turn <= 1'b0;
     else if (walk.take) scrub_turn <= !pick_scrub;
+  end
+
+  // ---- Stash counts --------------------------------------------------------------
+  // A clear wins over an outcome of the same cycle. Dropped can take one
+  // request from each of the I/O unit and the race unit in one cycle.
+  localparam logic [STASH_CNT_W-1:0] STASH_CNT_MAX = '1;
+
+  logic [STASH_CNT_W:0] accepted_sum;
+  logic [STASH_CNT_W:0] declined_sum;
+  logic [STASH_CNT_W:0] dropped_sum;
+
+  assign accepted_sum = {1'b0, stash_accepted} + (STASH_CNT_W + 1)'(stash.acc);
+  assign declined_sum = {1'b0, stash_declined} + (STASH_CNT_W + 1)'(stash.dec);
+  assign dropped_sum  = {1'b0, stash_dropped} + (STASH_CNT_W + 1)'(stash.drop_io)
+      + (STASH_CNT_W + 1)'(stash.drop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stash_clear) begin
+      stash_accepted <= '0;
+      stash_declined <= '0;
+      stash_dropped  <= '0;
+    end else begin
+      stash_accepted <= accepted_sum[STASH_CNT_W] ? STASH_CNT_MAX : accepted_sum[STASH_CNT_W-1:0];
+      stash_declined <= declined_sum[STASH_CNT_W] ? STASH_CNT_MAX : declined_sum[STASH_CNT_W-1:0];
+      stash_dropped  <= dropped_sum[STASH_CNT_W] ? STASH_CNT_MAX : dropped_sum[STASH_CNT_W-1:0];
+    end
   end
 
   // ---- Error log -----------------------------------------------------------------

@@ -23,6 +23,7 @@ module hk_maint_apb
     output logic  [23:0] scrub_interval,
     output addr_t        walk_start,
     output addr_t        walk_end,
+    output logic         stash_enable,
 
     // ---- Write strobes --------------------------------------------------------
     output logic        walk_cmd,
@@ -34,6 +35,7 @@ module hk_maint_apb
     output logic        err_enable_write,
     output logic        err_pop,
     output logic        err_clear,
+    output logic        stash_clear,
     output logic [31:0] write_data,
 
     // ---- Read values ----------------------------------------------------------
@@ -45,8 +47,11 @@ module hk_maint_apb
     input logic [NUM_ERR_CLASSES-1:0] err_status,
     input logic [NUM_ERR_CLASSES-1:0] err_enable,
     input logic [               31:0] err_queue,
-    input logic [               31:0] err_head     [              4],
-    input logic [      ERR_CNT_W-1:0] err_count    [NUM_ERR_CLASSES]
+    input logic [               31:0] err_head      [              4],
+    input logic [      ERR_CNT_W-1:0] err_count     [NUM_ERR_CLASSES],
+    input logic [    STASH_CNT_W-1:0] stash_accepted,
+    input logic [    STASH_CNT_W-1:0] stash_declined,
+    input logic [    STASH_CNT_W-1:0] stash_dropped
 );
 
   // ---- Register addresses -----------------------------------------------------
@@ -69,6 +74,10 @@ module hk_maint_apb
   localparam word_addr_t A_WALK_RECALLS = word_addr_t'('h03C >> 2);
   localparam word_addr_t A_FENCE_SEQ = word_addr_t'('h040 >> 2);
   localparam word_addr_t A_FLUSH_DONE = word_addr_t'('h044 >> 2);
+  localparam word_addr_t A_STASH_CTRL = word_addr_t'('h050 >> 2);
+  localparam word_addr_t A_STASH_ACCEPTED = word_addr_t'('h054 >> 2);
+  localparam word_addr_t A_STASH_DECLINED = word_addr_t'('h058 >> 2);
+  localparam word_addr_t A_STASH_DROPPED = word_addr_t'('h05C >> 2);
   localparam word_addr_t A_ERR_STATUS = word_addr_t'('h080 >> 2);
   localparam word_addr_t A_ERR_ENABLE = word_addr_t'('h084 >> 2);
   localparam word_addr_t A_ERR_QUEUE = word_addr_t'('h088 >> 2);
@@ -79,7 +88,7 @@ module hk_maint_apb
 
   // ---- Identification -------------------------------------------------------------
   localparam logic [15:0] ID_MAGIC = 16'h484E;
-  localparam logic [7:0] ID_VERSION = 8'h01;
+  localparam logic [7:0] ID_VERSION = 8'h02;
   localparam logic [31:0] ID_VALUE = {ID_MAGIC, ID_VERSION, 7'd0, LP64};
   localparam logic [31:0] CONFIG_VALUE = {
     4'(ERR_LOG_DEPTH), 4'(NUM_RECALL_TRK), 8'(NUM_TRK), 4'(SET_W), 4'(WAYS), 8'(NUM_AGENTS)
@@ -113,10 +122,10 @@ module hk_maint_apb
     if (aligned) begin
       unique case (word)
         A_ID, A_CONFIG, A_SCRUB_STATUS, A_WALK_STATUS, A_WALK_PROGRESS, A_WALK_RECALLS,
-        A_FENCE_SEQ, A_ERR_QUEUE:
+        A_FENCE_SEQ, A_ERR_QUEUE, A_STASH_ACCEPTED, A_STASH_DECLINED, A_STASH_DROPPED:
         access = ACC_RO;
         A_SCRUB_CTRL, A_SCRUB_INTERVAL, A_WALK_START_LO, A_WALK_START_HI, A_WALK_END_LO,
-        A_WALK_END_HI, A_ERR_ENABLE:
+        A_WALK_END_HI, A_ERR_ENABLE, A_STASH_CTRL:
         access = ACC_RW;
         A_WALK_CMD, A_FLUSH_DONE, A_ERR_POP, A_ERR_CLEAR: access = ACC_WO;
         A_ERR_STATUS: access = ACC_W1C;
@@ -163,6 +172,7 @@ module hk_maint_apb
   assign err_enable_write = write_now && word == A_ERR_ENABLE;
   assign err_pop          = write_now && word == A_ERR_POP;
   assign err_clear        = write_now && word == A_ERR_CLEAR;
+  assign stash_clear      = write_now && word == A_STASH_CTRL && pwdata[1];
   assign write_data       = pwdata;
 
   // ---- Configuration registers ----------------------------------------------------------
@@ -172,6 +182,7 @@ module hk_maint_apb
       scrub_interval <= 24'h010000;
       walk_start     <= '0;
       walk_end       <= '0;
+      stash_enable   <= 1'b0;
     end else if (write_now) begin
       unique case (word)
         A_SCRUB_CTRL:     scrub_enable <= pwdata[0];
@@ -180,6 +191,7 @@ module hk_maint_apb
         A_WALK_START_HI:  walk_start[ADDR_W-1:32] <= pwdata[ADDR_HI_W-1:0];
         A_WALK_END_LO:    walk_end[31:LINE_OFS_W] <= pwdata[31:LINE_OFS_W];
         A_WALK_END_HI:    walk_end[ADDR_W-1:32] <= pwdata[ADDR_HI_W-1:0];
+        A_STASH_CTRL:     stash_enable <= pwdata[0];
         default:          ;
       endcase
     end
@@ -209,6 +221,10 @@ module hk_maint_apb
       A_ERR_STATUS:     read_value = 32'(err_status);
       A_ERR_ENABLE:     read_value = 32'(err_enable);
       A_ERR_QUEUE:      read_value = err_queue;
+      A_STASH_CTRL:     read_value = {31'd0, stash_enable};
+      A_STASH_ACCEPTED: read_value = 32'(stash_accepted);
+      A_STASH_DECLINED: read_value = 32'(stash_declined);
+      A_STASH_DROPPED:  read_value = 32'(stash_dropped);
       default: begin
         for (int k = 0; k < 4; k++) begin
           if (word == A_ERR_HEAD + word_addr_t'(k)) read_value = err_head[k];

@@ -149,6 +149,7 @@ module hk_top
   hk_dbuf_wr_if dbuf_wr_io_bus ();
   hk_dbuf_rd_if dbuf_rd_io_bus ();
   hk_maint_if maint_bus ();
+  hk_stash_if stash_bus ();
   hk_drain_if drain_bus ();
   hk_err_if err_corr_bus ();
   hk_err_if err_fence_bus ();
@@ -464,6 +465,7 @@ module hk_top
       .pslverr  (core_apb_pslverr),
       .irq      (irq),
       .walk     (maint_bus.maint),
+      .stash    (stash_bus.maint),
       .drain    (drain_bus.dst),
       .err_corr (err_corr_bus.dst),
       .err_fence(err_fence_bus.dst),

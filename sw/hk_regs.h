@@ -29,6 +29,10 @@
 #define HK_WALK_RECALLS          0x03Cu
 #define HK_FENCE_SEQ             0x040u
 #define HK_FLUSH_DONE            0x044u
+#define HK_STASH_CTRL            0x050u
+#define HK_STASH_ACCEPTED        0x054u
+#define HK_STASH_DECLINED        0x058u
+#define HK_STASH_DROPPED         0x05Cu
 #define HK_ERR_STATUS            0x080u
 #define HK_ERR_ENABLE            0x084u
 #define HK_ERR_QUEUE             0x088u
@@ -50,7 +54,7 @@
 #define HK_ID_MAGIC_VALUE        0x484Eu
 #define HK_ID_VERSION_SHIFT      8u
 #define HK_ID_VERSION_MASK       0x0000FF00u
-#define HK_ID_VERSION_VALUE      0x01u
+#define HK_ID_VERSION_VALUE      0x02u
 #define HK_ID_VARIANT_SHIFT      0u
 #define HK_ID_VARIANT_MASK       0x00000001u
 #define HK_VARIANT_FM32          0u
@@ -113,6 +117,16 @@
 #define HK_FENCE_SEQ_FLUSHED_MASK    0xFFFF0000u
 #define HK_FENCE_SEQ_CURRENT_SHIFT   0u
 #define HK_FENCE_SEQ_CURRENT_MASK    0x0000FFFFu
+
+/* ---- Stashing ----------------------------------------------------------- */
+/* HK_STASH_CTRL: ENABLE is sampled by each I/O write at its AW handshake.
+ * Writing CLEAR as 1 zeroes the three counts; it reads as 0. */
+#define HK_STASH_CTRL_ENABLE     0x00000001u
+#define HK_STASH_CTRL_CLEAR      0x00000002u
+
+/* HK_STASH_ACCEPTED, HK_STASH_DECLINED, HK_STASH_DROPPED: saturating at FFFF */
+#define HK_STASH_COUNT_SHIFT     0u
+#define HK_STASH_COUNT_MASK      0x0000FFFFu
 
 /* ---- Error log ---------------------------------------------------------- */
 /* Classes: bit c of HK_ERR_STATUS and HK_ERR_ENABLE, counter HK_ERR_COUNT(c) */

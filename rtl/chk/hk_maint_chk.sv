@@ -33,6 +33,14 @@ module hk_maint_chk
     input logic      [NUM_ERR_CLASSES-1:0] err_status,
     input logic      [NUM_ERR_CLASSES-1:0] err_enable,
     input logic      [               31:0] err_queue,
+    input logic      [    STASH_CNT_W-1:0] stash_accepted,
+    input logic      [    STASH_CNT_W-1:0] stash_declined,
+    input logic      [    STASH_CNT_W-1:0] stash_dropped,
+    input logic                            stash_clear,
+    input logic                            stash_acc,
+    input logic                            stash_dec,
+    input logic                            stash_drop,
+    input logic                            stash_drop_io,
 
     // Recall queue figures of the tracker checker
     input logic      [               15:0] life_a,
@@ -205,6 +213,68 @@ module hk_maint_chk
   a_log_depth :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(err_queue[3:0]) <= ERR_LOG_DEPTH)
   else $error("error queue holds %0d records", err_queue[3:0]);
+
+  // ---- Stash counts -----------------------------------------------------------
+  // Each count moves by its outcomes of the cycle before, stops at its top
+  // value and returns to zero only after a clear.
+  localparam logic [STASH_CNT_W-1:0] STASH_TOP = '1;
+
+  logic                   stash_seen;
+  logic                   stash_clear_q;
+  logic [STASH_CNT_W+1:0] accepted_next;
+  logic [STASH_CNT_W+1:0] declined_next;
+  logic [STASH_CNT_W+1:0] dropped_next;
+
+  function automatic logic [STASH_CNT_W-1:0] capped(logic [STASH_CNT_W+1:0] value);
+    return value > (STASH_CNT_W + 2)'(STASH_TOP) ? STASH_TOP : value[STASH_CNT_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stash_seen <= 1'b0;
+    end else begin
+      stash_seen    <= 1'b1;
+      stash_clear_q <= stash_clear;
+      accepted_next <= (STASH_CNT_W + 2)'(stash_accepted) + (STASH_CNT_W + 2)'(stash_acc);
+      declined_next <= (STASH_CNT_W + 2)'(stash_declined) + (STASH_CNT_W + 2)'(stash_dec);
+      dropped_next  <= (STASH_CNT_W + 2)'(stash_dropped) + (STASH_CNT_W + 2)'(stash_drop)
+          + (STASH_CNT_W + 2)'(stash_drop_io);
+    end
+  end
+
+  a_stash_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stash_seen && !stash_clear_q |-> stash_accepted == capped(accepted_next))
+  else $error("STASH_ACCEPTED is %0h, expected %0h", stash_accepted, capped(accepted_next));
+
+  a_stash_declined :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stash_seen && !stash_clear_q |-> stash_declined == capped(declined_next))
+  else $error("STASH_DECLINED is %0h, expected %0h", stash_declined, capped(declined_next));
+
+  a_stash_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stash_seen && !stash_clear_q |-> stash_dropped == capped(dropped_next))
+  else $error("STASH_DROPPED is %0h, expected %0h", stash_dropped, capped(dropped_next));
+
+  a_stash_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stash_seen && stash_clear_q |-> stash_accepted == '0 && stash_declined == '0
+      && stash_dropped == '0)
+  else $error("stash counts not cleared");
+
+  c_stash_accepted :
+  cover property (@(posedge clk) disable iff (!rst_n) stash_acc && stash_accepted != STASH_TOP);
+
+  c_stash_declined :
+  cover property (@(posedge clk) disable iff (!rst_n) stash_dec && stash_declined != STASH_TOP);
+
+  c_stash_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (stash_drop || stash_drop_io) && stash_dropped != STASH_TOP);
+
+  c_stash_dropped_two :
+  cover property (@(posedge clk) disable iff (!rst_n) stash_drop && stash_drop_io);
 
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == $past(

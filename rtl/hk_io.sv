@@ -16,37 +16,39 @@ module hk_io
     hk_ioev_if.io race,
     hk_dbuf_wr_if.src dbuf_wr,
     hk_dbuf_rd_if.src dbuf_rd,
+    hk_stash_if.io stash,
 
     // ---- AXI4 slave -----------------------------------------------------------
-    input  logic                awvalid,
-    output logic                awready,
-    input  logic  [IO_ID_W-1:0] awid,
-    input  addr_t               awaddr,
-    input  logic  [        7:0] awlen,
-    input  logic  [        2:0] awsize,
-    input  logic  [        1:0] awburst,
-    input  logic                wvalid,
-    output logic                wready,
-    input  beat_t               wdata,
-    input  strb_t               wstrb,
-    input  logic                wlast,
-    output logic                bvalid,
-    input  logic                bready,
-    output logic  [IO_ID_W-1:0] bid,
-    output logic  [        1:0] bresp,
-    input  logic                arvalid,
-    output logic                arready,
-    input  logic  [IO_ID_W-1:0] arid,
-    input  addr_t               araddr,
-    input  logic  [        7:0] arlen,
-    input  logic  [        2:0] arsize,
-    input  logic  [        1:0] arburst,
-    output logic                rvalid,
-    input  logic                rready,
-    output logic  [IO_ID_W-1:0] rid,
-    output beat_t               rdata,
-    output logic  [        1:0] rresp,
-    output logic                rlast
+    input  logic                     awvalid,
+    output logic                     awready,
+    input  logic       [IO_ID_W-1:0] awid,
+    input  addr_t                    awaddr,
+    input  logic       [        7:0] awlen,
+    input  logic       [        2:0] awsize,
+    input  logic       [        1:0] awburst,
+    input  stash_req_t               awuser,
+    input  logic                     wvalid,
+    output logic                     wready,
+    input  beat_t                    wdata,
+    input  strb_t                    wstrb,
+    input  logic                     wlast,
+    output logic                     bvalid,
+    input  logic                     bready,
+    output logic       [IO_ID_W-1:0] bid,
+    output logic       [        1:0] bresp,
+    input  logic                     arvalid,
+    output logic                     arready,
+    input  logic       [IO_ID_W-1:0] arid,
+    input  addr_t                    araddr,
+    input  logic       [        7:0] arlen,
+    input  logic       [        2:0] arsize,
+    input  logic       [        1:0] arburst,
+    output logic                     rvalid,
+    input  logic                     rready,
+    output logic       [IO_ID_W-1:0] rid,
+    output beat_t                    rdata,
+    output logic       [        1:0] rresp,
+    output logic                     rlast
 );
 
   typedef logic [IO_ID_W-1:0] io_id_t;
@@ -77,24 +79,30 @@ module hk_io
   // ---- Slot state -------------------------------------------------------------
   // ahead[s]: older slots of the same direction and ID, cleared as they free.
   // A refused burst (burst.bad) never takes a tracker and counts as released.
+  // A write is visible at its release, or earlier at vis when it stashes, and
+  // a stashing write keeps its slot after B until its tracker is released.
   io_mask_t  slot_v;
   io_mask_t  slot_wr;
-  io_id_t    slot_id   [IO_SLOTS];
-  line_t     slot_line [IO_SLOTS];
-  io_burst_t slot_burst[IO_SLOTS];
-  io_mask_t  ahead     [IO_SLOTS];
+  io_id_t    slot_id    [IO_SLOTS];
+  line_t     slot_line  [IO_SLOTS];
+  io_burst_t slot_burst [IO_SLOTS];
+  io_mask_t  ahead      [IO_SLOTS];
   io_mask_t  data_in;
   io_mask_t  full;
   io_mask_t  asked;
   io_mask_t  placed;
-  tid_t      slot_tid  [IO_SLOTS];
+  tid_t      slot_tid   [IO_SLOTS];
   io_mask_t  ev_seen;
   io_mask_t  failed;
   io_mask_t  poisoned;
   io_mask_t  released;
+  io_mask_t  visible;
+  io_mask_t  stashing;
+  agent_t    slot_target[IO_SLOTS];
   io_mask_t  r_started;
   io_mask_t  r_done;
   io_mask_t  b_started;
+  io_mask_t  b_done;
   io_mask_t  bad_m;
 
   always_comb begin
@@ -132,7 +140,9 @@ module hk_io
   io_burst_t               aw_burst;
   io_mask_t                free_now;
   io_mask_t                r_free_m;
+  io_mask_t                rel_free_m;
   logic                    b_fire;
+  logic                    b_free;
   logic                    r_end;
   io_slot_t                r_end_slot;
 
@@ -155,13 +165,13 @@ module hk_io
   // Offer for the next cycle. The free slots left by the registered state are
   // counted up to FREE_CAP first, so the port handshakes only add and subtract
   // one each at the end of the path.
-  assign kept_m = slot_v;
+  assign kept_m = slot_v & ~rel_free_m;
 
   assign kept_count = (IO_SLOT_W + 1)'($countones(~kept_m));
   assign kept_free = (kept_count > (IO_SLOT_W + 1)'(FREE_CAP)) ? free_cnt_t'(FREE_CAP)
       : free_cnt_t'(kept_count);
 
-  assign free_next = kept_free + free_cnt_t'(b_fire) + free_cnt_t'(r_end) - free_cnt_t'(ar_fire)
+  assign free_next = kept_free + free_cnt_t'(b_free) + free_cnt_t'(r_end) - free_cnt_t'(ar_fire)
       - free_cnt_t'(aw_fire);
   assign any_free_next = free_next != '0;
   assign two_free_next = free_next >= free_cnt_t'(2);
@@ -212,6 +222,21 @@ module hk_io
     aw_burst.burst = awburst;
     aw_burst.bad   = !io_burst_ok(awaddr, awlen, awsize, awburst, slice_id);
   end
+
+  // ---- Stash request --------------------------------------------------------------
+  // The enable is sampled with the AW handshake. A request that cannot stash
+  // is cleared here and counted as dropped.
+  logic aw_stash;
+  logic drop_io_q;
+
+  assign aw_stash = awuser.valid && stash.enable && !aw_burst.bad;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) drop_io_q <= 1'b0;
+    else drop_io_q <= aw_fire && awuser.valid && !aw_stash;
+  end
+
+  assign stash.drop_io = drop_io_q;
 
   // ---- Write data ---------------------------------------------------------------------
   logic     in_valid;
@@ -265,36 +290,37 @@ module hk_io
 
   // ---- Tracker requests -----------------------------------------------------------------
   // Reads ask in AR order, from a queue. A write asks once its data is in and
-  // every older write with its ID has released its line. The two take turns.
-  io_slot_t               rdq_slot        [IO_SLOTS];
-  io_slot_t               rdq_wr;
-  io_slot_t               rdq_rd;
-  logic     [IO_SLOT_W:0] rdq_count;
-  logic                   rdq_any;
-  logic                   rdq_push;
-  logic                   rdq_pop;
-  io_mask_t               wr_cand;
-  io_mask_t               wr_grant;
-  io_slot_t               wr_pick;
-  logic                   wr_any;
-  logic                   turn_wr;
-  logic                   take_read;
-  io_slot_t               req_pick;
-  logic                   req_any;
-  logic                   req_load;
-  logic                   req_valid;
-  io_slot_t               req_slot;
-  line_t                  req_line;
-  opcode_e                req_opcode;
+  // every older write with its ID is visible. The two take turns.
+  io_slot_t                 rdq_slot        [IO_SLOTS];
+  io_slot_t                 rdq_wr;
+  io_slot_t                 rdq_rd;
+  logic       [IO_SLOT_W:0] rdq_count;
+  logic                     rdq_any;
+  logic                     rdq_push;
+  logic                     rdq_pop;
+  io_mask_t                 wr_cand;
+  io_mask_t                 wr_grant;
+  io_slot_t                 wr_pick;
+  logic                     wr_any;
+  logic                     turn_wr;
+  logic                     take_read;
+  io_slot_t                 req_pick;
+  logic                     req_any;
+  logic                     req_load;
+  logic                     req_valid;
+  io_slot_t                 req_slot;
+  line_t                    req_line;
+  opcode_e                  req_opcode;
+  stash_req_t               req_stash;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  io_mask_t               wr_grant_unused;
+  io_mask_t                 wr_grant_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int i = 0; i < IO_SLOTS; i++) begin
       wr_cand[i] = slot_v[i] && slot_wr[i] && !asked[i] && data_in[i]
-          && (ahead[i] & ~released) == '0;
+          && (ahead[i] & ~visible) == '0;
     end
   end
 
@@ -350,9 +376,11 @@ module hk_io
 
   always_ff @(posedge clk) begin
     if (req_load) begin
-      req_slot   <= req_pick;
-      req_line   <= slot_line[req_pick];
+      req_slot <= req_pick;
+      req_line <= slot_line[req_pick];
       req_opcode <= !slot_wr[req_pick] ? OP_IO_READ : full[req_pick] ? OP_IO_FULL : OP_IO_PART;
+      req_stash.valid <= slot_wr[req_pick] && stashing[req_pick];
+      req_stash.target <= slot_target[req_pick];
     end
   end
 
@@ -360,11 +388,13 @@ module hk_io
   assign trk.req_line   = req_line;
   assign trk.req_opcode = req_opcode;
   assign trk.req_slot   = req_slot;
+  assign trk.req_stash  = req_stash;
 
   // ---- Tracker events ---------------------------------------------------------------------
   // Events name trackers, so each is matched against the slots that hold one.
   io_mask_t ev_m;
   io_mask_t rel_m;
+  io_mask_t vis_m;
   io_mask_t merged_m;
 
   always_comb begin
@@ -375,6 +405,8 @@ module hk_io
       merged_m[i] = live && merged_valid && slot_tid[i] == merged_tid;
       rel_m[i]    = live && ((race.rel_valid[0] && slot_tid[i] == race.rel_tid[0])
                           || (race.rel_valid[1] && slot_tid[i] == race.rel_tid[1]));
+      vis_m[i]    = live && slot_wr[i] && ((race.vis_valid[0] && slot_tid[i] == race.vis_tid[0])
+                          || (race.vis_valid[1] && slot_tid[i] == race.vis_tid[1]));
     end
   end
 
@@ -440,8 +472,10 @@ module hk_io
   end
 
   // ---- Write response -------------------------------------------------------------------
-  // A write answers once its line is released, which follows its post to the
-  // write buffer; a refused burst answers after its last beat.
+  // A write answers once it is visible, which follows its post to the write
+  // buffer; a refused burst answers after its last beat. B order within an ID
+  // needs only the older B sent, because a stashing write may still hold its
+  // slot.
   io_mask_t b_ready;
   io_mask_t b_grant;
   io_slot_t b_pick;
@@ -456,8 +490,8 @@ module hk_io
 
   always_comb begin
     for (int i = 0; i < IO_SLOTS; i++) begin
-      b_ready[i] = slot_v[i] && slot_wr[i] && data_in[i] && released[i] && !b_started[i]
-          && ahead[i] == '0;
+      b_ready[i] = slot_v[i] && slot_wr[i] && data_in[i] && visible[i] && !b_started[i]
+          && (ahead[i] & ~b_done) == '0;
     end
   end
 
@@ -497,15 +531,18 @@ module hk_io
   // ---- Slot release ---------------------------------------------------------------------
   // A read starts its R beats only once its line is released, so it frees its
   // slot and its tracker with its last beat. One beat leaves per cycle, so at
-  // most one read is freed in a cycle.
+  // most one read is freed in a cycle. A write frees its slot with the later
+  // of its B handshake and its release.
   logic trk_free;
   io_slot_t trk_free_slot;
 
-  assign r_free_m = slot_bit(r_end, r_end_slot);
+  assign r_free_m      = slot_bit(r_end, r_end_slot);
+  assign rel_free_m    = slot_v & slot_wr & b_done & rel_m;
+  assign b_free        = b_fire && (released[b_slot] || rel_m[b_slot]);
 
-  assign free_now = r_free_m | slot_bit(b_fire, b_slot);
+  assign free_now      = r_free_m | slot_bit(b_free, b_slot) | rel_free_m;
   assign trk_free_slot = r_end_slot;
-  assign trk_free = (r_free_m & placed) != '0;
+  assign trk_free      = (r_free_m & placed) != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -540,9 +577,12 @@ module hk_io
       failed    <= '0;
       poisoned  <= '0;
       released  <= '0;
+      visible   <= '0;
+      stashing  <= '0;
       r_started <= '0;
       r_done    <= '0;
       b_started <= '0;
+      b_done    <= '0;
       for (int i = 0; i < IO_SLOTS; i++) ahead[i] <= '0;
     end else begin
       for (int i = 0; i < IO_SLOTS; i++) begin
@@ -557,9 +597,12 @@ module hk_io
           failed[i]    <= 1'b0;
           poisoned[i]  <= 1'b0;
           released[i]  <= ar_new[i] ? ar_burst.bad : aw_burst.bad;
+          visible[i]   <= ar_new[i] ? ar_burst.bad : aw_burst.bad;
+          stashing[i]  <= aw_new[i] && aw_stash;
           r_started[i] <= 1'b0;
           r_done[i]    <= 1'b0;
           b_started[i] <= 1'b0;
+          b_done[i]    <= 1'b0;
         end else begin
           if (free_now[i]) slot_v[i] <= 1'b0;
           if (in_m[i]) begin
@@ -574,9 +617,11 @@ module hk_io
           end
           if (merged_m[i]) poisoned[i] <= merged_poison;
           if (rel_m[i]) released[i] <= 1'b1;
+          if (rel_m[i] || vis_m[i]) visible[i] <= 1'b1;
           if (r_start && r_start_slot == io_slot_t'(i)) r_started[i] <= 1'b1;
           if (r_end && r_end_slot == io_slot_t'(i)) r_done[i] <= 1'b1;
           if (b_load && b_pick == io_slot_t'(i)) b_started[i] <= 1'b1;
+          if (b_fire && b_slot == io_slot_t'(i)) b_done[i] <= 1'b1;
         end
 
         // Order within an ID
@@ -605,6 +650,7 @@ module hk_io
         slot_id[i]    <= awid;
         slot_line[i]  <= addr_line(awaddr);
         slot_burst[i] <= aw_burst;
+        slot_target[i] <= awuser.target;
       end
       if (admit_m[i]) slot_tid[i] <= trk.tid;
     end

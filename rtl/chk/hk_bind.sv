@@ -266,8 +266,19 @@ bind hk_io hk_io_chk #(
     .IO_ID_W(IO_ID_W)
 ) u_chk (
     .*,
-    .rst_n     (u_arm.port_armed),
-    .w_last_exp(u_wr.w_last)
+    .rst_n         (u_arm.port_armed),
+    .w_last_exp    (u_wr.w_last),
+    .awuser_valid  (awuser.valid),
+    .aw_bad        (aw_burst.bad),
+    .drop_io       (stash.drop_io),
+    .stash_enable  (stash.enable),
+    .trk_admit     (trk.admit),
+    .trk_tid       (trk.tid),
+    .trk_opcode    (trk.req_opcode),
+    .trk_free_valid(trk.free_valid),
+    .trk_free_tid  (trk.free_tid),
+    .rel_valid     (race.rel_valid),
+    .rel_tid       (race.rel_tid)
 );
 
 bind hk_maint hk_maint_chk u_chk (

@@ -19,6 +19,8 @@ module hk_io_chk
     input logic  [        7:0] awlen,
     input logic  [        2:0] awsize,
     input logic  [        1:0] awburst,
+    input logic                awuser_valid,
+    input logic                aw_bad,
     input logic                wvalid,
     input logic                wready,
     input beat_t               wdata,
@@ -60,7 +62,26 @@ module hk_io_chk
     input io_slot_t                req_pick,
     input logic                    r_end,
     input io_slot_t                r_end_slot,
-    input logic                    w_last_exp
+    input logic                    w_last_exp,
+
+    // ---- Visibility and stash ---------------------------------------------------
+    input io_mask_t data_in,
+    input io_mask_t visible,
+    input io_mask_t stashing,
+    input io_mask_t b_started,
+    input io_slot_t b_slot,
+    input tid_t     slot_tid    [IO_SLOTS],
+    input logic     drop_io,
+    input logic     stash_enable,
+
+    // ---- Tracker traffic --------------------------------------------------------
+    input logic    trk_admit,
+    input tid_t    trk_tid,
+    input opcode_e trk_opcode,
+    input logic    trk_free_valid,
+    input tid_t    trk_free_tid,
+    input logic    rel_valid     [2],
+    input tid_t    rel_tid       [2]
 );
 
   // ---- Master handshakes ---------------------------------------------------------
@@ -277,7 +298,7 @@ module hk_io_chk
               stamp[j], stamp[b_pick]
           ))
         b_early = 1'b1;
-      if (req_load && slot_wr[req_pick] && slot_v[j] && slot_wr[j] && !released[j]
+      if (req_load && slot_wr[req_pick] && slot_v[j] && slot_wr[j] && !visible[j]
           && slot_id[j] == slot_id[req_pick] && older(
               stamp[j], stamp[req_pick]
           ))
@@ -295,7 +316,7 @@ module hk_io_chk
 
   a_lookup_order :
   assert property (@(posedge clk) disable iff (!rst_n) !lookup_early)
-  else $error("hk_io: write of slot %0d looks up before an older write released", req_pick);
+  else $error("hk_io: write of slot %0d looks up before an older write is visible", req_pick);
 
   // ---- Tracker limit ------------------------------------------------------------------
   logic [IO_SLOT_W:0] held;
@@ -323,5 +344,161 @@ module hk_io_chk
 
   c_all_slots :
   cover property (@(posedge clk) disable iff (!rst_n) slot_v == '1);
+
+  // ---- Trackers held by I/O ------------------------------------------------------------
+  // Counted from the tracker traffic alone: a write holds its tracker from
+  // admit to release, a read from admit to free.
+  tid_mask_t                 wr_held;
+  tid_mask_t                 rd_held;
+  tid_mask_t                 wr_ended;
+  logic      [IO_SLOT_W+1:0] held_count;
+
+  assign wr_ended = tid_bit(rel_valid[0], rel_tid[0]) | tid_bit(rel_valid[1], rel_tid[1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_held <= '0;
+      rd_held <= '0;
+    end else begin
+      wr_held <= (wr_held & ~wr_ended) | tid_bit(trk_admit && trk_opcode != OP_IO_READ, trk_tid);
+      rd_held <= (rd_held & ~tid_bit(
+          trk_free_valid, trk_free_tid
+      )) | tid_bit(
+          trk_admit && trk_opcode == OP_IO_READ, trk_tid
+      );
+    end
+  end
+
+  assign held_count = (IO_SLOT_W + 2)'($countones(wr_held | rd_held));
+
+  a_trk_count :
+  assert property (@(posedge clk) disable iff (!rst_n) held_count <= (IO_SLOT_W + 2)'(IO_TRK_MAX))
+  else $error("hk_io: %0d trackers admitted to I/O and not yet released", held_count);
+
+  a_admit_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_admit |-> ((wr_held | rd_held) & tid_bit(
+      1'b1, trk_tid
+  )) == '0)
+  else $error("hk_io: tracker %0d admitted while I/O still holds it", trk_tid);
+
+  // ---- Write visibility ---------------------------------------------------------------
+  io_mask_t b_sent;
+  io_mask_t rel_hit;
+  logic     b_fire;
+  logic     b_due;
+
+  assign b_fire = bvalid && bready;
+
+  always_comb begin
+    for (int i = 0; i < IO_SLOTS; i++) begin
+      rel_hit[i] = placed[i] && ((rel_valid[0] && rel_tid[0] == slot_tid[i])
+          || (rel_valid[1] && rel_tid[1] == slot_tid[i]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_sent <= '0;
+    end else begin
+      for (int i = 0; i < IO_SLOTS; i++) begin
+        if (awvalid && awready && aw_m[i]) b_sent[i] <= 1'b0;
+        else if (b_fire && b_slot == io_slot_t'(i)) b_sent[i] <= 1'b1;
+      end
+    end
+  end
+
+  // A visible write whose older same-ID writes have sent B is loaded into an
+  // idle B register at once, whether or not its tracker is released
+  always_comb begin
+    b_due = 1'b0;
+    for (int i = 0; i < IO_SLOTS; i++) begin
+      logic older_open;
+      older_open = 1'b0;
+      for (int j = 0; j < IO_SLOTS; j++) begin
+        if (slot_v[j] && slot_wr[j] && !b_sent[j] && slot_id[j] == slot_id[i] && older(
+                stamp[j], stamp[i]
+            ))
+          older_open = 1'b1;
+      end
+      if (slot_v[i] && slot_wr[i] && data_in[i] && visible[i] && !b_started[i] && !older_open)
+        b_due = 1'b1;
+    end
+  end
+
+  a_b_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) b_due && !bvalid |-> b_load)
+  else $error("hk_io: B of a visible write held back");
+
+  io_mask_t bad_m;
+
+  always_comb begin
+    for (int i = 0; i < IO_SLOTS; i++) bad_m[i] = slot_burst[i].bad;
+  end
+
+  a_visible_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) (visible & slot_v & ~placed & ~bad_m) == '0)
+  else $error("hk_io: write visible before it holds a tracker");
+
+  for (genvar i = 0; i < IO_SLOTS; i++) begin : g_slot
+    a_free_after_b :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_v[i] && slot_wr[i] && !b_sent[i] && !(b_fire && b_slot == io_slot_t'(i))
+        |=> slot_v[i])
+    else $error("hk_io: write slot %0d freed before its B", i);
+
+    a_free_after_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_v[i] && slot_wr[i] && !released[i] && !rel_hit[i] |=> slot_v[i])
+    else $error("hk_io: write slot %0d freed before its tracker's release", i);
+
+    a_stash_write_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_v[i] && stashing[i] |-> slot_wr[i] && !slot_burst[i].bad)
+    else $error("hk_io: slot %0d stashes as a read or a refused burst", i);
+  end
+
+  // ---- Stash requests ------------------------------------------------------------------
+  logic aw_asked_q;
+  logic aw_kept_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_asked_q <= 1'b0;
+      aw_kept_q  <= 1'b0;
+    end else begin
+      aw_asked_q <= awvalid && awready && awuser_valid;
+      aw_kept_q  <= awvalid && awready && awuser_valid && stash_enable && !aw_bad;
+    end
+  end
+
+  a_drop_io :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_io == (aw_asked_q && !aw_kept_q))
+  else $error("hk_io: stash drop pulse %0d for a write that asked %0d", drop_io, aw_asked_q);
+
+  // ---- Stash cover points ---------------------------------------------------------------
+  logic slot_kept;
+  logic successor_early;
+
+  always_comb begin
+    slot_kept       = 1'b0;
+    successor_early = 1'b0;
+    for (int i = 0; i < IO_SLOTS; i++) begin
+      if (slot_v[i] && stashing[i] && b_sent[i] && !released[i]) slot_kept = 1'b1;
+      if (req_load && slot_wr[req_pick] && slot_v[i] && slot_wr[i] && visible[i] && !released[i]
+          && slot_id[i] == slot_id[req_pick] && older(
+              stamp[i], stamp[req_pick]
+          ))
+        successor_early = 1'b1;
+    end
+  end
+
+  c_stash_slot_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_kept);
+
+  c_stash_successor_early :
+  cover property (@(posedge clk) disable iff (!rst_n) successor_early);
+
+  c_stash_drop_io :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_io);
 
 endmodule

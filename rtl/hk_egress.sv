@@ -62,8 +62,8 @@ module hk_egress
   assign unused_req_crd = crd_rtn_late[CH_REQ];
 
   // ---- Data message queue --------------------------------------------------
-  // CompData headers wait here while their two beats are read from the data
-  // buffer. Two entries keep ready a registered signal at full rate. The head
+  // CompData and StashData headers wait here while their two beats are read
+  // from the data buffer. Two entries keep ready a registered signal at full rate. The head
   // is a register of its own, so the buffer read starts at a flop.
   logic      race_empty;
   logic      race_full;

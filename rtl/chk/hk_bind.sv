@@ -133,7 +133,9 @@ bind hk_egress hk_egress_chk u_chk (
     .dbuf_rd_ready  (dbuf_rd.ready),
     .dbuf_rd_tid    (dbuf_rd.tid),
     .dbuf_rd_beat   (dbuf_rd.beat),
-    .dbuf_rd_rvalid (dbuf_rd.rvalid)
+    .dbuf_rd_rvalid (dbuf_rd.rvalid),
+    .dat_race_push  (race_push),
+    .dat_race_opcode(dat_race.hdr.opcode)
 );
 
 bind hk_mem hk_mem_chk u_chk (

@@ -5,33 +5,35 @@
 module hk_egress_chk
   import hk_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               out_valid,
-    input chan_e              out_ch,
-    input logic  [NUM_CH-1:0] crd_rtn_late,
-    input logic  [       2:0] sent,
-    input logic  [       2:0] crd_ok,
-    input logic  [ CRD_W-1:0] crd_q          [          3],
-    input logic               race_pop,
-    input logic               race_empty,
-    input logic               land_valid,
-    input logic               stage_full,
-    input logic               stage_empty,
-    input logic  [       2:0] reserved_q,
-    input logic               ret_valid_q    [DBUF_RD_LAT],
-    input logic               ret_atom_q     [DBUF_RD_LAT],
-    input logic               rsp_race_valid,
-    input logic               rsp_race_ready,
-    input logic               rsp_retry_valid,
-    input logic               rsp_retry_ready,
-    input logic               snp_valid,
-    input logic               snp_ready,
-    input logic               dbuf_rd_valid,
-    input logic               dbuf_rd_ready,
-    input tid_t               dbuf_rd_tid,
-    input logic               dbuf_rd_beat,
-    input logic               dbuf_rd_rvalid
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 out_valid,
+    input chan_e                out_ch,
+    input logic    [NUM_CH-1:0] crd_rtn_late,
+    input logic    [       2:0] sent,
+    input logic    [       2:0] crd_ok,
+    input logic    [ CRD_W-1:0] crd_q          [          3],
+    input logic                 race_pop,
+    input logic                 race_empty,
+    input logic                 land_valid,
+    input logic                 stage_full,
+    input logic                 stage_empty,
+    input logic    [       2:0] reserved_q,
+    input logic                 ret_valid_q    [DBUF_RD_LAT],
+    input logic                 ret_atom_q     [DBUF_RD_LAT],
+    input logic                 rsp_race_valid,
+    input logic                 rsp_race_ready,
+    input logic                 rsp_retry_valid,
+    input logic                 rsp_retry_ready,
+    input logic                 snp_valid,
+    input logic                 snp_ready,
+    input logic                 dbuf_rd_valid,
+    input logic                 dbuf_rd_ready,
+    input tid_t                 dbuf_rd_tid,
+    input logic                 dbuf_rd_beat,
+    input logic                 dbuf_rd_rvalid,
+    input logic                 dat_race_push,
+    input opcode_e              dat_race_opcode
 );
 
   localparam int OUT_RSP = 0;
@@ -108,6 +110,16 @@ module hk_egress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       dbuf_rd_rvalid == (ret_valid_q[DBUF_RD_LAT-1] && !ret_atom_q[DBUF_RD_LAT-1]))
   else $error("egress: data buffer read returned out of step");
+
+  // Every message of the race unit's data bus takes two beats from the data buffer
+  a_race_two_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_race_push |-> dat_race_opcode inside {OP_COMP_DATA, OP_STASH_DATA})
+  else $error("egress: opcode %0h on the two-beat data bus", dat_race_opcode);
+
+  c_stash_data :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dat_race_push && dat_race_opcode == OP_STASH_DATA);
 
   a_read_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -78,8 +78,8 @@ module hk_top
     input  logic                 io_awlock,
     input  logic  [         3:0] io_awcache,
     input  logic  [         2:0] io_awprot,
-    input  stash_req_t           io_awuser,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  stash_req_t           io_awuser,
     input  logic                 io_wvalid,
     output logic                 io_wready,
     input  beat_t                io_wdata,
@@ -150,6 +150,7 @@ module hk_top
   hk_dbuf_wr_if dbuf_wr_io_bus ();
   hk_dbuf_rd_if dbuf_rd_io_bus ();
   hk_maint_if maint_bus ();
+  hk_stash_if stash_bus ();
   hk_drain_if drain_bus ();
   hk_err_if err_corr_bus ();
   hk_err_if err_fence_bus ();
@@ -420,6 +421,7 @@ module hk_top
       .race     (io_race_bus.io),
       .dbuf_wr  (dbuf_wr_io_bus.src),
       .dbuf_rd  (dbuf_rd_io_bus.src),
+      .stash    (stash_bus.io),
       .awvalid  (io_awvalid),
       .awready  (core_io_awready),
       .awid     (io_awid),
@@ -427,6 +429,7 @@ module hk_top
       .awlen    (io_awlen),
       .awsize   (io_awsize),
       .awburst  (io_awburst),
+      .awuser   (io_awuser),
       .wvalid   (io_wvalid),
       .wready   (core_io_wready),
       .wdata    (io_wdata),
@@ -451,6 +454,19 @@ module hk_top
       .rlast    (io_rlast)
   );
 
+  // ---- Stash outcomes ---------------------------------------------------------------
+  // Held at zero until the race unit reports stash visibility and outcomes
+  assign io_race_bus.vis_valid[0] = 1'b0;
+  assign io_race_bus.vis_valid[1] = 1'b0;
+  assign io_race_bus.vis_tid[0]   = '0;
+  assign io_race_bus.vis_tid[1]   = '0;
+  assign stash_bus.acc            = 1'b0;
+  assign stash_bus.dec            = 1'b0;
+  assign stash_bus.drop           = 1'b0;
+
+  logic [STASH_REQ_W-1:0] unused_req_stash;
+  assign unused_req_stash = io_trk_bus.req_stash;
+
   // ---- Maintenance port -------------------------------------------------------------
   hk_maint u_maint (
       .clk      (clk),
@@ -466,6 +482,7 @@ module hk_top
       .pslverr  (core_apb_pslverr),
       .irq      (irq),
       .walk     (maint_bus.maint),
+      .stash    (stash_bus.maint),
       .drain    (drain_bus.dst),
       .err_corr (err_corr_bus.dst),
       .err_fence(err_fence_bus.dst),

@@ -133,7 +133,9 @@ bind hk_egress hk_egress_chk u_chk (
     .dbuf_rd_ready  (dbuf_rd.ready),
     .dbuf_rd_tid    (dbuf_rd.tid),
     .dbuf_rd_beat   (dbuf_rd.beat),
-    .dbuf_rd_rvalid (dbuf_rd.rvalid)
+    .dbuf_rd_rvalid (dbuf_rd.rvalid),
+    .dat_race_push  (race_push),
+    .dat_race_opcode(dat_race.hdr.opcode)
 );
 
 bind hk_mem hk_mem_chk u_chk (
@@ -310,32 +312,47 @@ bind hk_io hk_io_chk #(
     .IO_ID_W(IO_ID_W)
 ) u_chk (
     .*,
-    .rst_n     (u_arm.port_armed),
-    .w_last_exp(u_wr.w_last)
+    .rst_n         (u_arm.port_armed),
+    .w_last_exp    (u_wr.w_last),
+    .awuser_valid  (awuser.valid),
+    .aw_bad        (aw_burst.bad),
+    .drop_io       (stash.drop_io),
+    .stash_enable  (stash.enable),
+    .trk_admit     (trk.admit),
+    .trk_tid       (trk.tid),
+    .trk_opcode    (trk.req_opcode),
+    .trk_free_valid(trk.free_valid),
+    .trk_free_tid  (trk.free_tid),
+    .rel_valid     (race.rel_valid),
+    .rel_tid       (race.rel_tid)
 );
 
 bind hk_maint hk_maint_chk u_chk (
     .*,
-    .rst_n       (u_arm.port_armed),
-    .pass_valid  (walk.valid),
-    .pass_take   (walk_take),
-    .walk_busy   (walk_status[0]),
-    .walk_done   (walk_status[1]),
-    .walk_offer  (u_walk.state == u_walk.WS_OFFER || scrub_valid),
-    .walk_result (u_walk.state == u_walk.WS_RESULT),
-    .walk_passing(u_walk.state == u_walk.WS_OFFER || u_walk.state == u_walk.WS_RESULT),
-    .walk_idle   (u_walk.state == u_walk.WS_IDLE),
-    .walk_drain  (u_walk.state == u_walk.WS_DRAIN),
-    .res_q       (u_walk.res_q),
-    .res_kind_q  (u_walk.res_kind_q),
-    .walk_trk    (u_walk.walk_trk),
-    .drain_wait  (u_walk.drain_wait),
-    .wb_pending  (drain.pending),
-    .skip        (u_walk.skip),
-    .life_a      (hk_top.u_tracker.u_chk.a_now),
-    .life_l      (hk_top.u_tracker.u_chk.l_now),
-    .walk_held   (hk_top.u_tracker.u_chk.walk_held),
-    .walk_k      (hk_top.u_tracker.u_chk.walk_k)
+    .rst_n        (u_arm.port_armed),
+    .pass_valid   (walk.valid),
+    .pass_take    (walk_take),
+    .walk_busy    (walk_status[0]),
+    .walk_done    (walk_status[1]),
+    .walk_offer   (u_walk.state == u_walk.WS_OFFER || scrub_valid),
+    .walk_result  (u_walk.state == u_walk.WS_RESULT),
+    .walk_passing (u_walk.state == u_walk.WS_OFFER || u_walk.state == u_walk.WS_RESULT),
+    .walk_idle    (u_walk.state == u_walk.WS_IDLE),
+    .walk_drain   (u_walk.state == u_walk.WS_DRAIN),
+    .res_q        (u_walk.res_q),
+    .res_kind_q   (u_walk.res_kind_q),
+    .walk_trk     (u_walk.walk_trk),
+    .drain_wait   (u_walk.drain_wait),
+    .wb_pending   (drain.pending),
+    .skip         (u_walk.skip),
+    .life_a       (hk_top.u_tracker.u_chk.a_now),
+    .life_l       (hk_top.u_tracker.u_chk.l_now),
+    .walk_held    (hk_top.u_tracker.u_chk.walk_held),
+    .walk_k       (hk_top.u_tracker.u_chk.walk_k),
+    .stash_acc    (stash.acc),
+    .stash_dec    (stash.dec),
+    .stash_drop   (stash.drop),
+    .stash_drop_io(stash.drop_io)
 );
 
 bind hk_top hk_top_chk u_chk (

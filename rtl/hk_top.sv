@@ -454,19 +454,6 @@ module hk_top
       .rlast    (io_rlast)
   );
 
-  // ---- Stash outcomes ---------------------------------------------------------------
-  // Held at zero until the race unit reports stash visibility and outcomes
-  assign io_race_bus.vis_valid[0] = 1'b0;
-  assign io_race_bus.vis_valid[1] = 1'b0;
-  assign io_race_bus.vis_tid[0]   = '0;
-  assign io_race_bus.vis_tid[1]   = '0;
-  assign stash_bus.acc            = 1'b0;
-  assign stash_bus.dec            = 1'b0;
-  assign stash_bus.drop           = 1'b0;
-
-  logic [STASH_REQ_W-1:0] unused_req_stash;
-  assign unused_req_stash = io_trk_bus.req_stash;
-
   // ---- Maintenance port -------------------------------------------------------------
   hk_maint u_maint (
       .clk      (clk),

@@ -146,7 +146,6 @@ module hk_top
   hk_dbuf_rd_if dbuf_rd_atom_bus ();
   hk_io_trk_if io_trk_bus ();
   hk_ioev_if io_race_bus ();
-  hk_stash_if stash_bus ();
   hk_dbuf_wr_if dbuf_wr_io_bus ();
   hk_dbuf_rd_if dbuf_rd_io_bus ();
   hk_maint_if maint_bus ();

@@ -299,7 +299,6 @@ package hk_pkg;
   typedef logic [BEAT_BYTES-1:0] strb_t;
   typedef logic [LINE_BYTES-1:0] line_strb_t;
 
-  localparam int STASH_REQ_W = $bits(stash_req_t);
   localparam int STASH_CNT_W = 16;
 
   typedef enum logic [1:0] {

@@ -238,6 +238,14 @@ module hk_tb_io
                 1'b0, STRB_ALL);
   endfunction
 
+  function automatic int write_line_stash(int id, longint line, int target);
+    return write_line(id, line);
+  endfunction
+
+  function automatic int write_part_stash(int id, longint line, int offset, int bytes, int target);
+    return write_part(id, line, offset, bytes);
+  endfunction
+
   function automatic bit done(int seq_value);
     return done_at.exists(seq_value);
   endfunction

@@ -13,6 +13,7 @@ dv/tb/hk_tb_cov_race.sv
 dv/tb/hk_tb_cov_log.sv
 dv/tb/hk_tb_cov_retry.sv
 dv/tb/hk_tb_cov_trk.sv
+dv/tb/hk_tb_cov_stash.sv
 dv/tb/hk_tb_port_chk.sv
 dv/tb/hk_tb_reset_chk.sv
 dv/tb/hk_tb_io_turn_chk.sv

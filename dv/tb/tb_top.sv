@@ -320,8 +320,10 @@ module tb_top;
   `include "hk_tb_tests_io.svh"
   `include "hk_tb_tests_reset.svh"
   `include "hk_tb_tests_coarse.svh"
+  `include "hk_tb_tests_stash.svh"
 
   bit io_test;
+  bit stash_test;
   bit reset_test;
 
   initial begin
@@ -351,8 +353,9 @@ module tb_top;
     foreach (agents[a]) agents[a] = new(a, seed, net);
     $display("tb_top: test %s seed %0d slice %0d agents %0d", test_name, seed, slice, NUM_AGENTS);
     run_test_io(test_name, io_test);
-    if (!io_test) run_test_reset(test_name, reset_test);
-    if (!io_test && !reset_test) begin
+    if (!io_test) run_test_stash(test_name, stash_test);
+    if (!io_test && !stash_test) run_test_reset(test_name, reset_test);
+    if (!io_test && !stash_test && !reset_test) begin
       if (maint_test(test_name)) run_maint_test(test_name);
       else run_test(test_name);
     end

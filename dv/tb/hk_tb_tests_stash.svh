@@ -328,8 +328,8 @@ task automatic stash_expect(int seq_value, longint line, int target, int outcome
   int k;
   int d;
   int found[$];
-  stash_aw_check(line, after, 1'b1, target, what);
   io_expect(seq_value, resp, what);
+  stash_aw_check(line, after, 1'b1, target, what);
   if (outcome == STASH_DROP) begin
     repeat (STASH_QUIET) @(negedge clk);
     if (stash_data_count(line, after) != 0)
@@ -398,7 +398,7 @@ task automatic stash_part(int id, longint line, int offset, int bytes, int targe
   stash_expect(s, line, target, outcome, IO_OKAY, mark, what);
 endtask
 
-// Line lines of the set, one per tag from tag on
+// A line of the set with a tag that no other test uses
 function automatic longint stash_fresh(int tag, int set);
   return mk_line(6000 + tag, set);
 endfunction

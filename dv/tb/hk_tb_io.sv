@@ -274,14 +274,6 @@ module hk_tb_io
     return w_beats * 100 / (last_w - first_aw + 1);
   endfunction
 
-  function automatic int write_line_stash(int id, longint line, int target);
-    return write_line(id, line);
-  endfunction
-
-  function automatic int write_part_stash(int id, longint line, int offset, int bytes, int target);
-    return write_part(id, line, offset, bytes);
-  endfunction
-
   function automatic bit done(int seq_value);
     return done_at.exists(seq_value);
   endfunction

@@ -20,9 +20,6 @@ class hk_tb_net;
   int       out_owed  [NUM_CH];
   int       out_stall [NUM_CH];
 
-  // ---- Stash answers -------------------------------------------------------------
-  int       stash_ack_hold;
-
   function new(int seed_value);
     rng = new(seed_value, 1000);
     reset();

@@ -174,14 +174,6 @@ package hk_tb_pkg;
   int mem_bresp_err_pct;
   int mem_err_line[longint];
 
-  // Stash
-  int stash_decline_pct;
-  bit [63:0] stash_decline_force;
-  int stash_pct;
-  int stash_data_seen;
-  int stash_acc_sent;
-  int stash_dec_sent;
-
   // Watchdog
   int wd_idle;
   int wd_budget;

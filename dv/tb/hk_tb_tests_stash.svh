@@ -2,8 +2,6 @@
 // hk_tb_tests_stash.svh  I/O stash tests of tb_top
 // ============================================================================
 
-localparam bit [31:0] STASH_ON_VALUE = 32'h1;
-localparam bit [31:0] STASH_CLEAR_VALUE = 32'h2;
 
 localparam int STASH_ACCEPT = 0;
 localparam int STASH_DECLINE = 1;
@@ -197,20 +195,6 @@ int stash_want_declined;
 int stash_want_dropped;
 int stash_base_acc_sent;
 int stash_base_dec_sent;
-
-task automatic stash_enable(bit on);
-  apb_write(R_STASH_CTRL, on ? STASH_ON_VALUE : 32'h0);
-endtask
-
-task automatic stash_counts(output int accepted, output int declined, output int dropped);
-  bit [31:0] value;
-  apb_read(R_STASH_ACCEPTED, value);
-  accepted = int'(value[15:0]);
-  apb_read(R_STASH_DECLINED, value);
-  declined = int'(value[15:0]);
-  apb_read(R_STASH_DROPPED, value);
-  dropped = int'(value[15:0]);
-endtask
 
 task automatic stash_counts_base();
   stash_counts(stash_base_accepted, stash_base_declined, stash_base_dropped);
@@ -715,7 +699,7 @@ task automatic t_stash_drop_disabled();
   stash_counts_check("after the flips");
 
   // CLEAR zeroes all three, and later outcomes count from zero
-  apb_write(R_STASH_CTRL, STASH_CLEAR_VALUE | STASH_ON_VALUE);
+  stash_clear(1'b1);
   stash_base_accepted = 0;
   stash_base_declined = 0;
   stash_base_dropped  = 0;
@@ -1551,7 +1535,7 @@ task automatic t_stash_reset();
         // Enable from cycle 0 in the first pass, then the counts and the
         // enable read during the initialization
         if (pass == 0) begin
-          apb_transfer(1'b1, R_STASH_CTRL, STASH_ON_VALUE, 1'b0, value, err);
+          apb_transfer(1'b1, R_STASH_CTRL, STASH_ENABLE, 1'b0, value, err);
           if (err) fail("STASH_CTRL write in the first cycle after reset ended with PSLVERR");
         end
         for (int r = R_STASH_ACCEPTED; r <= R_STASH_DROPPED; r += 4)

@@ -342,6 +342,17 @@ module tb_dir_pipe;
     return 1'b0;
   endfunction
 
+  // A single-bit error or a fresh double-bit error, which P4 rewrites
+  function automatic logic set_has_rewrite(set_t set);
+    for (int w = 0; w < WAYS; w++) begin
+      if (ref_override[set][w] && (!ref_fence[set][w] || ref_raw[set][w] != ref_encode(
+              fence_entry()
+          )))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic set_in_flight(set_t set);
     for (int s = 2; s <= 6; s++) begin
       if (stage[s].valid && line_set(stage[s].op.line) == set) return 1'b1;
@@ -687,7 +698,7 @@ module tb_dir_pipe;
     set_t write_set;
     logic ready;
     write_set = line_set(stage[6].op.line);
-    write_any = stage[6].valid && (stage[6].wr_en || set_has_single(write_set));
+    write_any = stage[6].valid && (stage[6].wr_en || set_has_rewrite(write_set));
     ready     = init_count >= INIT_CYCLES;
     if (init_done !== ready) fail($sformatf("init_done expected %0b seen %0b", ready, init_done));
     take_q = ready && offered_q && !hazard(offered_q_op, write_any, write_set);

@@ -2,7 +2,6 @@
 // hk_tb_tests_stash.svh  I/O stash tests of tb_top
 // ============================================================================
 
-
 localparam int STASH_ACCEPT = 0;
 localparam int STASH_DECLINE = 1;
 localparam int STASH_DROP = 2;
@@ -1240,7 +1239,7 @@ task automatic t_stash_ack_held();
   weight[CORE_AT]      = 0;
   stash_decline_pct    = 30;
   stash_start();
-  net.stash_ack_hold = 300;
+  stash_ack_hold = 300;
   random_on  = 1'b1;
   agent_peak = 0;
   foreach (lines[i]) begin
@@ -1253,7 +1252,7 @@ task automatic t_stash_ack_held();
   end
   random_on = 1'b0;
   wait_idle();
-  net.stash_ack_hold = 0;
+  stash_ack_hold = 0;
 
   // Lower bound on the I/O trackers held at each AW handshake
   peak         = 0;
@@ -1322,7 +1321,7 @@ task automatic t_stash_same_id();
   stash_decline_force = 64'(1) << 31;
   need("io_write_invalidations");
   stash_start();
-  net.stash_ack_hold = 150;
+  stash_ack_hold = 150;
   random_on = 1'b1;
   for (int i = 0; i < 48; i++) begin
     int     target;
@@ -1339,7 +1338,7 @@ task automatic t_stash_same_id();
   io_idle();
   random_on = 1'b0;
   wait_idle();
-  net.stash_ack_hold = 0;
+  stash_ack_hold = 0;
 
   // B order, and the next write's B before the stash's answer
   early    = 0;
@@ -1437,7 +1436,7 @@ task automatic t_stash_stray_ack();
   // Wrong sender and wrong line while the answer is held
   line  = stash_fresh(1901, 701);
   other = stash_fresh(1902, 702);
-  net.stash_ack_hold = 400;
+  stash_ack_hold = 400;
   mark = cycle;
   s    = u_io.write_line_stash(1, line, 6);
   io_wait(s);
@@ -1448,7 +1447,7 @@ task automatic t_stash_stray_ack();
   stash_expect_proto(PK_SENDER, line, 7, "StashAck from another agent");
   send_stash_ack(6, stash_datas[d].htid, other, ST_E);
   stash_expect_proto(PK_SENDER, other, 6, "StashAck naming another line");
-  net.stash_ack_hold = 0;
+  stash_ack_hold = 0;
   stash_expect(s, line, 6, STASH_ACCEPT, IO_OKAY, mark, "stash answered after two strays");
   if (stray_seen.size() != 4 || stash_acks[stash_ack_index(line, mark)].cycle <= stray_seen[3].cycle)
     fail("the true StashAck came before the strays, so no tracker was waiting for them");
@@ -1502,7 +1501,7 @@ task automatic t_stash_reset();
     bit [31:0] value;
     bit        err;
     net_extra[OP_STASH_DATA] = 60;
-    net.stash_ack_hold       = 60;
+    stash_ack_hold       = 60;
     random_on = 1'b1;
     waited    = 0;
     in_data   = 0;
@@ -1523,7 +1522,7 @@ task automatic t_stash_reset();
     $display("tb_top: stash_reset pass %0d: reset with %0d StashData beats and %0d StashAcks in flight",
              pass, in_data, in_ack);
     net_extra[OP_STASH_DATA] = 0;
-    net.stash_ack_hold       = 0;
+    stash_ack_hold       = 0;
     reset_assert(edges[pass]);
     stash_watch_clear();
     commit_log.delete();

@@ -128,7 +128,7 @@ module hk_race_chk
 
   a_kind_built :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid |-> dec_kind inside {LK_REQ, LK_INSTALL, LK_IO, LK_MAINT})
+      dec_valid |-> dec_kind inside {LK_REQ, LK_INSTALL, LK_IO, LK_MAINT, LK_RELEASE})
   else $error("hk_race: operation kind %0d is not handled", dec_kind);
 
   a_install_miss :

@@ -62,6 +62,10 @@ module hk_tracker_chk
     input tkt_mask_t                   tkt_pass_m,
     input tkt_mask_t                   tkt_end_m,
     input tkt_mask_t                   tkt_stop_m,
+    /* verilator lint_off UNUSEDSIGNAL */  // recall trackers never park
+    input tid_mask_t                   wake_m,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                        rec_avail,
 
     // Lookup issue
     input logic q_valid,
@@ -572,6 +576,116 @@ module hk_tracker_chk
         a_now,
         l_now
     );
+
+  // ---- Places ahead and rounds -------------------------------------------------------------
+  // The order and round properties of the queue proofs at full size. ahead
+  // is the position less the trackers given to older tickets since the start
+  // of the wait, a gift in the start cycle included, and it never reaches
+  // zero while the ticket waits. gap counts the cycles since the start or the
+  // last gift to an older ticket, and a round of A + L + 40 cycles holds it.
+  localparam int AHEAD_W = 16;
+
+  logic      [AHEAD_W-1:0] ahead      [NUM_TICKET];
+  logic      [ WAIT_W-1:0] gap        [NUM_TICKET];
+  tkt_mask_t               older_gift;
+  tkt_mask_t               older_pass;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TICKET; t++) begin
+      older_gift[t] = 1'b0;
+      older_pass[t] = 1'b0;
+      for (int j = 0; j < NUM_TICKET; j++) begin
+        if (j != t && held_c[j] && (tkt_take_m[t] || stamp[j] < stamp[t])) begin
+          if (tkt_give_m[j]) older_gift[t] = 1'b1;
+          if (tkt_pass_m[j]) older_pass[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_TICKET; t++) begin
+      if (!rst_n) begin
+        ahead[t] <= '0;
+        gap[t]   <= '0;
+      end else if (tkt_give_m[t] || tkt_end_m[t] || tkt_stop_m[t]) begin
+        gap[t] <= '0;
+      end else if (start_m[t]) begin
+        ahead[t] <= AHEAD_W'(pos_start[t]) - AHEAD_W'(older_gift[t]);
+        gap[t]   <= '0;
+      end else if (waiting[t]) begin
+        if (ahead[t] != '1) ahead[t] <= ahead[t] + AHEAD_W'(older_pass[t]) - AHEAD_W'(older_gift[t]);
+        if (older_gift[t]) gap[t] <= '0;
+        else if (gap[t] != '1) gap[t] <= gap[t] + 1'b1;
+      end
+    end
+  end
+
+  logic ahead_bad;
+  logic round_bad;
+  tkt_t place_tkt;
+
+  always_comb begin
+    ahead_bad = 1'b0;
+    round_bad = 1'b0;
+    place_tkt = '0;
+    for (int t = 0; t < NUM_TICKET; t++) begin
+      if (waiting[t] && ahead[t] == '0) begin
+        ahead_bad = 1'b1;
+        place_tkt = tkt_t'(t);
+      end
+      if (waiting[t] && int'(gap[t]) >= round_now) begin
+        round_bad = 1'b1;
+        place_tkt = tkt_t'(t);
+      end
+    end
+  end
+
+  a_tkt_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) !ahead_bad)
+  else $error("ticket %0d passed by more gifts to older tickets than its places ahead", place_tkt);
+
+  a_tkt_round :
+  assert property (@(posedge clk) disable iff (!rst_n) !round_bad)
+  else
+    $error(
+        "ticket %0d waited %0d cycles without a gift to it or an older ticket, A %0d, L %0d",
+        place_tkt,
+        gap[place_tkt],
+        a_now,
+        l_now
+    );
+
+  // ---- Wake-ups ------------------------------------------------------------------------------
+  // A miss woken from a park counts as waiting from the next cycle, so in
+  // that cycle only a pass holding a tracker may be given one.
+  logic woke_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) woke_q <= 1'b0;
+    else woke_q <= (tkt_mask_t'(wake_m[NUM_GEN_TRK-1:0]) & tkt_v & ~tkt_end_m) != '0;
+  end
+
+  a_tkt_woken :
+  assert property (@(posedge clk) disable iff (!rst_n) woke_q && !s5_held |-> !rec_avail)
+  else $error("recall tracker available without a ticket in the cycle after a ticket's wake-up");
+
+  // ---- Heads of queued recalls --------------------------------------------------------------
+  // A claim or walk recall queues behind a head whose line the filter holds,
+  // which hits and takes no ticket, so no ticket's wait lengthens A.
+  logic queued_head_tkt;
+
+  always_comb begin
+    queued_head_tkt = 1'b0;
+    for (int i = 0; i < NUM_GEN_TRK; i++) begin
+      if (head_m[i] && !tail_q[i] && recall_kind[next_q[i]] && wait_m[next_q[i]] && tkt_v[i])
+        queued_head_tkt = 1'b1;
+    end
+  end
+
+  a_tkt_queued_head :
+  assert property (@(posedge clk) disable iff (!rst_n) !queued_head_tkt)
+  else $error("recall queued behind a head that holds a ticket");
 
   // ---- Queue coverage -----------------------------------------------------------------------
   logic rec_alloc_q;

@@ -16,7 +16,8 @@
 # the life of a busy reserved tracker. The round task takes the properties of
 # the count, order, pass and prompt tasks as given, and the wait task those of
 # the order and round tasks, which is sound because those tasks prove them for
-# every depth under the same or fewer assumptions.
+# every depth under the same or fewer assumptions. The wake task takes nothing
+# as given.
 
 [tasks]
 alloc
@@ -32,6 +33,7 @@ queue_pass
 queue_count
 queue_round
 queue_wait
+queue_wake
 
 [options]
 timeout 480
@@ -55,6 +57,7 @@ queue_pass: abc pdr
 queue_count: abc pdr
 queue_round: abc pdr
 queue_wait: abc pdr
+queue_wake: abc pdr
 
 [script]
 alloc: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_ALLOC -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
@@ -75,6 +78,7 @@ queue_pass: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QU
 queue_count: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_COUNT -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
 queue_round: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_ROUND -D FV_COUNT_GIVEN -D FV_ORDER_GIVEN -D FV_PASS_GIVEN -D FV_PROMPT_GIVEN -D FV_PASS_DUE -D FV_BUSY_DUE -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
 queue_wait: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_WAIT -D FV_ROUND_GIVEN -D FV_ORDER_GIVEN -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
+queue_wake: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_QUEUE_WAKE -f rtl/hk.f hk_tracker_recall_fv.sv --top hk_tracker_recall_fv
 issue: prep -top hk_tracker_issue_fv
 issue_pass: prep -top hk_tracker_issue_fv
 queue_order: prep -top hk_tracker_recall_fv
@@ -83,6 +87,7 @@ queue_pass: prep -top hk_tracker_recall_fv
 queue_count: prep -top hk_tracker_recall_fv
 queue_round: prep -top hk_tracker_recall_fv
 queue_wait: prep -top hk_tracker_recall_fv
+queue_wake: prep -top hk_tracker_recall_fv
 
 [files]
 rtl rtl

@@ -402,6 +402,24 @@ module hk_tracker_recall_fv
 `undef FV_PASS_CHECK
 `endif
 
+  // ---- Wake-ups ------------------------------------------------------------------------
+  // A held ticket whose miss is woken can proceed in the next cycle, and a
+  // pass without a ticket is given no tracker in that cycle, so none takes a
+  // recall tracker ahead of the woken ticket.
+`ifdef FV_QUEUE_WAKE
+  tkt_mask_t woke_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) woke_q <= '0;
+    else woke_q <= tkt_mask_t'(wake_m) & held & ~u_recall.tkt_end_m;
+  end
+
+  p_wake_proceed :
+  assert property (@(posedge clk) !rst_n || (woke_q & held & ~given & stop) == '0);
+  p_wake_first :
+  assert property (@(posedge clk) !rst_n || woke_q == '0 || !avail || h5_asg);
+`endif
+
   // ---- Watched ticket ----------------------------------------------------------------
   // One ticket, chosen freely in the reset cycle, is watched. Its wait starts
   // when it is taken, when it passes a tracker on, and when it can proceed

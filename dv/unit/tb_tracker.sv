@@ -102,6 +102,8 @@ module tb_tracker;
   int    replay_pct;
   bit    fair_mode;
   int    hot_rel_max;
+  bit    wake_mode;
+  int    wake_release_pct;
 
   line_t lines         [MAX_LINES];
   set_t  set_vals      [ MAX_SETS];
@@ -257,6 +259,20 @@ module tb_tracker;
   int               n_tk_port;
   int               max_tk_wait;
 
+  // ---- Wake-up probes ------------------------------------------------------------
+  // In the wake test an install pass that will wake a parked miss holding a
+  // ticket is taken when offered, and a new miss on the quiet set is taken two
+  // cycles later, so that it decides in the cycle after the wake-up.
+  int               probe_at;
+  int               probe_tid;
+  int               probe_inst_t;
+  bit               tk_woke;
+  bit               tk_wait_other;
+  int               n_tk_woke;
+  int               n_probe;
+  int               n_probe_after_wake;
+  int               n_probe_alone;
+
   // The verdict is printed before the first $error, because some simulators
   // stop at the first $error.
   function automatic void fail(string msg);
@@ -284,6 +300,8 @@ module tb_tracker;
     replay_pct    = 5;
     fair_mode     = 1'b0;
     hot_rel_max   = 12;
+    wake_mode     = 1'b0;
+    wake_release_pct = 30;
     case (test)
       "smoke": begin
         n_sets     = 2;
@@ -313,6 +331,20 @@ module tb_tracker;
         rc_rel_min = 100;
         rc_rel_max = 250;
         gen_cycles = 5000;
+      end
+      "wake": begin
+        n_sets           = 2;
+        n_tags           = 30;
+        n_agents         = 6;
+        req_pct          = 8;
+        rel_min          = 500;
+        rel_max          = 900;
+        rc_rel_min       = 60;
+        rc_rel_max       = 150;
+        replay_pct       = 3;
+        gen_cycles       = 8000;
+        wake_mode        = 1'b1;
+        wake_release_pct = 50;
       end
       "queue": begin
         n_sets     = 2;
@@ -349,6 +381,9 @@ module tb_tracker;
     void'($value$plusargs("rc_rel_min=%d", rc_rel_min));
     void'($value$plusargs("rc_rel_max=%d", rc_rel_max));
     void'($value$plusargs("n_tags=%d", n_tags));
+    void'($value$plusargs("n_agents=%d", n_agents));
+    void'($value$plusargs("wake_release_pct=%d", wake_release_pct));
+    void'($value$plusargs("gen_cycles=%d", gen_cycles));
 
     n_lines = n_sets * n_tags;
     for (int s = 0; s < n_sets; s++) set_vals[s] = set_t'(37 * s + 5);
@@ -430,7 +465,7 @@ module tb_tracker;
       int a;
       int lidx;
       a    = below(n_agents);
-      lidx = below(n_lines);
+      lidx = below(wake_mode ? n_tags : n_lines);
       if (ag_out[a] < MAX_AGENT_REQ && !ag_line[a][lidx]) new_request(a, lidx);
     end
   endfunction
@@ -528,6 +563,37 @@ module tb_tracker;
   // The pass of a miss in pipeline slot k, which can hold a ticket
   function automatic bit tk_pass_in(int k);
     return pipe_v[k] && !pipe_kill[k] && pipe_op[k].kind == LK_REQ;
+  endfunction
+
+  // The install pass of tracker t will wake a parked miss that holds a ticket
+  function automatic bit wakes_ticket(int t);
+    int six;
+    if (!m_valid[t] || !m_inst[t]) return 1'b0;
+    six = m_claim_six[m_aux[t]];
+    for (int k = 0; k < NUM_GEN_TRK; k++) begin
+      if (tk_held[k] && m_valid[k] && m_phase[k] == M_PARKED && line_set_ix[m_lidx[k]] == six)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A new miss on a line of the quiet set that the filter does not hold, sent
+  // to the front of the ingress
+  function automatic void plant_probe();
+    for (int tries = 0; tries < 16; tries++) begin
+      int a;
+      int lidx;
+      bit cached;
+      a      = below(n_agents);
+      lidx   = n_tags + below(n_tags);
+      cached = 1'b0;
+      for (int w = 0; w < WAYS; w++) if (dir_v[1][w] && dir_l[1][w] == lidx) cached = 1'b1;
+      if (!cached && !line_tracked(lidx) && ag_out[a] < MAX_AGENT_REQ && !ag_line[a][lidx]) begin
+        new_request(a, lidx, 1'b1);
+        rq_bad[rid_ctr-1] = 1'b0;
+        return;
+      end
+    end
   endfunction
 
   // ---- Checks at the start of a cycle ---------------------------------------
@@ -772,7 +838,7 @@ module tb_tracker;
           fail($sformatf("install pass of tracker %0d has wrong fields", p5_t));
         end
         six = m_claim_six[aux];
-        if (chance(10)) begin
+        if (!(wake_mode && p5_t == probe_inst_t) && chance(10)) begin
           replay_do = 1'b1;
         end else begin
           if (!dir_v[six][m_claim_way[aux]] || dir_l[six][m_claim_way[aux]] != lidx) begin
@@ -883,6 +949,24 @@ module tb_tracker;
       end
     end
 
+    // In the wake test the head of a claimed line is sometimes released in the
+    // decision cycle of the claim. That refuses the claim and gives its miss a
+    // ticket while recall trackers are free, and the miss parks with the
+    // ticket when other misses claim every way first.
+    if (wake_mode && plan == 3 && !hold5 && rel_k < 2 && lst[plan_victim].size() > 0) begin
+      int h;
+      h = lst[plan_victim][0];
+      if (m_phase[h] == M_ACTIVE && m_ack[h] == 0 && !m_ack_want[h] && !rel_mask[h] &&
+          chance(wake_release_pct)) begin
+        rel_do[rel_k]            = 1'b1;
+        rel_t[rel_k]             = h;
+        rel_mask[h]              = 1'b1;
+        trk_bus.rel_valid[rel_k] = 1'b1;
+        trk_bus.rel_tid[rel_k]   = tid_t'(h);
+        rel_k++;
+      end
+    end
+
     if (replay_do) begin
       trk_bus.replay_valid = 1'b1;
       trk_bus.replay_tid   = tid_t'(p5_t);
@@ -904,7 +988,9 @@ module tb_tracker;
     // claimed in this cycle, or on the line chosen in P4 for the next cycle, is
     // sometimes moved to the front, or sent just now.
     race_line = -1;
-    if ((plan == 2 || plan == 3) && chance(50)) race_line = plan_victim;
+    if (wake_mode && cyc == probe_at) begin
+      if (!req_stalled) plant_probe();
+    end else if ((plan == 2 || plan == 3) && chance(50)) race_line = plan_victim;
     else if (pipe_vic[3] >= 0 && chance(30)) race_line = pipe_vic[3];
     if (!req_stalled && race_line >= 0) begin
       for (int k = 1; k < ing_q.size(); k++) begin
@@ -1035,6 +1121,18 @@ module tb_tracker;
     end
     if (p5_asg && rec_fit && !rec_ok) fail("ticket holder refused its given tracker");
 
+    // A probe deciding in the cycle after a wake-up. It is alone when only the
+    // woken ticket keeps it from a free recall tracker.
+    if (wake_mode && cyc == probe_at + 4 && tk_pass_in(4) && p5_t == probe_tid) begin
+      n_probe++;
+      if (tk_woke) begin
+        n_probe_after_wake++;
+        if ((plan == 2 || plan == 3) && !p5_held && rec_fit && !m_pend && (rsv_free || gen_ok) &&
+            !tk_wait_other)
+          n_probe_alone++;
+      end
+    end
+
     // Queue actions on the decision of the previous cycle, and the gift
     tk_take   = ev_v && !ev_held && !ev_use && (ev_want || ev_port);
     tk_leave  = ev_v && ev_held && (ev_use || (!ev_need && !ev_park));
@@ -1126,6 +1224,17 @@ module tb_tracker;
     if (chance(take_pct)) begin
       if (lookup_bus.q_valid && (!lookup_bus.n_valid || chance(70))) q_take = 1'b1;
       else if (lookup_bus.n_valid) n_take = 1'b1;
+    end
+    if (wake_mode && cyc == probe_at) begin
+      q_take    = 1'b0;
+      n_take    = admit;
+      probe_tid = admit ? int'(new_t) : -1;
+    end else if (wake_mode && cyc > probe_at + 4 && lookup_bus.q_valid &&
+                 lookup_bus.q_op.kind == LK_INSTALL && wakes_ticket(int'(lookup_bus.q_op.tid))) begin
+      q_take       = 1'b1;
+      n_take       = 1'b0;
+      probe_at     = cyc + 2;
+      probe_inst_t = int'(lookup_bus.q_op.tid);
     end
     lookup_bus.q_take = q_take;
     lookup_bus.n_take = n_take;
@@ -1428,6 +1537,7 @@ module tb_tracker;
       end
     end
     m_wake_v = 1'b0;
+    if (p5_v && p5_t == probe_inst_t) probe_inst_t = -1;
     if (inst_do) begin
       int aux;
       aux                       = m_aux[p5_t];
@@ -1441,11 +1551,21 @@ module tb_tracker;
       n_inst++;
     end
 
-    tk_wait_any = 1'b0;
+    tk_wait_any   = 1'b0;
+    tk_woke       = 1'b0;
+    tk_wait_other = 1'b0;
     for (int k = 0; k < NUM_TICKET; k++) begin
       if (tk_held[k] && !tk_given[k] &&
           !(k < NUM_GEN_TRK && tk_parked_at[k] && m_phase[k] == M_PARKED))
         tk_wait_any = 1'b1;
+      if (tk_held[k] && !tk_given[k] && k < NUM_GEN_TRK && tk_parked_at[k]) begin
+        if (m_phase[k] != M_PARKED) begin
+          tk_woke = 1'b1;
+          n_tk_woke++;
+        end
+      end else if (tk_held[k] && !tk_given[k]) begin
+        tk_wait_other = 1'b1;
+      end
     end
 
     // Ack counters
@@ -1485,6 +1605,16 @@ module tb_tracker;
       m_ack[t]     = 0;
     end
     for (int s = 0; s < MAX_SETS; s++) for (int w = 0; w < WAYS; w++) dir_v[s][w] = 1'b0;
+
+    // The wake test starts with both sets full, so every miss needs a recall
+    if (wake_mode) begin
+      for (int s = 0; s < n_sets; s++) begin
+        for (int w = 0; w < WAYS; w++) begin
+          dir_v[s][w] = 1'b1;
+          dir_l[s][w] = s * n_tags + w;
+        end
+      end
+    end
     for (int k = 0; k < n_max_lines; k++) alloc_cnt_line[k] = 0;
     for (int a = 0; a < n_agt; a++) begin
       ag_out[a]    = 0;
@@ -1513,6 +1643,15 @@ module tb_tracker;
     tk_ctr      = 0;
     ev_v        = 1'b0;
     tk_wait_any = 1'b0;
+    tk_woke       = 1'b0;
+    tk_wait_other = 1'b0;
+    probe_at      = -100;
+    probe_tid     = -1;
+    probe_inst_t  = -1;
+    n_tk_woke     = 0;
+    n_probe       = 0;
+    n_probe_after_wake = 0;
+    n_probe_alone = 0;
     m_gen_free  = NUM_GEN_TRK;
     m_resv      = 0;
     m_pend      = 1'b0;
@@ -1588,6 +1727,13 @@ module tb_tracker;
     $display(
         "tb_tracker %s: most other allocations on a line between a Retry and its allocation: %0d",
         test, max_ahead);
+    if (wake_mode) begin
+      $display(
+          "tb_tracker %s: %0d wake-ups of a ticket, %0d probes, %0d after a wake-up, %0d with only the woken ticket waiting",
+          test, n_tk_woke, n_probe, n_probe_after_wake, n_probe_alone);
+      if (n_probe_alone == 0)
+        fail("no pass without a ticket decided in the cycle after a wake-up with only the woken ticket waiting");
+    end
     for (int k = 0; k < NUM_TICKET; k++)
     if (tk_held[k]) fail($sformatf("ticket %0d left after drain", k));
     if (test == "queue" && (n_tk_give < 20 || n_tk_pass == 0))

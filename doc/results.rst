@@ -662,7 +662,7 @@ harness ``dv/formal/hk_tracker_fv.sv`` drives the tracker ports on two lines
 and compares them with ``rtl/chk/hk_tracker_ref.sv``, a reference of the
 trackers, wait lists and grant queue built from port events only. The two
 issue tasks take hk_tracker_issue alone in
-``dv/formal/hk_tracker_issue_fv.sv``, and the six queue tasks take
+``dv/formal/hk_tracker_issue_fv.sv``, and the seven queue tasks take
 hk_tracker_recall alone in ``dv/formal/hk_tracker_recall_fv.sv``, with the
 passes, decisions and releases of the reserved trackers free within the rules
 of the pipeline and hk_race. The entry proofs take hk_race_decide at full size
@@ -734,7 +734,12 @@ the wall-clock time of the task in the run of ``.ci/run`` of section 4, where
                      of the last gift
    tracker           A ticket in position k is given a tracker within k rounds   abc pdr             Proved  22 s
    queue_wait        of 17 cycles of the start of its wait
+   tracker           A held ticket whose miss is woken can proceed in the next   abc pdr             Proved  2 s
+   queue_wake        cycle, and in that cycle no pass without a ticket is
+                     given a recall tracker
    ================  ==========================================================  ==================  ======  ========
+
+The wake task was timed alone, outside the run of ``.ci/run``.
 
 The invariants state the design in the specification's terms. For the grant
 tasks, the reference queue of unanswered Retries equals the grants waiting in
@@ -1052,24 +1057,25 @@ a weakness found by review, with its reason.
         The wait bound allows for them, and the RTL is not changed.
    29   The recall queue's order, round and wait bounds are proved at one reserved tracker
         and four tickets only, with a gift taken within 6 cycles and a reserved tracker busy
-        for at most 8, and they have no concurrent assertion in
-        ``rtl/chk/hk_tracker_chk.sv``. The count, promptness and one-pass properties have
-        one there. The round and wait tasks rest on the count task, so only the count task
-        catches mutant rows 68 and 69.
+        for at most 8. At full size they are the assertions ``a_tkt_ahead``,
+        ``a_tkt_round`` and ``a_tkt_bound`` of ``rtl/chk/hk_tracker_chk.sv``, with the
+        round of A + L + 40 cycles taken from the longest lifetimes seen so far, so they
+        hold only as far as the tests reach. The round and wait tasks rest on the count
+        task, so only the count task catches mutant rows 68 and 69.
    30   No test checks the reset gate of ``apb_pslverr``. A copy of hk_top without that
         gate passes ``top/reset_live 1`` and ``top/maint_regs 1``, because no test ends an
         access with PSLVERR in cycle 0 or 1 of a reset assertion, the only cycles in which
         the gate decides. The faults tried on the shared port gate in hk_reset were killed.
-   31   A copy of hk_tracker_recall that registers whether a ticket waits from the parked
-        mask of the current cycle (``parked_m`` in place of ``still_parked``), so that a
-        woken miss counts as parked for one cycle more, passes ``tracker/queue 1``,
-        ``tracker/queue 2``, ``tracker/random 1``, ``tracker/park 1``, ``top/set_full 1``
-        and ``top/victim_wait 1``. The fault lets a pass without a ticket take a recall
-        tracker in the cycle after a wake-up, ahead of the woken ticket. The unit
-        testbench and ``a_tkt_free_only`` check that rule only when a recall or claim pass
-        decides in that cycle. The queue and random tests of the unit testbench park no
-        miss, the park test parks eight, and none of these runs produced the coincidence.
-        The formal queue tasks do not state the rule.
+   31   Mutant row 77 registers whether a ticket waits from the parked mask of the current
+        cycle (``parked_m`` in place of ``still_parked``), so a woken miss counts as parked
+        for one cycle more and a pass without a ticket can take a recall tracker ahead of
+        it. ``tracker/wake 1`` kills it, and so do the wake task and the allocation rule of
+        the count task of ``make formal``. The wake test reaches the case that shows the
+        fault to a pass (a wake-up of a parked miss that holds a ticket, with only that
+        ticket waiting and a pass without a ticket deciding in the next cycle) once on
+        seed 1, and not on seeds 2 to 6, so the testbench's own check of the rule rests
+        on one seed. ``a_tkt_woken`` checks the rule in every cycle after a wake-up, with
+        or without a pass.
    32   ``top64/reset_live`` seed 14, outside the test list, fails its goal with "case not
         reached: model statistic io_full_writes is 0": the I/O master made no full-line
         write in that run, so the test's stimulus does not reach the goal on every seed.

@@ -103,7 +103,7 @@ module tb_tracker;
   bit    fair_mode;
   int    hot_rel_max;
   bit    wake_mode;
-  int    wake_release_pct;
+  int    release_pct;
 
   line_t lines         [MAX_LINES];
   set_t  set_vals      [ MAX_SETS];
@@ -270,7 +270,7 @@ module tb_tracker;
   bit               tk_wait_other;
   int               n_tk_woke;
   int               n_probe;
-  int               n_probe_after_wake;
+  int               n_probe_woke;
   int               n_probe_alone;
 
   // The verdict is printed before the first $error, because some simulators
@@ -301,7 +301,7 @@ module tb_tracker;
     fair_mode     = 1'b0;
     hot_rel_max   = 12;
     wake_mode     = 1'b0;
-    wake_release_pct = 30;
+    release_pct   = 30;
     case (test)
       "smoke": begin
         n_sets     = 2;
@@ -333,18 +333,18 @@ module tb_tracker;
         gen_cycles = 5000;
       end
       "wake": begin
-        n_sets           = 2;
-        n_tags           = 30;
-        n_agents         = 6;
-        req_pct          = 8;
-        rel_min          = 500;
-        rel_max          = 900;
-        rc_rel_min       = 60;
-        rc_rel_max       = 150;
-        replay_pct       = 3;
-        gen_cycles       = 8000;
-        wake_mode        = 1'b1;
-        wake_release_pct = 50;
+        n_sets      = 2;
+        n_tags      = 30;
+        n_agents    = 6;
+        req_pct     = 8;
+        rel_min     = 500;
+        rel_max     = 900;
+        rc_rel_min  = 60;
+        rc_rel_max  = 150;
+        replay_pct  = 3;
+        gen_cycles  = 8000;
+        wake_mode   = 1'b1;
+        release_pct = 50;
       end
       "queue": begin
         n_sets     = 2;
@@ -382,7 +382,7 @@ module tb_tracker;
     void'($value$plusargs("rc_rel_max=%d", rc_rel_max));
     void'($value$plusargs("n_tags=%d", n_tags));
     void'($value$plusargs("n_agents=%d", n_agents));
-    void'($value$plusargs("wake_release_pct=%d", wake_release_pct));
+    void'($value$plusargs("release_pct=%d", release_pct));
     void'($value$plusargs("gen_cycles=%d", gen_cycles));
 
     n_lines = n_sets * n_tags;
@@ -566,7 +566,7 @@ module tb_tracker;
   endfunction
 
   // The install pass of tracker t will wake a parked miss that holds a ticket
-  function automatic bit wakes_ticket(int t);
+  function automatic bit wakes_ticket(tid_t t);
     int six;
     if (!m_valid[t] || !m_inst[t]) return 1'b0;
     six = m_claim_six[m_aux[t]];
@@ -689,6 +689,7 @@ module tb_tracker;
   tid_t   rec_t;
   bit     q_take;
   bit     n_take;
+  bit     inst_offer;
   bit     rel_mask    [NUM_TRK];
   // Recall queue
   bit     need_do;
@@ -955,9 +956,10 @@ module tb_tracker;
     // ticket when other misses claim every way first.
     if (wake_mode && plan == 3 && !hold5 && rel_k < 2 && lst[plan_victim].size() > 0) begin
       int h;
-      h = lst[plan_victim][0];
-      if (m_phase[h] == M_ACTIVE && m_ack[h] == 0 && !m_ack_want[h] && !rel_mask[h] &&
-          chance(wake_release_pct)) begin
+      bit free;
+      h    = lst[plan_victim][0];
+      free = m_phase[h] == M_ACTIVE && m_ack[h] == 0 && !m_ack_want[h] && !rel_mask[h];
+      if (free && chance(release_pct)) begin
         rel_do[rel_k]            = 1'b1;
         rel_t[rel_k]             = h;
         rel_mask[h]              = 1'b1;
@@ -1126,7 +1128,7 @@ module tb_tracker;
     if (wake_mode && cyc == probe_at + 4 && tk_pass_in(4) && p5_t == probe_tid) begin
       n_probe++;
       if (tk_woke) begin
-        n_probe_after_wake++;
+        n_probe_woke++;
         if ((plan == 2 || plan == 3) && !p5_held && rec_fit && !m_pend && (rsv_free || gen_ok) &&
             !tk_wait_other)
           n_probe_alone++;
@@ -1225,12 +1227,12 @@ module tb_tracker;
       if (lookup_bus.q_valid && (!lookup_bus.n_valid || chance(70))) q_take = 1'b1;
       else if (lookup_bus.n_valid) n_take = 1'b1;
     end
+    inst_offer = lookup_bus.q_valid && lookup_bus.q_op.kind == LK_INSTALL && cyc > probe_at + 4;
     if (wake_mode && cyc == probe_at) begin
       q_take    = 1'b0;
       n_take    = admit;
       probe_tid = admit ? int'(new_t) : -1;
-    end else if (wake_mode && cyc > probe_at + 4 && lookup_bus.q_valid &&
-                 lookup_bus.q_op.kind == LK_INSTALL && wakes_ticket(int'(lookup_bus.q_op.tid))) begin
+    end else if (wake_mode && inst_offer && wakes_ticket(lookup_bus.q_op.tid)) begin
       q_take       = 1'b1;
       n_take       = 1'b0;
       probe_at     = cyc + 2;
@@ -1596,6 +1598,16 @@ module tb_tracker;
     n_max_lines = MAX_LINES;
     configure();
 
+    tk_woke       = 1'b0;
+    tk_wait_other = 1'b0;
+    probe_at      = -100;
+    probe_tid     = -1;
+    probe_inst_t  = -1;
+    n_tk_woke     = 0;
+    n_probe       = 0;
+    n_probe_woke  = 0;
+    n_probe_alone = 0;
+
     for (int t = 0; t < n_trk; t++) begin
       m_valid[t]   = 1'b0;
       m_phase[t]   = M_WAIT;
@@ -1643,15 +1655,6 @@ module tb_tracker;
     tk_ctr      = 0;
     ev_v        = 1'b0;
     tk_wait_any = 1'b0;
-    tk_woke       = 1'b0;
-    tk_wait_other = 1'b0;
-    probe_at      = -100;
-    probe_tid     = -1;
-    probe_inst_t  = -1;
-    n_tk_woke     = 0;
-    n_probe       = 0;
-    n_probe_after_wake = 0;
-    n_probe_alone = 0;
     m_gen_free  = NUM_GEN_TRK;
     m_resv      = 0;
     m_pend      = 1'b0;
@@ -1730,9 +1733,9 @@ module tb_tracker;
     if (wake_mode) begin
       $display(
           "tb_tracker %s: %0d wake-ups of a ticket, %0d probes, %0d after a wake-up, %0d with only the woken ticket waiting",
-          test, n_tk_woke, n_probe, n_probe_after_wake, n_probe_alone);
+          test, n_tk_woke, n_probe, n_probe_woke, n_probe_alone);
       if (n_probe_alone == 0)
-        fail("no pass without a ticket decided in the cycle after a wake-up with only the woken ticket waiting");
+        fail("no probe decided after a wake-up with only the woken ticket waiting");
     end
     for (int k = 0; k < NUM_TICKET; k++)
     if (tk_held[k]) fail($sformatf("ticket %0d left after drain", k));

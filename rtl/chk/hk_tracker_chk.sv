@@ -614,7 +614,8 @@ module hk_tracker_chk
         ahead[t] <= AHEAD_W'(pos_start[t]) - AHEAD_W'(older_gift[t]);
         gap[t]   <= '0;
       end else if (waiting[t]) begin
-        if (ahead[t] != '1) ahead[t] <= ahead[t] + AHEAD_W'(older_pass[t]) - AHEAD_W'(older_gift[t]);
+        if (ahead[t] != '1)
+          ahead[t] <= ahead[t] + AHEAD_W'(older_pass[t]) - AHEAD_W'(older_gift[t]);
         if (older_gift[t]) gap[t] <= '0;
         else if (gap[t] != '1) gap[t] <= gap[t] + 1'b1;
       end

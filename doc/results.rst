@@ -1075,7 +1075,9 @@ a weakness found by review, with its reason.
         ticket waiting and a pass without a ticket deciding in the next cycle) once on
         seed 1, and not on seeds 2 to 6, so the testbench's own check of the rule rests
         on one seed. ``a_tkt_woken`` checks the rule in every cycle after a wake-up, with
-        or without a pass.
+        or without a pass. ``tracker/random 1``, ``claim 1``, ``park 1`` and ``queue 1``
+        still pass on the fault, because none of them wakes a parked miss that holds a
+        ticket while a recall tracker is free.
    32   ``top64/reset_live`` seed 14, outside the test list, fails its goal with "case not
         reached: model statistic io_full_writes is 0": the I/O master made no full-line
         write in that run, so the test's stimulus does not reach the goal on every seed.

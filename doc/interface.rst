@@ -495,8 +495,10 @@ cycle, is given a recall tracker under the rule for a pass without a ticket
 (section 10.1), and the CAM search on the victim's line finds no tracker
 holding it. The victim is chosen by the preference of section 7.1 among the
 ways that no tracker holds and no miss has claimed. When no such way exists,
-when no recall tracker is given, or when the CAM search hits, the stash is
-dropped at the lookup. A stashing write therefore never takes a ticket in the
+when no recall tracker is given, when the snoop unit cannot take the victim's
+recall job in that cycle, or when the CAM search hits, the stash is dropped at
+the lookup. A victim recall of an ordinary miss waits for the snoop unit
+instead, by repeating its pass. A stashing write therefore never takes a ticket in the
 recall queue, never claims a way and never repeats its pass for the stash, so
 its B response is never later than that of the same write without a stash. A
 miss in a set with a fenced way is answered with SLVERR as any I/O write is
@@ -1780,7 +1782,8 @@ table gives once its case is decided.
    Miss in a set with a fenced way         Lookup        B SLVERR, no other effect (15.4)            STASH_DROPPED
    Miss with no empty way, and no recall   Lookup        Ordinary write, nothing committed           STASH_DROPPED
    tracker given to the pass at once
-   (none free, or tickets waiting)
+   (none free, or tickets waiting), or
+   the snoop unit busy in that cycle
    Miss with no empty way, and every way   Lookup        Ordinary write, nothing committed           STASH_DROPPED
    held by a tracker or claimed
    Miss whose victim line the CAM search   Lookup        Ordinary write, nothing committed           STASH_DROPPED

@@ -13,7 +13,8 @@ Two Murphi models were written to check the protocol before its RTL. They are
 checked with rumur. ``model/hk_protocol.m`` models the protocol at message
 level, with the home, the agents and the network. ``model/hk_pipe.m`` models the
 directory pipeline cycle by cycle, with the filter row, the trackers and their
-wait lists. Both models check ownership, data, order and deadlock at the
+wait lists. Both models carry the stashing I/O write, whose declined stash
+writes its entry a second time. Both check ownership, data, order and deadlock at the
 smallest sizes at which requests collide. Their method follows the Murphi
 assignment *Homework 1: Design a cache coherence protocol*, sections
 "Specification" and "The assignment". Invariants are checked in every reachable
@@ -57,12 +58,18 @@ in the table below.
        requests in the order their Retry arrived
    * - Memory
      - One value per line, undefined while a dirty copy is newer
+   * - I/O writer
+     - One AXI ID issuing full-line writes, stashing or ordinary, to any line,
+       a stash naming any agent. The next write starts once the previous one
+       has released its line. Each write carries the value that differs from
+       the line's last one, so a stale read cannot go unseen
    * - Ghost
      - The last value written per line, in the order the model applies writes
-       (core stores and atomics)
+       (core stores, atomics and I/O writes)
    * - Network
      - One slot per message class and agent-line pair (request, snoop, snoop
-       answer, CompAck, WriteData, home response, FwdData). Any full slot can
+       answer, CompAck, WriteData, home response, FwdData, StashData,
+       StashAck). Any full slot can
        be delivered next, so delivery is unordered even between one sender and
        one receiver
 
@@ -80,7 +87,30 @@ entry in the same step. Every home action, the three-hop forwards, the
 invalidation fan-out with ack counting, stale Evict and WriteBack, victim
 recall and the claim of a busy way follow the specification.
 
-2.2 Sharer encodings
+2.2 Stashing writes
+-------------------
+
+An I/O write takes a general tracker that no grant has reserved and joins its
+line's wait list like a request. Its lookup sends SnpInv to every holder, the
+target of a stash included. An ordinary write commits I. A stash commits E
+with its target as owner, keeping the way on a hit. On a miss it takes the
+empty way, or the way of a victim whose line is idle while the recall tracker
+is free, and otherwise it is dropped and commits as an ordinary write. Once
+every ack is in, the write is visible: memory and the ghost take its value,
+and a stash sends StashData with that value. The target accepts only with the
+line in I and no request outstanding, which includes a pending Evict or
+WriteBack, and it may decline in any state. An accepted stash releases the
+line. A declined one sets a release pass, a home rule of its own that writes
+the way as I and then releases the line, so the line is busy from the lookup
+to the release.
+
+The specification lets the home also drop a stash on a miss for reasons the
+protocol cannot see (tickets waiting, a CAM hit on the victim, a refused
+allocation). A dropped stash then behaves exactly as an ordinary write issued
+to the same line, so the writer's free choice of an ordinary write stands for
+that drop, and the model does not carry a separate flag.
+
+2.3 Sharer encodings
 --------------------
 
 The constant ``NumPointers`` selects the encoding. At 3 it is the full map. At
@@ -93,7 +123,7 @@ including those without a copy, an ack is counted for each agent snooped, and a
 CleanUnique can meet an entry that records its requester only as a possible
 sharer.
 
-2.3 Properties
+2.4 Properties
 --------------
 
 The table below lists the properties that every run checks.
@@ -108,13 +138,14 @@ The table below lists the properties that every run checks.
      - At most one usable E or M copy per line, and never alongside a usable
        S copy. A copy with an Evict or WriteBack outstanding is not usable
    * - Coverage
-     - Every usable copy, and every dirty copy kept for a drop, is recorded in
-       the filter, has a snoop in flight to it, or is awaited by the WriteBack
-       that holds its line
+     - Every usable copy, stashed copies included, and every dirty copy kept
+       for a drop, is recorded in the filter, has a snoop in flight to it, or
+       is awaited by the WriteBack that holds its line
    * - Data
      - Every usable copy holds the ghost value. CompData and FwdData carry it
        when received, an atomic reads it, and dirty data written to memory
-       equals it. Memory, where defined, equals it
+       equals it. StashData in flight carries it, and an accepted stash
+       holds it. Memory, where defined, equals it
    * - Trackers
      - General trackers in use plus reserved ones never exceed the number
        built, and a credited request always finds its reservation
@@ -133,7 +164,7 @@ The table below lists the properties that every run checks.
        waiting behind it, a claimed way and coarse invalidation of an agent
        without a copy
 
-2.4 Sizes and what is left out
+2.5 Sizes and what is left out
 ------------------------------
 
 Three agents, two values and symmetry reduction over agents, lines and values
@@ -146,15 +177,33 @@ agents on a line, with Retry. The two-line runs contain every request type with
 one request outstanding at the agents in total. Transactions at the home still
 overlap there, since a transaction waits for CompAck, FwdAck or WriteData after
 its agent has finished, and victim recall, claims, installs and Retry across
-lines are reached.
+lines are reached. These four runs have no I/O writer.
+
+The stash runs add the writer to the two-line runs and had to be cut further.
+With unbounded writes, ordinary writes and every request type, the full-map
+run had passed 1.8 million states after 270 s with its queue still growing.
+Limiting agents to ReadShared, Evict and WriteBack, and then the writer to
+stashes on one line, each left a run that still grew past 1.3 million states
+within 180 s. The stash runs therefore contain one I/O write, stashing or
+ordinary, to any line and target, at any point of the agents' traffic. Agents
+issue only ReadShared, Evict and WriteBack, still one at a time, and store in
+E or M. One write with one request outstanding is the smallest case in which
+the target's own request, its drop, a claim or a victim recall can cross the
+stash. Retry cannot occur, because the write and one request fit the two
+general trackers.
 
 The model leaves out the following:
 
 - Collisions of requests from different agents on two lines at once, and a
   victim line whose active transaction has a second request waiting behind it
   when the claim is made.
-- Filter errors and poison, fenced ways and parked misses, I/O and maintenance
-  operations.
+- Filter errors and poison, fenced ways and parked misses, I/O reads,
+  partial writes and maintenance operations.
+- In the stash runs, ReadUnique, CleanUnique and Atomic, a second I/O write,
+  and so a stash that meets a copy made by an earlier stash, and a write
+  that starts while the previous write of its ID waits for StashAck. The
+  constants ``AllOps``, ``MaxWrites`` and ``SameIdOverlap`` restore them for
+  runs by hand, which exceed the time limit.
 - Transaction identifiers, tracker indices, beats and credits on the link.
 - Atomic operations other than one read-modify-write.
 - Group expansion of a partial coarse vector (agents outside every set group),
@@ -189,10 +238,11 @@ P6 as the RTL places them. Its tables and inputs are listed below.
        in P1, the busy and claimed masks of the P2 query, the P4 decision and
        the registered victim search
    * - Inputs
-     - In every cycle a request header (read, which needs a way on a miss, or
-       drop, which empties its way on a hit), the release of up to two active
-       transactions, and a refusal of P5 for a busy snoop unit or allocation
-       port
+     - In every cycle a request header (read, which needs a way on a miss,
+       drop, which empties its way on a hit, or stash, which keeps its way on
+       a hit and takes one on a miss only at once), the release of up to two
+       active transactions, the decline of an active stash that holds a way,
+       and a refusal of P5 for a busy snoop unit or allocation port
 
 A cycle acts as follows. P1 allocates the header of the cycle on the trackers
 that were free at its start. Its CAM search does not see trackers released in
@@ -226,6 +276,16 @@ ready or parked state there. An install pass moves the victim into its recall
 tracker if the way still holds it, and writes the waiting request's line into
 the way. A parked miss becomes ready in the cycle after an install in its set.
 
+A stash miss picks an empty unclaimed way, else an idle unclaimed way as
+victim, and never claims. With neither it is dropped in P4 and completes
+without a way. A stash victim is dropped in P5, instead of replaying, when the
+registered search finds a tracker on the victim's line, when no recall tracker
+is free, or when P5 is refused. A stash that holds a way and is declined
+becomes ready for a release pass, which P1 takes like any ready tracker and
+under the same interlock. The pass reads the row, and its P6 writes back that
+row with only the recorded way emptied, after which the tracker ends as
+usual.
+
 3.2 Properties
 --------------
 
@@ -250,6 +310,9 @@ The table below lists the properties of the pipeline model.
    * - Registered search
      - At P5 the search registered in P4 gives the same answer as a search of
        the trackers of that cycle, for victims and for claims
+   * - Release pass
+     - At its P6 the row equals the row read in P1, the way is the one its
+       tracker recorded, and the way still holds the tracker's line
    * - Wait list order
      - Only the head of a line is in flight, every other entry waits, every
        busy tracker is queued on its own line, and a new request waits
@@ -265,7 +328,10 @@ The table below lists the properties of the pipeline model.
        want of a recall tracker, a P5 refusal, a recall on a general tracker,
        a claim placed beside a new request, an install that finds the victim
        and one that finds the way empty, a miss passing over an empty claimed
-       way, a parked miss woken, and P1 waiting on the interlock. The two-way
+       way, a parked miss woken, P1 waiting on the interlock, a stash taking
+       a victim way, a stash dropped for a busy victim line, for want of a
+       recall tracker and with every way busy or claimed, and a release pass
+       on a claimed way. The two-way
        run drops the parking covers and the one-way run the cover of a
        claimed way passed over, because neither can reach them
 
@@ -273,7 +339,9 @@ The table below lists the properties of the pipeline model.
 --------------------
 
 The model leaves out the directory state and sharers, which the protocol model
-covers, SECDED and fenced ways, I/O, maintenance and scrub sources, and the
+covers, SECDED and fenced ways, I/O reads, maintenance and scrub sources, the
+recall queue and its tickets (a stash drops whenever P5 is refused, which
+stands for tickets waiting), and the
 Retry and grant queue (a header finding no general tracker is dropped). Other
 sets of the bank appear only as cycles in which P1 takes nothing, which also
 stands for the cycle a new request that hit the CAM spends in P2 before it is
@@ -327,6 +395,14 @@ The variants are listed in the table below.
      - Coarse
      - 2
      - One outstanding in total
+   * - protocol_fm_stash
+     - Full map
+     - 2
+     - One outstanding in total, one I/O write
+   * - protocol_lp_stash
+     - Coarse
+     - 2
+     - One outstanding in total, one I/O write
    * - pipe
      - None
      - 4 in one set of 2 ways
@@ -347,6 +423,14 @@ shared the processors during the run, so the times are longer than on an idle
 machine and vary between runs. An earlier run under heavier load found no
 error but exceeded the 300 s limit on protocol_fm_two and protocol_lp_two,
 which then passed with ``MODEL_TIMEOUT=1500`` in 270 s and 426 s.
+
+The stash runs and the two-way pipeline run were made after the stash was
+added, each alone with the commands of ``make model`` and the 300 s limit.
+They pass with every cover hit. The four runs without the writer and
+pipe_park were not rerun after the change for want of time, so their figures
+above are from before it. The writer is switched off in them, and the model
+only gained fields that stay idle there. pipe_park now also carries the
+stash and has not been checked since, which is a check not yet made.
 
 The unreduced figures come from ``make model-full``, which exceeds the
 five-minute budget. protocol_lp_two without reduction takes about fifty
@@ -385,11 +469,21 @@ The table below gives the figures of both targets for each variant.
      - 275 s
      - Not rerun
      -
+   * - protocol_fm_stash
+     - 258,554
+     - 75 s
+     - Not run
+     -
+   * - protocol_lp_stash
+     - 812,479
+     - 230 s
+     - Not run
+     -
    * - pipe
-     - 34,288
-     - 57 s
-     - Not finished
-     - Stopped at 2,275 s
+     - 136,150
+     - 164 s
+     - Not run
+     -
    * - pipe_park
      - 9,403
      - 12 s
@@ -513,6 +607,57 @@ each by removing its rule from a copy of the model.
        cycle
      - ``top/claim_release``, ``top64/claim_release``
 
+The stash was checked the same way. Each row below removes one of its rules
+from a copy of the protocol model, and the trace given is the one rumur
+reported. A copy of the pipeline model without the interlock for the release
+pass was built but did not translate into a valid check, so that rule is
+covered by the release-pass invariant only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 30 25
+
+   * - No.
+     - Counterexample without the rule
+     - Rule
+     - Directed test
+   * - 14
+     - A1 sends ReadShared for X, which is in I everywhere. A stashing write
+       to X naming A1 looks up first and commits E, A1. StashData reaches
+       A1, which accepts although its ReadShared is outstanding. The
+       ReadShared then looks up and finds A1 recorded as owner, a protocol
+       error, and A1 holds E with a read still pending
+     - The target accepts only with the line in I and no request
+       outstanding
+     - ``stash_decline_request``: A1's ReadShared delivered to the home
+       after the stash's lookup and before its StashAck. Expected: decline,
+       release pass writes I, the ReadShared then misses and gets CompData E
+   * - 15
+     - The same order, with A1 declining. The home releases the line
+       without the release pass, so the entry stays E, A1 with no copy, and
+       A1's ReadShared is taken as a read from the owner
+     - A declined stash makes a release pass that writes its way as I
+       before the line is released
+     - ``stash_decline_request`` and ``stash_decline_random``, checking the
+       second commit (entry I) before the next lookup on the line
+   * - 16
+     - A1 reads X and holds it in E. A stashing write to X naming A1
+       invalidates the other holders but not A1, becomes visible, and A1
+       still uses its old value of X
+     - The stash's target is snooped like every other holder
+     - ``stash_owner_target``: A1 holds X in E (and in M), stashing write
+       to X naming A1. Expected: SnpInv to A1 before StashData, a dirty copy
+       discarded, StashData carries the written line
+   * - 17
+     - Accepting with only an Evict or WriteBack pending gave no
+       counterexample in the model, because the drop's completion discards
+       the stashed copy. The rule stays, because an agent could otherwise
+       lose a line that the filter records as its own
+     - The target declines while a drop is pending
+     - ``stash_decline_drop``: A1's Evict (and WriteBack) of X delivered
+       after the stash's lookup. Expected: decline, release pass, the drop
+       then completes as stale
+
 The models also settled the following points. An install can find the
 claimed way empty, because the claim can be queued behind a head that has not
 looked up yet and whose pass empties the way. The install then writes the
@@ -524,3 +669,11 @@ keeps an S copy that is never used again, and the home drops the WriteData
 state S of a WriteBack in that case. No request from the recorded owner other
 than WriteBack, Evict or Atomic arises with agents that keep the rules, so the
 error response for it is never exercised by the models.
+
+For the stash the writer decided the following. The write becomes visible
+when its acks are in, and memory and the last written value change there, so
+a dirty owner's data is taken and then replaced. The home's free drop of a
+stash on a miss is represented by an ordinary write to the same line, which
+behaves identically from the lookup on. StashData always carries state E
+and the target never receives it while another copy is usable, because the
+line stays busy from the lookup to the release.

@@ -23,14 +23,16 @@ type
   QIdx    : 0 .. NumTrk;
 
   -- A read needs a way on a miss. A drop empties its way on a hit and needs
-  -- none on a miss (WriteBack or Evict of the last holder, Atomic).
-  Kind    : enum { KRead, KDrop };
-  OpKind  : enum { LkReq, LkInstall };
+  -- none on a miss (WriteBack or Evict of the last holder, Atomic). A stash
+  -- keeps its way on a hit and takes one on a miss only if it can at once.
+  Kind    : enum { KRead, KDrop, KStash };
+  OpKind  : enum { LkReq, LkInstall, LkRelease };
 
   -- TEnding is an active tracker whose release takes effect at the end of
   -- the cycle. It still holds its line and way until then.
   TState  : enum { TFree, TWait, TReady, TPipe, TClaim, TParked, TActive, TEnding };
-  Act     : enum { AHit, AMiss, AEmpty, AVictim, AClaim, APark, AInstall, AReplay };
+  Act     : enum { AHit, AMiss, AEmpty, AVictim, AClaim, APark, AInstall, ARelease,
+                   AReplay };
 
   Entry : record
     valid : boolean;
@@ -46,6 +48,7 @@ type
     claimant : Trk;
     hasWay   : boolean;
     way      : Way;
+    release  : boolean;
   end;
 
   LineQueue : record
@@ -286,16 +289,40 @@ begin
   return ClaimOk(w);
 end;
 
-function ReadMiss(): boolean;
+-- A stash never claims, so it has a choice only of an empty or idle way.
+function StashOk(w: Way): boolean;
 begin
-  return pipe[4].valid & pipe[4].op = LkReq & pipe[4].kind = KRead
+  if exists x: Way do EmptyOk(x) end then
+    return EmptyOk(w);
+  end;
+  return VictimOk(w);
+end;
+
+function LookupMiss(k: Kind): boolean;
+begin
+  return pipe[4].valid & pipe[4].op = LkReq & pipe[4].kind = k
        & !(exists w: Way do pipe[4].row[w].valid & pipe[4].row[w].tag = pipe[4].line end);
 end;
 
--- A miss that finds every way claimed has no choice to make and parks.
+function ReadMiss(): boolean;
+begin
+  return LookupMiss(KRead);
+end;
+
+-- A miss that finds every way claimed has no choice to make and parks, and
+-- a stash that finds no empty or idle way is dropped.
 function NeedsChoice(): boolean;
 begin
-  return ReadMiss() & !pipe[4].chosen & (exists w: Way do ChoiceOk(w) end);
+  return (ReadMiss() & !pipe[4].chosen & exists w: Way do ChoiceOk(w) end)
+       | (LookupMiss(KStash) & !pipe[4].chosen & exists w: Way do StashOk(w) end);
+end;
+
+function WayOk(w: Way): boolean;
+begin
+  if pipe[4].kind = KStash then
+    return StashOk(w);
+  end;
+  return ChoiceOk(w);
 end;
 
 -- A pass that starts a snoop job or takes a recall tracker can be refused
@@ -325,6 +352,9 @@ begin
     pipe[4].act := AInstall;
     pipe[4].way := w;
     pipe[4].present := pipe[4].row[w].valid & pipe[4].row[w].tag = pipe[4].line;
+  elsif pipe[4].op = LkRelease then
+    pipe[4].act := ARelease;
+    pipe[4].way := trk[pipe[4].tid].way;
   else
     hit := false;
     for x: Way do
@@ -336,6 +366,10 @@ begin
     if hit then
       pipe[4].act := AHit;
     elsif pipe[4].kind = KDrop then
+      pipe[4].act := AMiss;
+    elsif pipe[4].kind = KStash & !pipe[4].chosen then
+      assert !(exists x: Way do StashOk(x) end) "stash miss without a way";
+      cover "stash dropped with every way busy or claimed" true;
       pipe[4].act := AMiss;
     elsif !pipe[4].chosen then
       assert !(exists x: Way do ChoiceOk(x) end) "read miss without a way";
@@ -362,7 +396,9 @@ begin
       end;
     end;
   end;
-  undefine pipe[4].row;
+  if pipe[4].act != ARelease then
+    undefine pipe[4].row;
+  end;
   undefine pipe[4].busy;
   undefine pipe[4].claimed;
   undefine pipe[4].chosen;
@@ -384,7 +420,22 @@ begin
     return;
   end;
   t := pipe[5].tid;
-  if stall then
+
+  -- A stash that cannot have its recall tracker at once is dropped, and the
+  -- write goes on without a way.
+  if pipe[5].act = AVictim & pipe[5].kind = KStash then
+    v := pipe[5].victim;
+    found := (exists u: Trk do pipe[5].match[u] & trk[u].st != TFree end) | NewOn(a, v);
+    if stall | found | !FreeRecall(a) then
+      cover "stash dropped on a busy victim line" found;
+      cover "stash dropped without a recall tracker" !FreeRecall(a);
+      pipe[5].act := AMiss;
+      undefine pipe[5].way;
+      undefine pipe[5].victim;
+    else
+      cover "stash takes a victim way" true;
+    end;
+  elsif stall then
     cover "P5 refused by a busy snoop unit or allocation port" true;
     pipe[5].act := AReplay;
   end;
@@ -407,6 +458,7 @@ begin
       trk[rt].kind := KDrop;
       trk[rt].install := false;
       trk[rt].hasWay := false;
+      trk[rt].release := false;
       trk[rt].st := TActive;
       Append(v, rt);
     end;
@@ -433,6 +485,7 @@ begin
       trk[rt].claimWay := pipe[5].way;
       trk[rt].claimant := t;
       trk[rt].hasWay := false;
+      trk[rt].release := false;
       trk[rt].st := TWait;
       InsertSecond(v, rt);
       trk[t].st := TClaim;
@@ -504,6 +557,24 @@ begin
 
   case AClaim:
     assert trk[t].st = TClaim "claim without a waiting claimant";
+
+  -- The release pass writes back the row it read, with only its own way
+  -- emptied, so the row must not have changed since P1.
+  case ARelease:
+    w := pipe[6].way;
+    assert forall x: Way do
+        pipe[6].row[x].valid = ram[x].valid
+        & (ram[x].valid -> pipe[6].row[x].tag = ram[x].tag)
+      end "row changed between the release read and write";
+    assert trk[t].hasWay & trk[t].way = w "release of a way not recorded";
+    assert ram[w].valid & ram[w].tag = pipe[6].line "released way holds another line";
+    cover "release pass beside a claim on its way" Claimed(w);
+    ram[w].valid := false;
+    undefine ram[w].tag;
+    trk[t].hasWay := false;
+    undefine trk[t].way;
+    trk[t].release := false;
+    trk[t].st := TActive;
 
   case AInstall:
     w := pipe[6].way;
@@ -597,6 +668,7 @@ begin
     trk[t].kind := c.hdr.kind;
     trk[t].install := false;
     trk[t].hasWay := false;
+    trk[t].release := false;
     Append(a.line, t);
     assert (lq[a.line].n > 1) = hdrHit "request CAM disagrees with its wait list";
     if hdrHit then
@@ -625,6 +697,8 @@ begin
     op.line := trk[t].line;
     if trk[t].install then
       op.op := LkInstall;
+    elsif trk[t].release then
+      op.op := LkRelease;
     else
       op.op := LkReq;
       op.kind := trk[t].kind;
@@ -680,9 +754,21 @@ ruleset t: Trk do
   end;
 end;
 
+-- A declined stash makes a release pass, which is ready at once and has the
+-- priority of successors and replays.
+ruleset t: Trk do
+  rule "stash declined"
+    trk[t].st = TActive & trk[t].kind = KStash & trk[t].hasWay & !trk[t].release
+  ==>
+  begin
+    trk[t].release := true;
+    trk[t].st := TReady;
+  end;
+end;
+
 ruleset w: Way do
   rule "P4 picks a way"
-    NeedsChoice() & ChoiceOk(w)
+    NeedsChoice() & WayOk(w)
   ==>
   begin
     pipe[4].chosen := true;

@@ -7,6 +7,13 @@
 -- coarse encoding, whose coarse vector covers every agent at this size.
 -- MaxRequests bounds the requests outstanding at all agents together. Two
 -- lines fit the time budget only at 1, one line runs unbounded at 3.
+-- NumWriters at 1 adds the I/O writer and its stashes. AllOps at 0 limits
+-- agents to ReadShared, Evict and WriteBack, and Stores at 0 keeps cores from
+-- storing, as the runs with the writer do for time.
+-- PlainWrites at 1 lets the writer also issue ordinary writes. MaxWrites
+-- bounds the writes of one run.
+-- SameIdOverlap at 1 lets the next write start as the previous one becomes
+-- visible. At 0 it starts only after that write has released its line.
 const
   NumAgents   : 3;
   NumLines    : 2;
@@ -16,6 +23,12 @@ const
   NumRecall   : 1;
   NumPointers : 3;
   MaxRequests : 1;
+  NumWriters  : 1;
+  AllOps      : 0;
+  Stores      : 0;
+  PlainWrites : 1;
+  MaxWrites   : 1;
+  SameIdOverlap : 0;
   MaxQueue    : NumGen + NumRecall;
   MaxFifo     : NumAgents * NumLines;
 
@@ -29,12 +42,14 @@ type
 
   CState  : enum { CI, CS, CE, CM };
   DState  : enum { DI, DS, DE };
-  Op      : enum { NoOp, ReadShared, ReadUnique, CleanUnique, WriteBack, Evict, Atomic };
+  Op      : enum { NoOp, ReadShared, ReadUnique, CleanUnique, WriteBack, Evict, Atomic,
+                   IoWrite };
 
   RspKind : enum { NoRsp, Comp, CompDBID, CompData, Retry, AtomicResult };
   SnpKind : enum { NoSnp, SnpInv, SnpFwdShared, SnpFwdUnique };
   AnsKind : enum { NoAns, SnpResp, SnpRespData, FwdAck, FwdAckData };
-  Pending : enum { NoPend, PendCompData, PendComp, PendAtomic };
+  Pending : enum { NoPend, PendCompData, PendComp, PendAtomic, PendWrite };
+  AckKind : enum { NoStashAck, StashAccept, StashDecline };
 
   -- ---- Network ---------------------------------------------------------------
   -- One slot per message class and agent-line pair. The protocol never has two
@@ -75,6 +90,8 @@ type
     rsp     : RspMsg;
     snp     : SnpMsg;
     fwd     : DatMsg;
+    stash   : DatMsg;
+    sAck    : AckKind;
   end;
 
   -- ---- Agents ----------------------------------------------------------------
@@ -104,11 +121,14 @@ type
     claimer : Line;
   end;
 
+    -- An I/O write names its target in req, and only when it stashes.
   QEntry : record
     recall : boolean;
     op     : Op;
     req    : Agent;
     way    : Way;
+    stash  : boolean;
+    val    : Value;
   end;
 
   Txn : record
@@ -120,6 +140,9 @@ type
     wantData : boolean;
     pend     : Pending;
     wbOwner  : boolean;
+    stashed  : boolean;
+    wantSAck : boolean;
+    release  : boolean;
   end;
 
   HomeLine : record
@@ -145,6 +168,8 @@ var
   home     : HomeState;
   mem      : array [Line] of Value;
   ghost    : array [Line] of Value;
+  ioBusy   : boolean;
+  ioCount  : 0 .. MaxWrites;
 
 -- ---- Sends -------------------------------------------------------------------
 procedure SendReq(a: Agent; l: Line; op: Op; credit: boolean);
@@ -211,6 +236,20 @@ begin
   net[a][l].fwd.valid := true;
   net[a][l].fwd.st := st;
   net[a][l].fwd.val := v;
+end;
+
+procedure SendStash(a: Agent; l: Line; v: Value);
+begin
+  assert !net[a][l].stash.valid "StashData slot busy";
+  net[a][l].stash.valid := true;
+  net[a][l].stash.st := CE;
+  net[a][l].stash.val := v;
+end;
+
+procedure SendStashAck(a: Agent; l: Line; k: AckKind);
+begin
+  assert net[a][l].sAck = NoStashAck "StashAck slot busy";
+  net[a][l].sAck := k;
 end;
 
 -- ---- Memory --------------------------------------------------------------------
@@ -385,6 +424,9 @@ begin
   home.ln[l].txn.wantData := false;
   home.ln[l].txn.pend     := NoPend;
   home.ln[l].txn.wbOwner  := false;
+  home.ln[l].txn.stashed  := false;
+  home.ln[l].txn.wantSAck := false;
+  home.ln[l].txn.release  := false;
 end;
 
 procedure Enqueue(l: Line; a: Agent; op: Op);
@@ -418,6 +460,9 @@ end;
 
 procedure Release(l: Line);
 begin
+  if SameIdOverlap = 0 & !home.ln[l].q[0].recall & home.ln[l].q[0].op = IoWrite then
+    ioBusy := false;
+  end;
   if home.ln[l].q[0].recall then
     home.recUsed := home.recUsed - 1;
   else
@@ -445,6 +490,25 @@ begin
   SendRsp(home.ln[l].q[0].req, l, AtomicResult);
 end;
 
+-- Every invalidation ack is in and the line is in the write buffer: B goes,
+-- the next write may start, and a stash sends its data.
+procedure WriteVisible(l: Line);
+var
+  v : Value;
+begin
+  v := home.ln[l].q[0].val;
+  mem[l] := v;
+  ghost[l] := v;
+  assert ioBusy "write visible twice";
+  if SameIdOverlap > 0 then
+    ioBusy := false;
+  end;
+  if home.ln[l].txn.stashed then
+    SendStash(home.ln[l].q[0].req, l, v);
+    home.ln[l].txn.wantSAck := true;
+  end;
+end;
+
 procedure Progress(l: Line);
 var
   r : Agent;
@@ -453,18 +517,22 @@ begin
     return;
   end;
   if home.ln[l].txn.pend != NoPend then
-    r := home.ln[l].q[0].req;
     switch home.ln[l].txn.pend
     case PendCompData:
+      r := home.ln[l].q[0].req;
       SendRspData(r, l, CompData, CE, MemRead(l));
     case PendComp:
+      r := home.ln[l].q[0].req;
       SendRsp(r, l, Comp);
     case PendAtomic:
       ApplyAtomic(l);
+    case PendWrite:
+      WriteVisible(l);
     end;
     home.ln[l].txn.pend := NoPend;
   end;
-  if !home.ln[l].txn.wantAck & !home.ln[l].txn.wantFwd & !home.ln[l].txn.wantData then
+  if !home.ln[l].txn.wantAck & !home.ln[l].txn.wantFwd & !home.ln[l].txn.wantData
+     & !home.ln[l].txn.wantSAck & !home.ln[l].txn.release then
     Release(l);
   end;
 end;
@@ -488,6 +556,11 @@ begin
   ClearEntry(w);
 end;
 
+function StashHead(l: Line): boolean;
+begin
+  return !home.ln[l].q[0].recall & home.ln[l].q[0].op = IoWrite & home.ln[l].q[0].stash;
+end;
+
 -- The recall is queued directly behind the active transaction of the victim line.
 procedure ClaimWay(w: Way; l: Line);
 var
@@ -508,6 +581,7 @@ begin
   home.ln[v].qn := home.ln[v].qn + 1;
   home.way[w].claimed := true;
   home.way[w].claimer := l;
+  cover "stash line claimed" StashHead(v);
 end;
 
 procedure GetWay(l: Line; var got: boolean; var w: Way);
@@ -547,6 +621,28 @@ begin
   assert found "every way claimed";
   ClaimWay(w, l);
   got := false;
+end;
+
+-- A stash miss takes an empty way, or a victim whose line is idle when a
+-- recall tracker is free. It never claims, so otherwise the stash is dropped.
+procedure StashWay(var got: boolean; var w: Way);
+begin
+  got := false;
+  for x: Way do
+    if !got & home.way[x].state = DI & !home.way[x].claimed then
+      got := true;
+      w := x;
+    end;
+  end;
+  for x: Way do
+    if !got & home.way[x].state != DI & !home.way[x].claimed & home.recUsed < NumRecall
+       & home.ln[home.way[x].tag].qn = 0 then
+      cover "stash takes a victim way" true;
+      StartRecall(x);
+      got := true;
+      w := x;
+    end;
+  end;
 end;
 
 procedure FillMiss(l: Line; w: Way);
@@ -608,8 +704,11 @@ var
   w   : Way;
   o   : Agent;
   hit : boolean;
+  got : boolean;
 begin
-  r := home.ln[l].q[0].req;
+  if home.ln[l].q[0].op != IoWrite | home.ln[l].q[0].stash then
+    r := home.ln[l].q[0].req;
+  end;
   hit := IsHit(l);
   if hit then
     w := WayOf(l);
@@ -670,6 +769,28 @@ begin
       InvalidateAll(w, l);
       ClearEntry(w);
     end;
+
+  -- Full-line write. A stash commits E with its target as owner, and its
+  -- target is invalidated like every other holder.
+  case IoWrite:
+    home.ln[l].txn.pend := PendWrite;
+    got := false;
+    if hit then
+      cover "stash invalidates its own target" home.ln[l].q[0].stash & Holds(w, r);
+      InvalidateAll(w, l);
+      if home.ln[l].q[0].stash then
+        got := true;
+      else
+        ClearEntry(w);
+      end;
+    elsif home.ln[l].q[0].stash then
+      StashWay(got, w);
+      cover "stash dropped for want of a way" !got;
+    end;
+    if got then
+      MakeOwner(w, l, r);
+      home.ln[l].txn.stashed := true;
+    end;
   end;
 
   Progress(l);
@@ -727,6 +848,8 @@ begin
       net[a][l].rsp.kind := NoRsp;
       net[a][l].snp.kind := NoSnp;
       net[a][l].fwd.valid := false;
+      net[a][l].stash.valid := false;
+      net[a][l].sAck := NoStashAck;
     end;
     grantNet[a] := 0;
   end;
@@ -758,6 +881,8 @@ begin
     home.reserved[a] := 0;
   end;
   home.fn := 0;
+  ioBusy := false;
+  ioCount := 0;
 end;
 end;
 
@@ -765,16 +890,18 @@ end;
 function MayIssue(st: CState; op: Op): boolean;
 begin
   switch op
-  case ReadShared, ReadUnique:
+  case ReadShared:
     return st = CI;
+  case ReadUnique:
+    return st = CI & AllOps > 0;
   case CleanUnique:
-    return st = CS;
+    return st = CS & AllOps > 0;
   case Evict:
     return st = CS | st = CE;
   case WriteBack:
     return st = CE | st = CM;
   case Atomic:
-    return true;
+    return AllOps > 0;
   else
     return false;
   end;
@@ -848,7 +975,8 @@ ruleset a: Agent; l: Line do
 
   ruleset v: Value do
     rule "core store"
-      (agent[a].ln[l].st = CE | agent[a].ln[l].st = CM)
+      Stores > 0
+      & (agent[a].ln[l].st = CE | agent[a].ln[l].st = CM)
       & agent[a].ln[l].req != WriteBack & agent[a].ln[l].req != Evict
     ==>
     begin
@@ -968,6 +1096,29 @@ ruleset a: Agent; l: Line do
     TakeData(a, l, m.st, m.val);
   end;
 
+  -- An agent can always decline, and accepts only an idle line in I.
+  ruleset accept: boolean do
+    rule "agent receives StashData"
+      net[a][l].stash.valid
+      & (!accept | (agent[a].ln[l].st = CI & agent[a].ln[l].req = NoOp))
+    ==>
+    var
+      m : DatMsg;
+    begin
+      m := net[a][l].stash;
+      undefine net[a][l].stash;
+      net[a][l].stash.valid := false;
+      if accept then
+        assert m.val = ghost[l] "stash carries a stale value";
+        agent[a].ln[l].st := m.st;
+        agent[a].ln[l].val := m.val;
+        SendStashAck(a, l, StashAccept);
+      else
+        SendStashAck(a, l, StashDecline);
+      end;
+    end;
+  end;
+
 end;
 
 ruleset a: Agent do
@@ -1077,6 +1228,93 @@ ruleset a: Agent; l: Line do
     Advance(l);
   end;
 
+  rule "home receives StashAck"
+    net[a][l].sAck != NoStashAck
+  ==>
+  var
+    k : AckKind;
+  begin
+    k := net[a][l].sAck;
+    net[a][l].sAck := NoStashAck;
+    alias t: home.ln[l].txn do
+      assert t.started & t.wantSAck "unexpected StashAck";
+      assert home.ln[l].q[0].req = a "StashAck from another agent";
+      t.wantSAck := false;
+      if k = StashDecline then
+        t.release := true;
+      end;
+    end;
+    Progress(l);
+    Advance(l);
+  end;
+
+end;
+
+-- ---- I/O writer ----------------------------------------------------------------
+-- One AXI ID, so a write starts only after the previous one is visible. It
+-- takes a general tracker that no grant has reserved.
+function WriterReady(): boolean;
+begin
+  return NumWriters > 0 & !ioBusy & home.genUsed + ReservedTotal() < NumGen
+       & ioCount < MaxWrites;
+end;
+
+-- Every write changes the value, so a stale read cannot pass unseen.
+procedure StartWrite(l: Line);
+begin
+  home.genUsed := home.genUsed + 1;
+  assert home.ln[l].qn < MaxQueue "wait list overflow";
+  alias e: home.ln[l].q[home.ln[l].qn] do
+    e.recall := false;
+    e.op := IoWrite;
+    e.val := Other(ghost[l]);
+  end;
+  home.ln[l].qn := home.ln[l].qn + 1;
+  ioBusy := true;
+  ioCount := ioCount + 1;
+end;
+
+ruleset l: Line do
+  rule "I/O write"
+    WriterReady() & PlainWrites > 0
+  ==>
+  begin
+    StartWrite(l);
+    home.ln[l].q[home.ln[l].qn - 1].stash := false;
+    Advance(l);
+  end;
+
+  ruleset a: Agent do
+    rule "stashing I/O write"
+      WriterReady()
+    ==>
+    begin
+      StartWrite(l);
+      home.ln[l].q[home.ln[l].qn - 1].stash := true;
+      home.ln[l].q[home.ln[l].qn - 1].req := a;
+      Advance(l);
+    end;
+  end;
+end;
+
+-- A declined stash writes its recorded way as I in a second pass, and the
+-- line stays busy until then.
+ruleset l: Line do
+  rule "home release pass"
+    home.ln[l].txn.started & home.ln[l].txn.release
+  ==>
+  var
+    w : Way;
+  begin
+    assert IsHit(l) "release pass without its entry";
+    w := WayOf(l);
+    assert home.way[w].state = DE & home.way[w].owner = home.ln[l].q[0].req
+      "release pass finds another entry";
+    ClearEntry(w);
+    home.ln[l].txn.release := false;
+    Progress(l);
+    Advance(l);
+  end;
 end;
 
 -- ---- Invariants ----------------------------------------------------------------
@@ -1116,6 +1354,13 @@ invariant "memory is current unless a dirty copy is newer"
     !isundefined(mem[l]) -> mem[l] = ghost[l]
   end;
 
+invariant "stashed data is the last written value"
+  forall l: Line do
+    forall a: Agent do
+      net[a][l].stash.valid -> net[a][l].stash.val = ghost[l]
+    end
+  end;
+
 invariant "tracker accounting"
   home.genUsed + ReservedTotal() <= NumGen;
 
@@ -1135,10 +1380,12 @@ cover "FwdAck ahead of the requester's FwdData"
   end end;
 
 cover "dirty data forwarded for a shared read"
+  Stores = 0 |
   exists a: Agent do exists l: Line do net[a][l].ans.kind = FwdAckData end end;
 
 cover "CleanUnique from an agent that lost its copy"
-  exists a: Agent do exists l: Line do
+  AllOps = 0
+  | exists a: Agent do exists l: Line do
       agent[a].ln[l].req = CleanUnique & agent[a].ln[l].st = CI
     end end;
 
@@ -1153,18 +1400,22 @@ cover "WriteData from a stale WriteBack"
   end;
 
 cover "Retry in flight"
+  NumWriters > 0 |
   exists a: Agent do exists l: Line do net[a][l].rsp.kind = Retry end end;
 
 cover "CreditGrant ahead of its Retry"
+  NumWriters > 0 |
   exists a: Agent do agent[a].grants > 0 end;
 
 cover "credited request in flight"
+  NumWriters > 0 |
   exists a: Agent do exists l: Line do
     net[a][l].req.op != NoOp & net[a][l].req.credit
   end end;
 
 cover "atomic waits for a dirty owner"
-  exists a: Agent do exists l: Line do
+  AllOps = 0
+  | exists a: Agent do exists l: Line do
       net[a][l].ans.kind = SnpRespData & home.ln[l].txn.started
       & home.ln[l].txn.pend = PendAtomic
     end end;
@@ -1176,7 +1427,7 @@ cover "victim recall with a request waiting behind it"
     end;
 
 cover "dirty victim"
-  NumLines = 1
+  NumLines = 1 | Stores = 0
   | exists a: Agent do exists l: Line do
       net[a][l].ans.kind = SnpRespData & home.ln[l].q[0].recall
     end end;
@@ -1191,6 +1442,47 @@ cover "coarse invalidation of an agent without a copy"
   NumPointers = NumAgents
   | exists a: Agent do exists l: Line do
       net[a][l].snp.kind = SnpInv & agent[a].ln[l].st = CI
+    end end;
+
+cover "stash accepted"
+  NumWriters = 0
+  | exists a: Agent do exists l: Line do net[a][l].sAck = StashAccept end end;
+
+cover "stash reaches a target with a request outstanding"
+  NumWriters = 0
+  | exists a: Agent do exists l: Line do
+      net[a][l].stash.valid & agent[a].ln[l].req != NoOp
+      & agent[a].ln[l].req != Evict & agent[a].ln[l].req != WriteBack
+    end end;
+
+cover "stash reaches a target with a drop pending"
+  NumWriters = 0
+  | exists a: Agent do exists l: Line do
+      net[a][l].stash.valid
+      & (agent[a].ln[l].req = Evict | agent[a].ln[l].req = WriteBack)
+    end end;
+
+cover "release pass pending"
+  NumWriters = 0
+  | exists l: Line do home.ln[l].txn.started & home.ln[l].txn.release end;
+
+cover "next write issued while a stash waits"
+  NumWriters = 0 | SameIdOverlap = 0
+  | (ioBusy & exists l: Line do home.ln[l].txn.started & home.ln[l].txn.wantSAck end);
+
+cover "request waits behind a stash"
+  NumWriters = 0
+  | exists l: Line do
+      home.ln[l].qn > 1 & home.ln[l].txn.started & home.ln[l].txn.wantSAck
+      & !home.ln[l].q[1].recall
+      & home.ln[l].q[1].op != IoWrite
+    end;
+
+cover "write discards a dirty owner's data"
+  NumWriters = 0 | Stores = 0
+  | exists a: Agent do exists l: Line do
+      net[a][l].ans.kind = SnpRespData & home.ln[l].txn.started
+      & home.ln[l].txn.pend = PendWrite
     end end;
 
 -- ---- Liveness ------------------------------------------------------------------

@@ -14,9 +14,15 @@ MODEL_FULL_TIMEOUT ?= 3600
 
 # ---- Variants ----------------------------------------------------------------
 # The protocol model is checked with one line and no request bound, and with
-# two lines and one request outstanding, each in both sharer encodings.
+# two lines and one request outstanding, without the I/O writer. The stash
+# runs add one I/O write to two lines, agents issue only ReadShared, Evict
+# and WriteBack, and cores do not store. Each is run in both sharer
+# encodings. The runs without the writer drop its inline covers.
 MODEL_ONE_LINE := -e 's/^\(  NumLines *:\).*/\1 1;/' -e 's/^\(  MaxRequests *:\).*/\1 3;/'
 MODEL_COARSE   := -e 's/^\(  NumPointers *:\).*/\1 1;/'
+MODEL_NO_IO    := -e 's/^\(  NumWriters *:\).*/\1 0;/' -e 's/^\(  AllOps *:\).*/\1 1;/' \
+                  -e 's/^\(  Stores *:\).*/\1 1;/' \
+                  -e '/^ \+cover "stash/d'
 
 # The pipeline model is checked with two ways, where a miss can pass over a
 # claimed way, and with one way and three lines, where a miss can find the way
@@ -27,7 +33,8 @@ MODEL_PIPE_TWO := -e '/cover "a miss parks"/d' -e '/cover "a parked miss is woke
 MODEL_PIPE_ONE := -e 's/^\(  NumWays *:\).*/\1 1;/' -e 's/^\(  NumLines *:\).*/\1 3;/' \
                   -e '/cover "a miss passes over an empty claimed way"/,+1d'
 
-MODEL_PROTOCOL := protocol_fm_one protocol_lp_one protocol_fm_two protocol_lp_two
+MODEL_PROTOCOL := protocol_fm_one protocol_lp_one protocol_fm_two protocol_lp_two \
+                  protocol_fm_stash protocol_lp_stash
 MODEL_PIPE     := pipe pipe_park
 MODEL_VARIANTS := $(MODEL_PROTOCOL) $(MODEL_PIPE)
 
@@ -35,13 +42,17 @@ protocol_fm_one_SRC := hk_protocol.m
 protocol_lp_one_SRC := hk_protocol.m
 protocol_fm_two_SRC := hk_protocol.m
 protocol_lp_two_SRC := hk_protocol.m
+protocol_fm_stash_SRC := hk_protocol.m
+protocol_lp_stash_SRC := hk_protocol.m
 pipe_SRC            := hk_pipe.m
 pipe_park_SRC       := hk_pipe.m
 
-protocol_fm_one_SED := $(MODEL_ONE_LINE)
-protocol_lp_one_SED := $(MODEL_ONE_LINE) $(MODEL_COARSE)
-protocol_fm_two_SED :=
-protocol_lp_two_SED := $(MODEL_COARSE)
+protocol_fm_one_SED := $(MODEL_ONE_LINE) $(MODEL_NO_IO)
+protocol_lp_one_SED := $(MODEL_ONE_LINE) $(MODEL_NO_IO) $(MODEL_COARSE)
+protocol_fm_two_SED := $(MODEL_NO_IO)
+protocol_lp_two_SED := $(MODEL_NO_IO) $(MODEL_COARSE)
+protocol_fm_stash_SED :=
+protocol_lp_stash_SED := $(MODEL_COARSE)
 pipe_SED            := $(MODEL_PIPE_TWO)
 pipe_park_SED       := $(MODEL_PIPE_ONE)
 

@@ -157,7 +157,12 @@ The table below lists the properties that every run checks.
        transaction in progress can be reached (a rumur ``liveness``
        property), so no request is stuck
    * - Reachability
-     - Fifteen ``cover`` properties name the races a run must reach, among
+     - Twenty-two ``cover`` properties and four inline covers name the races
+       a run must reach, among them a stash accepted, a stash reaching a
+       target with a request outstanding and one with a drop pending, a
+       release pass, a request waiting behind a stash, a claim on a stash's
+       way, a stash taking a victim way and one dropped for want of a way,
+       and, among the older ones
        them a forward to an owner with a WriteBack outstanding, FwdAck ahead
        of FwdData, CreditGrant ahead of its Retry, CleanUnique from an agent
        that lost its copy, a dirty victim, a victim recall with a request
@@ -608,8 +613,8 @@ each by removing its rule from a copy of the model.
      - ``top/claim_release``, ``top64/claim_release``
 
 The stash was checked the same way. Each row below removes one of its rules
-from a copy of the protocol model, and the trace given is the one rumur
-reported. A copy of the pipeline model without the interlock for the release
+from a copy of the protocol model (full map, stash configuration), and the
+trace given is the one rumur reported, each within 5 s. A copy of the pipeline model without the interlock for the release
 pass was built but did not translate into a valid check, so that rule is
 covered by the release-pass invariant only.
 
@@ -649,14 +654,15 @@ covered by the release-pass invariant only.
        to X naming A1. Expected: SnpInv to A1 before StashData, a dirty copy
        discarded, StashData carries the written line
    * - 17
-     - Accepting with only an Evict or WriteBack pending gave no
-       counterexample in the model, because the drop's completion discards
-       the stashed copy. The rule stays, because an agent could otherwise
-       lose a line that the filter records as its own
-     - The target declines while a drop is pending
-     - ``stash_decline_drop``: A1's Evict (and WriteBack) of X delivered
-       after the stash's lookup. Expected: decline, release pass, the drop
-       then completes as stale
+     - A1 holds X in E and sends Evict. A recall of X invalidates A1, and the
+       Evict arrives stale. A stashing write to X naming A1 commits E, A1,
+       and A1 accepts with its Evict pending. The Evict's Comp then discards
+       the stashed copy, the entry still records A1 as owner, and A1's next
+       ReadShared is taken as a read from the owner
+     - The target declines while an Evict or WriteBack is pending
+     - ``stash_decline_drop``: A1's Evict (and WriteBack) of X outstanding
+       when StashData arrives. Expected: decline, release pass writes I,
+       the drop completes as stale, A1's next ReadShared misses
 
 The models also settled the following points. An install can find the
 claimed way empty, because the claim can be queued behind a head that has not

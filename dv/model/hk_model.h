@@ -139,6 +139,9 @@ const char *hkm_stat_name(int id);
 // Completions on its line that a request waited behind after its first Retry,
 // the largest seen so far (the fairness figure).
 int         hkm_max_retry_wait(void);
+// Sequence number of the transaction that holds the lookup of a line, -1 when
+// none does. Agent requests count from 1 and I/O entries carry 0.
+long long   hkm_lookup_seq(long long line);
 // One line per nonzero statistic.
 void        hkm_report(void);
 

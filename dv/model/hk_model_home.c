@@ -665,7 +665,8 @@ static void home_request(int a, const hkm_hdr *h, const uint64_t *data, int line
   t->opnd[0] = data[0];
   t->opnd[1] = data[1];
   t->accept_cycle = hkm.cycle;
-  t->seq = hkm.accept_seq++;
+  // Agent requests are numbered from 1, because every I/O entry carries 0
+  t->seq = ++hkm.accept_seq;
 
   if (h->op < OP_READ_SHARED || h->op > OP_ATOMIC) {
     t->kind = K_BAD;
@@ -1750,8 +1751,17 @@ void hkm_home_final(void) {
 
 // ---- Entry points for the I/O rules -----------------------------------------------------------
 
+// I/O entries carry sequence number 0, below that of every agent request, so
+// an I/O lookup is never taken for the request that made a Retry mark
 int hkm_tx_new(void) {
-  return tx_new();
+  int ti = tx_new();
+  hkm.tx[ti].seq = 0;
+  return ti;
+}
+
+long long hkm_lookup_seq(long long line) {
+  int ti = hkm.lines[hkm_line_get((uint64_t)line)].active;
+  return ti < 0 ? -1 : hkm.tx[ti].seq;
 }
 
 void hkm_tx_claim(int ti, int tid) {

@@ -2862,6 +2862,59 @@ static void bad_io_overtaken_stale(void) {
   io_write_overtakes(l, &vw, &v0);
 }
 
+// The first request of the run looks up, and an I/O write looks up on the
+// same line once the request has ended. The two must carry different sequence
+// numbers, because moving a lookup to an I/O operation clears the Retry marks
+// that name the sequence number of the request that held it.
+static void sc_io_lookup_first_request(void) {
+  unsigned long long l = lineaddr(45, 28);
+  line_t v0 = initial(l);
+  line_t vw = pattern(45);
+  long long first;
+  long long io;
+  request(4, RS, 1, l);
+  request(5, RS, 1, l);
+  commit(l, E, 0, 4, 40);
+  tick();
+  first = hkm_lookup_seq(l);
+  mem_read(l, &v0, 0);
+  tick();
+  comp_data(4, 1, 40, l, E, &v0);
+  msg(HOME, 5, mk(RETRY, 0, 5, 1, 0, l), NULL);
+  comp_ack(4, 1, 40, l);
+
+  // I/O write while agent 5 waits for its grant
+  io_aw(3, l << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&vw);
+  commit(l, I, 0, 0, 22);
+  tick();
+  io = hkm_lookup_seq(l);
+  if (first < 0 || io < 0 || io == first) {
+    printf("      lookup sequence numbers: first request %lld, I/O write %lld\n", first, io);
+    errs++;
+  }
+  snp_inv(4, 22, l);
+  snp_resp(4, 22, l);
+  mem_write(l, &vw, 0);
+  io_b(3, 0);
+  tick();
+
+  // The retried request misses and reads the written line
+  {
+    hdr_t r = mk(RS, 5, 0, 1, 0, l);
+    r.credit = 1;
+    msg(HOME, 5, mk(GRANT, 0, 5, 0, 0, 0), NULL);
+    msg(5, HOME, r, NULL);
+  }
+  commit(l, E, 0, 5, 41);
+  tick();
+  mem_read(l, &vw, 0);
+  tick();
+  comp_data(5, 1, 41, l, E, &vw);
+  comp_ack(5, 1, 41, l);
+}
+
 static void bad_io_stale_read(void) {
   unsigned long long l = lineaddr(38, 24);
   line_t v1 = pattern(38);
@@ -3029,6 +3082,7 @@ static const scenario_t scenarios[] = {
   {"io_write_before_evict",         sc_io_write_before_evict,         1, 32},
   {"io_write_overtakes_request",    sc_io_write_overtakes_request,    1, 32},
   {"io_write_before_atomic",        sc_io_write_before_atomic,        1, 32},
+  {"io_lookup_first_request",       sc_io_lookup_first_request,       1, 32},
   {"io_same_id_unseen",             sc_io_same_id_unseen,             1, 32},
   {"bad_io_same_id_unseen_data",    bad_io_same_id_unseen_data,       0, 32},
   {"bad_io_stale_read",             bad_io_stale_read,                0, 32},

@@ -15,6 +15,7 @@ LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 BUILDS = ("fm32", "lp64")
 RESULT_RE = re.compile(r"^(PASS |KNOWN|FAIL )\s*(\w):(\S+?)/(\S+?)/(\d+)")
+TARGET_WORDS = ("PASS", "MISS", "INFO", "FAIL")
 
 
 class CoverageError(Exception):
@@ -58,6 +59,29 @@ def verdicts(results_dir):
         if sim == "v":
             found[(tb, test, seed)] = word.strip()
     return found
+
+
+# A TARGET line may print PASS only in a run that passes as a whole
+def target_failures(results_dir):
+    failures = []
+    for name in sorted(os.listdir(results_dir)):
+        with open(os.path.join(results_dir, name)) as f:
+            first = f.readline()
+            rest = f.read().splitlines()
+        match = RESULT_RE.match(first)
+        if not match:
+            raise CoverageError(f"unparsed result line in {results_dir}/{name}: {first.strip()}")
+        word, sim, tb, test, seed = match.groups()
+        for text in rest:
+            words = text.split()
+            if not words or words[0] != "TARGET":
+                continue
+            if len(words) != 5 or words[4] not in TARGET_WORDS:
+                raise CoverageError(f"unparsed target line in {results_dir}/{name}: {text.strip()}")
+            if words[4] == "PASS" and word.strip() != "PASS":
+                failures.append(f"{sim}:{tb}/{test}/{seed}: {words[1]} printed PASS in a run "
+                                f"that ended {word.strip()}")
+    return failures
 
 
 # ---- Waivers -----------------------------------------------------------------------------
@@ -234,6 +258,7 @@ def main():
         for runs in args.runs:
             for key, verdict in verdicts(os.path.join(runs, "results")).items():
                 results[key] = (verdict, runs)
+            failures += target_failures(os.path.join(runs, "results"))
         files = {build: [] for build in BUILDS}
         for tb, test, seed in verilator_runs(args.list):
             name = f"{tb}/{test}/{seed}"

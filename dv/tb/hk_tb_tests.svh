@@ -122,6 +122,27 @@ function automatic string verdict(bit pass);
   return pass ? "PASS" : "MISS";
 endfunction
 
+// ---- Target lines ------------------------------------------------------------------
+// A test records each figure with its verdict, and the lines are printed when
+// the run ends. A figure within its bound prints PASS only in a run that
+// passes as a whole, and FAIL in one that fails.
+string target_text[$];
+string target_word[$];
+bit    targets_printed;
+
+function automatic void target(string text, string word);
+  target_text.push_back(text);
+  target_word.push_back(word);
+endfunction
+
+function automatic void print_targets(bit run_passed);
+  if (targets_printed) return;
+  targets_printed = 1'b1;
+  foreach (target_text[i])
+    $display("TARGET %s %s", target_text[i],
+             !run_passed && target_word[i] == "PASS" ? "FAIL" : target_word[i]);
+endfunction
+
 // Model statistics that must be nonzero at the end, so a test that never
 // reached its case fails
 string required[$];
@@ -148,6 +169,7 @@ task automatic finish_test();
            "case not reached: model statistic %s is %0d", required[i], model_stat(required[i])));
   $display("tb_top: %0d requests completed, %0d retried, %0d cycles", total_done(),
            total_retries(), cycle);
+  print_targets(1'b1);
   $display("TEST PASSED tb_top %s seed=%0d", test_name, seed);
   $finish;
 endtask
@@ -1560,9 +1582,9 @@ task automatic t_latency();
     fail($sformatf(
          "latency probes incomplete: read %0d snoop %0d forward %0d", read_lat, snoop_lat, fwd_lat
          ));
-  $display("TARGET latency_mem_read %0d 7 %s", read_lat, verdict(read_lat <= 7));
-  $display("TARGET latency_snoop %0d 7 %s", snoop_lat, verdict(snoop_lat <= 7));
-  $display("TARGET latency_forward %0d 7 %s", fwd_lat, verdict(fwd_lat <= 7));
+  target($sformatf("latency_mem_read %0d 7", read_lat), verdict(read_lat <= 7));
+  target($sformatf("latency_snoop %0d 7", snoop_lat), verdict(snoop_lat <= 7));
+  target($sformatf("latency_forward %0d 7", fwd_lat), verdict(fwd_lat <= 7));
   finish_test();
 endtask
 
@@ -1584,7 +1606,7 @@ task automatic t_fairness();
            hot_retries, total_retries());
   $display("tb_top: fairness figure of the model %0d", hkm_max_retry_wait());
   if (hot_retries == 0) fail("no request on the hot line was retried");
-  $display("TARGET fairness_max_wait %0d 32 %s", hot_wait_max, verdict(hot_wait_max <= 32));
+  target($sformatf("fairness_max_wait %0d 32", hot_wait_max), verdict(hot_wait_max <= 32));
   finish_test();
 endtask
 
@@ -1603,7 +1625,7 @@ task automatic stream_phase(string name, int mode, int limit);
   meas_on   = 1'b0;
   random_on = 1'b0;
   percent   = meas_rbusy * 100 / (cycle - start_cycle);
-  $display("TARGET %s %0d 90 %s", name, percent, verdict(percent >= 90));
+  target($sformatf("%s %0d 90", name, percent), verdict(percent >= 90));
   wait_idle();
 endtask
 

@@ -825,8 +825,8 @@ task automatic t_io_throughput();
   repeat (20) @(negedge clk);
   io_stream(1'b0, 600, read_pct);
   io_stream(1'b1, 600, write_pct);
-  $display("TARGET io_read_data_busy %0d none INFO", read_pct);
-  $display("TARGET io_write_data_busy %0d none INFO", write_pct);
+  target($sformatf("io_read_data_busy %0d none", read_pct), "INFO");
+  target($sformatf("io_write_data_busy %0d none", write_pct), "INFO");
   finish_test();
 endtask
 

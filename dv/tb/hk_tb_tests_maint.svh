@@ -1375,7 +1375,7 @@ task automatic t_maint_walk_bound();
   $display("tb_top: worst walk pass wait at least %0d cycles, position %0d, least slack %0d",
            worst_low, worst_position, least_slack);
   met = late == 0 && checked > 0;
-  $display("TARGET walk_pass_wait %0d %0d %s", worst_low, worst_bound, verdict(met));
+  target($sformatf("walk_pass_wait %0d %0d", worst_low, worst_bound), verdict(met));
   if (checked == 0) fail("no walk pass wait was measured on one set");
   if (walk_victims == 0) fail("no victim recall was made while the sweep ran");
   if (scrub_after == scrub_before) fail("the scrub made no pass during the sweep");

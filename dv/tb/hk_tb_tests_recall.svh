@@ -429,7 +429,7 @@ task automatic ticket_verdict(string name, int from, bit walk_only);
            least_slack, slack_wait, slack_position, slack_bound);
   $display("tb_top: worst from a first refusal to a tracker %0d cycles, worst use %0d cycles",
            from_refusal, use_worst);
-  $display("TARGET %s %0d %0d %s", name, worst, worst_bound, verdict(late == 0 && checked > 0));
+  target($sformatf("%s %0d %0d", name, worst, worst_bound), verdict(late == 0 && checked > 0));
   if (checked == 0) fail("no ticket was given a recall tracker");
   if (late != 0) fail($sformatf("%0d ticket waits past the recall queue bound", late));
   if (slow_use != 0) fail($sformatf("%0d trackers given to tickets were used late", slow_use));

@@ -294,6 +294,7 @@ module tb_top;
 
   // ---- Run control ------------------------------------------------------------------------
   task automatic fail(string msg);
+    print_targets(1'b0);
     $display("TEST FAILED tb_top %s seed=%0d cycle=%0d: %s", test_name, seed, cycle, msg);
     $fatal(1, "cycle %0d: %s", cycle, msg);
   endtask

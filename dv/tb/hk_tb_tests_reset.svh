@@ -177,10 +177,12 @@ endtask
 
 // An access phase held through the reset must end in cycle 2 of the
 // deassertion with the response of an access whose first cycle is cycle 1, so
-// a read returns the reset value. Starts at the falling edge in cycle -1.
-task automatic live_apb_held(bit write);
+// a read returns the reset value, or 0 with PSLVERR when the access is
+// refused. Starts at the falling edge in cycle -1.
+task automatic live_apb_held(bit write, int addr, bit refused);
   int        done_at;
   bit [31:0] rdata;
+  bit [31:0] want;
   bit        err;
   done_at = -2;
   while (done_at < -1 && reset_cycle() < 4) begin
@@ -200,10 +202,12 @@ task automatic live_apb_held(bit write);
   if (done_at != 2)
     fail($sformatf("held APB %0s ended in cycle %0d of the deassertion, expected 2",
                    write ? "write" : "read", done_at));
-  if (err) fail("held APB access ended with PSLVERR");
-  if (!write && rdata != reset_value(R_SCRUB_INTERVAL))
-    fail($sformatf("held APB read returned %08h, expected the reset value %08h", rdata,
-                   reset_value(R_SCRUB_INTERVAL)));
+  if (err != refused)
+    fail($sformatf("held APB %0s of 0x%03h ended with PSLVERR %0d, expected %0d",
+                   write ? "write" : "read", addr, err, refused));
+  want = refused ? '0 : reset_value(addr);
+  if (!write && rdata != want)
+    fail($sformatf("held APB read of 0x%03h returned %08h, expected %08h", addr, rdata, want));
 endtask
 
 // The APB access of each pass starts lead cycles before cycle -1 of the
@@ -327,7 +331,7 @@ task automatic t_reset_live(bit hold_b);
 
     fork
       reset_model_start();
-      if (hold) live_apb_held(write);
+      if (hold) live_apb_held(write, R_SCRUB_INTERVAL, 1'b0);
     join
     wait_ready();
 
@@ -336,6 +340,134 @@ task automatic t_reset_live(bit hold_b);
     reg_expect(R_SCRUB_INTERVAL, 32'hFFFF_FFFF,
                hold && write ? 32'h0000_0345 : reset_value(R_SCRUB_INTERVAL),
                "SCRUB_INTERVAL after the reset");
+  end
+  live_io_goals();
+  random_on = 1'b1;
+  repeat (2000) @(negedge clk);
+  finish_test();
+endtask
+
+// The model counts its statistics from its last start, so the goals of
+// io_random_setup must be met after the last reset. The random I/O master
+// gives no full-line write with every strobe set on some seeds, so each goal
+// is also reached by directed I/O on lines outside the random pools.
+task automatic live_io_goals();
+  longint shared_line;
+  longint owned_line;
+  int     id;
+  int     s;
+  shared_line = mk_line(720, 77);
+  owned_line  = mk_line(721, 78);
+  id          = u_io.num_ids;
+
+  // Full-line write that invalidates two sharers
+  run_cmd(3, OP_READ_SHARED, shared_line);
+  run_cmd(4, OP_READ_SHARED, shared_line);
+  s = u_io.write_line(id, shared_line);
+  io_expect(s, IO_OKAY, "full-line write to a shared line after the last reset");
+
+  // Read of a dirty line, then a partial write that merges into it
+  run_cmd(5, OP_READ_UNIQUE, owned_line);
+  run_store(5, owned_line);
+  s = u_io.read_line(id, owned_line);
+  io_expect(s, IO_OKAY, "read of an owned line after the last reset");
+  s = u_io.write_part(id, owned_line, 8, 8);
+  io_expect(s, IO_OKAY, "partial write after the last reset");
+endtask
+
+// ---- Refused APB access at reset -------------------------------------------------------
+// Each pass starts an access that the maintenance unit refuses, a read of an
+// unmapped address or a write to HK_ID, lead cycles before cycle -1 of the
+// assertion, under traffic. The unit runs until edge 2, so it answers in
+// cycle 0 with lead 1 and in cycle 1 with lead 0, and the port gate alone
+// keeps that PSLVERR off the port. With lead 2 the access completes at edge 0,
+// refused. A held access ends in cycle 2 of the deassertion, refused.
+localparam int APB_HOLE = 'h100;
+
+task automatic t_reset_apb_error();
+  int leads[10] = '{1, 0, 2, 1, 0, 2, 1, 0, 1, 0};
+  bit writes[10] = '{0, 1, 0, 1, 0, 1, 0, 1, 1, 0};
+  bit holds[10] = '{0, 0, 0, 1, 1, 0, 1, 1, 0, 0};
+  int edges[10] = '{1, 2, 6, 1, 2, 1, 6, 1, 2, 6};
+  pool_small();
+  issue_pm = 60;
+  start();
+  for (int pass = 0; pass < 10; pass++) begin
+    int lead;
+    bit write;
+    bit hold;
+    int addr;
+    bit completed;
+    bit err;
+    lead  = leads[pass];
+    write = writes[pass];
+    hold  = holds[pass];
+    addr  = write ? R_ID : APB_HOLE;
+    random_on = 1'b1;
+    repeat (800) @(negedge clk);
+
+    // ---- Cycles -1 - lead to -1 of the assertion ----
+    for (int c = -1 - lead; c <= -1; c++) begin
+      if (c == -1 - lead) begin
+        apb_psel    = 1'b1;
+        apb_penable = 1'b0;
+        apb_pwrite  = write;
+        apb_paddr   = 12'(addr);
+        apb_pwdata  = 32'h0000_0456;
+      end else begin
+        apb_penable = 1'b1;
+      end
+      if (c == -1) begin
+        random_on = 1'b0;
+        model_on  = 1'b0;
+        rst_n     = 1'b0;
+      end
+      @(posedge clk);
+      if (c < -1 && apb_pready) fail("PREADY high in the setup or first access cycle");
+      if (c < -1) @(negedge clk);
+    end
+    completed = apb_psel && apb_penable && apb_pready;
+    err       = apb_pslverr;
+    $display("tb_top: reset %0d, APB %0s of 0x%03h set up in cycle %0d of the assertion%s %0d low edges",
+             pass, write ? "write" : "read", addr, -1 - lead, hold ? ", held," : ",", edges[pass]);
+    if (completed != (lead == 2))
+      fail($sformatf("APB access with %0d cycles before the reset: completed at edge 0 %0d", lead,
+                     completed));
+    if (completed && !err) fail("refused APB access completed at edge 0 without PSLVERR");
+
+    // ---- Through the reset ----
+    // The master keeps the access phase in cycle 0, so that the unit answers
+    // it, and one that does not hold it gives up in cycle 1.
+    fork
+      for (int c = 0; c < 2; c++) begin
+        @(posedge clk);
+        if (apb_pready || apb_pslverr)
+          fail($sformatf("PREADY %0d PSLVERR %0d in cycle %0d of the assertion", apb_pready,
+                         apb_pslverr, c));
+      end
+      begin
+        @(negedge clk);
+        if (completed) apb_idle();
+        else apb_penable = 1'b1;
+        @(negedge clk);
+        if (!hold) apb_idle();
+      end
+      begin
+        repeat (edges[pass]) @(negedge clk);
+        net.reset();
+        foreach (agents[a]) agents[a].reset();
+        outstanding     = 0;
+        out_depth_given = 1'b0;
+        last_progress   = cycle;
+        rst_n           = 1'b1;
+        fork
+          reset_model_start();
+          if (hold) live_apb_held(write, addr, 1'b1);
+        join
+      end
+    join
+    wait_ready();
+    reg_expect(R_ID, 32'hFFFF_FFFF, reset_value(R_ID), "HK_ID after the reset");
   end
   random_on = 1'b1;
   repeat (2000) @(negedge clk);
@@ -586,6 +718,7 @@ task automatic run_test_reset(string name, output bit found);
     "reset_live_stall": t_reset_live(1'b1);
     "reset_credits":    t_reset_credits();
     "reset_first":      t_reset_first();
+    "reset_apb_error":  t_reset_apb_error();
     "io_turns":         t_io_turns();
     default:            found = 1'b0;
   endcase

@@ -393,16 +393,18 @@ task automatic t_reset_apb_error();
   issue_pm = 60;
   start();
   for (int pass = 0; pass < 10; pass++) begin
-    int lead;
-    bit write;
-    bit hold;
-    int addr;
-    bit completed;
-    bit err;
-    lead  = leads[pass];
-    write = writes[pass];
-    hold  = holds[pass];
-    addr  = write ? R_ID : APB_HOLE;
+    int    lead;
+    bit    write;
+    bit    hold;
+    int    addr;
+    bit    completed;
+    bit    err;
+    string held;
+    lead      = leads[pass];
+    write     = writes[pass];
+    hold      = holds[pass];
+    addr      = write ? R_ID : APB_HOLE;
+    held      = hold ? ", held," : ",";
     random_on = 1'b1;
     repeat (800) @(negedge clk);
 
@@ -429,7 +431,7 @@ task automatic t_reset_apb_error();
     completed = apb_psel && apb_penable && apb_pready;
     err       = apb_pslverr;
     $display("tb_top: reset %0d, APB %0s of 0x%03h set up in cycle %0d of the assertion%s %0d low edges",
-             pass, write ? "write" : "read", addr, -1 - lead, hold ? ", held," : ",", edges[pass]);
+             pass, write ? "write" : "read", addr, -1 - lead, held, edges[pass]);
     if (completed != (lead == 2))
       fail($sformatf("APB access with %0d cycles before the reset: completed at edge 0 %0d", lead,
                      completed));

@@ -997,12 +997,6 @@ a weakness found by review, with its reason.
         edges with their ports gated, and all they do then is discarded at the reset.
    20   The I/O and APB checkers are off while their port is gated around a reset, so the
         other side's handshakes in those cycles are not checked.
-   21   The reference model marks a waiting request that a later request on its line
-        overtook with the sequence number of that later request, and clears the marks of a
-        lookup that proves to be an I/O operation's. I/O entries carry sequence number 0, as
-        does the first agent request of a run, so an I/O lookup on that request's line can
-        clear a mark that the request made, and a commit out of order behind it without a
-        Retry would then not be caught.
    22   Every APB access takes exactly one wait state, writes included, so each access holds
         the bus for three cycles.
    23   ``top64/io_random`` seed 1 reaches its dirty-merge goal with a single merge, so a
@@ -1056,10 +1050,6 @@ a weakness found by review, with its reason.
         ``rtl/chk/hk_tracker_chk.sv``. The count, promptness and one-pass properties have
         one there. The round and wait tasks rest on the count task, so only the count task
         catches mutant rows 68 and 69.
-   30   No test checks the reset gate of ``apb_pslverr``. A copy of hk_top without that
-        gate passes ``top/reset_live 1`` and ``top/maint_regs 1``, because no test ends an
-        access with PSLVERR in cycle 0 or 1 of a reset assertion, the only cycles in which
-        the gate decides. The faults tried on the shared port gate in hk_reset were killed.
    31   A copy of hk_tracker_recall that registers whether a ticket waits from the parked
         mask of the current cycle (``parked_m`` in place of ``still_parked``), so that a
         woken miss counts as parked for one cycle more, passes ``tracker/queue 1``,
@@ -1070,16 +1060,23 @@ a weakness found by review, with its reason.
         decides in that cycle. The queue and random tests of the unit testbench park no
         miss, the park test parks eight, and none of these runs produced the coincidence.
         The formal queue tasks do not state the rule.
-   32   ``top64/reset_live`` seed 14, outside the test list, fails its goal with "case not
-        reached: model statistic io_full_writes is 0": the I/O master made no full-line
-        write in that run, so the test's stimulus does not reach the goal on every seed.
-   33   Smaller weaknesses of the checks. The ``TARGET`` line of the recall tests prints
-        PASS from the bound alone, also in a run that fails another check. The reason that
-        no other ticket's wait enters A (a claim or walk recall queues only behind a head
-        that hits) is argued in the specification and not asserted. ``hk_maint_chk`` reads
-        A, L and the walk ticket's place from the tracker checker by hierarchical name. The
-        bound checker fixes the outbound credit delay at two registers, so a mutant of that
-        depth does not build. ``reset_live`` gathers its held channels for up to 8 tries of
-        1,000 cycles and lets traffic run between tries, because the block need not present
-        a new AW while W is held.
+   33   Smaller weaknesses of the checks. The reason that no other ticket's wait enters A (a
+        claim or walk recall queues only behind a head that hits) is argued in the
+        specification and not asserted. ``hk_maint_chk`` reads A, L and the walk ticket's
+        place from the tracker checker by hierarchical name. The bound checker fixes the
+        outbound credit delay at two registers, so a mutant of that depth does not build.
+        ``reset_live`` gathers its held channels for up to 8 tries of 1,000 cycles and lets
+        traffic run between tries, because the block need not present a new AW while W is
+        held.
+   34   ``top/reset_live_stall`` seed 15 and ``top64/reset_live_stall`` seeds 14 and 19 fail
+        with a reference-model error on the old word of an AtomicResult (cycles 9,554,
+        19,576 and 15,176). Each is an Atomic min or max that misses on an entry in state I,
+        in the traffic between two of the resets. The returned word differs from the model's
+        in all eight bytes, in the upper six and in the lowest one. Whether the design
+        returned stale data or the model lacks a rule for a memory write held across the
+        resets (issue 26) has not been found, so this may be data corruption. Before
+        ``reset_live`` ended with directed I/O, ``top64/reset_live_stall`` seed 15 also
+        failed, on one byte of an I/O read beat in its last stretch. The sweep of every
+        reset and I/O test on seeds 1 to 20 on both builds found no other failing seed. The
+        three runs are in the test list as known.
    ===  ====================================================================================

@@ -294,7 +294,8 @@ module hk_io_chk
               stamp[j], stamp[r_start_slot]
           ))
         r_early = 1'b1;
-      if (b_load && slot_v[j] && slot_wr[j] && slot_id[j] == slot_id[b_pick] && older(
+      if (b_load && slot_v[j] && slot_wr[j] && !b_started[j] && slot_id[j] == slot_id[b_pick]
+          && older(
               stamp[j], stamp[b_pick]
           ))
         b_early = 1'b1;

@@ -1419,9 +1419,12 @@ endtask
 // wrong line while a tracker waits, and a second StashAck after the
 // answer. Each is logged and dropped with its credit returned, and the stash
 // waiting at the time ends as its true answer says.
+localparam int STRAY_HOLD = 1500;
+
 task automatic t_stash_stray_ack();
   longint line;
   longint other;
+  int     sent;
   int     mark;
   int     s;
   int     d;
@@ -1433,21 +1436,28 @@ task automatic t_stash_stray_ack();
   line = stash_fresh(1900, 700);
   stash_send_and_check_idle(line);
 
-  // Wrong sender and wrong line while the answer is held
+  // Wrong sender and wrong line while the answer is held. The hold applies
+  // to every StashAck sent while it is set, so it is cleared once the target
+  // has sent its answer and before the strays go.
   line  = stash_fresh(1901, 701);
   other = stash_fresh(1902, 702);
-  stash_ack_hold = 400;
+  sent  = stash_acc_sent + stash_dec_sent;
+  stash_ack_hold = STRAY_HOLD;
   mark = cycle;
   s    = u_io.write_line_stash(1, line, 6);
   io_wait(s);
-  while (stash_data_index(line, mark) < 0) @(negedge clk);
+  while (stash_data_index(line, mark) < 0 || stash_acc_sent + stash_dec_sent == sent) begin
+    @(negedge clk);
+    if (cycle - mark > STASH_ANSWER_LIMIT) fail("the target never answered the StashData");
+  end
+  stash_ack_hold = 0;
   d = stash_data_index(line, mark);
-  repeat (20) @(negedge clk);
   send_stash_ack(7, stash_datas[d].htid, line, ST_E);
   stash_expect_proto(PK_SENDER, line, 7, "StashAck from another agent");
   send_stash_ack(6, stash_datas[d].htid, other, ST_E);
   stash_expect_proto(PK_SENDER, other, 6, "StashAck naming another line");
-  stash_ack_hold = 0;
+  if (stash_ack_index(line, mark) >= 0)
+    fail("the true StashAck came before the strays, so no tracker was waiting for them");
   stash_expect(s, line, 6, STASH_ACCEPT, IO_OKAY, mark, "stash answered after two strays");
   if (stray_seen.size() != 4 || stash_acks[stash_ack_index(line, mark)].cycle <= stray_seen[3].cycle)
     fail("the true StashAck came before the strays, so no tracker was waiting for them");

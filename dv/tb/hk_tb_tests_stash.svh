@@ -936,9 +936,13 @@ task automatic t_stash_drop_tickets();
   need("writeback_stale");
   stash_start();
 
-  // Step 1: eight recalls stalled on the reserved trackers
+  // Step 1: eight recalls stalled on the reserved trackers. The network
+  // delivers a flit of zero delay in the cycle it is sent, so the answers
+  // are held in it until they are parked.
   foreach (set_a[i]) set_a[i] = stash_fresh(1200 + i, set_1);
   foreach (set_a[i]) run_cmd(TICKET_SHARER, OP_READ_SHARED, set_a[i]);
+  net_extra[OP_SNP_RESP]      = MAX_DELAY;
+  net_extra[OP_SNP_RESP_DATA] = MAX_DELAY;
   foreach (misses[i]) begin
     misses[i] = stash_fresh(1220 + i, set_1);
     send_cmd(TICKET_HOLDER + i, OP_READ_UNIQUE, misses[i]);
@@ -949,6 +953,8 @@ task automatic t_stash_drop_tickets();
     void'(park_answers(set_1, stalled));
     if (++waited > TICKET_LIMIT) fail($sformatf("%0d recall answers parked", stalled.num()));
   end
+  net_extra[OP_SNP_RESP]      = 0;
+  net_extra[OP_SNP_RESP_DATA] = 0;
   foreach (misses[i]) wait_agent(TICKET_HOLDER + i);
   if (ticket_reserved_busy() != NUM_RECALL_TRK)
     fail($sformatf("%0d reserved recall trackers held by the stalled recalls", ticket_reserved_busy()));

@@ -1090,4 +1090,17 @@ a weakness found by review, with its reason.
         depth does not build. ``reset_live`` gathers its held channels for up to 8 tries of
         1,000 cycles and lets traffic run between tries, because the block need not present
         a new AW while W is held.
+   34   A write that asks for a stash keeps its I/O slot after B until its tracker is
+        released, which the ports do not show. While such a write may still hold its slot,
+        ``hk_tb_io_turn_chk`` accepts the readies of any number of free slots that the
+        pending writes allow, and it is exact again once the readies show every one of those
+        slots free. A write counts as holding its slot from its StashData to its StashAck,
+        or to its release commit after a refusal. It is pending after that, and from B on
+        when neither its StashData nor a dropped stash has been seen. The check therefore
+        misses a pending slot freed early or late while the readies fit some allowed count,
+        and a channel kept waiting past its second cycle while the only free slot was a
+        pending one. A StashData that two open writes to one line and target could have
+        caused, and a write that asked for a stash and got B SLVERR, make the write pending
+        and not held. A pending slot that is never freed is found only once the port is
+        seen full.
    ===  ====================================================================================

@@ -20,7 +20,11 @@ bind hk_dir_pipe hk_tb_commit_mon u_tb_commit_mon (
 
 // ---- Port checkers --------------------------------------------------------------
 bind hk_top hk_tb_reset_chk u_tb_reset_chk (.*);
-bind hk_top hk_tb_io_turn_chk u_tb_io_turn_chk (.*);
+bind hk_top hk_tb_io_turn_chk #(
+    .IO_ID_W(IO_ID_W)
+) u_tb_io_turn_chk (
+    .*
+);
 
 // The recall queue has no checker of its own, so the ticket monitor gets an
 // enable of its own, armed from the first reset as the checkers are.

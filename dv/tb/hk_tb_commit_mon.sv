@@ -18,6 +18,16 @@ module hk_tb_commit_mon
     input dir_entry_t vic_entry
 );
 
+  // Commit of the cycle for the I/O slot checker
+  always_comb begin
+    hook_valid     = rst_n && valid;
+    hook_line      = line;
+    hook_entry     = entry;
+    hook_tid       = tid;
+    hook_vic_valid = rst_n && vic_valid;
+    hook_vic_line  = vic_line;
+  end
+
   // The model decodes the raw sharer field of either variant
   bit [63:0] sharers;
 

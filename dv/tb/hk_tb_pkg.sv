@@ -192,6 +192,15 @@ package hk_tb_pkg;
   int stash_acc_sent;
   int stash_dec_sent;
 
+  // Directory commit of the cycle, driven by the commit monitor for the I/O
+  // slot checker
+  logic       hook_valid;
+  line_t      hook_line;
+  dir_entry_t hook_entry;
+  tid_t       hook_tid;
+  logic       hook_vic_valid;
+  line_t      hook_vic_line;
+
   // Event logs of the directed tests: every inbound flit and every commit
   typedef struct {
     int      cycle;

@@ -1578,6 +1578,9 @@ task automatic t_stash_reset();
     stash_base_dec_sent = stash_dec_sent;
     stash_expect(s, line, 17, pass == 0 ? STASH_ACCEPT : STASH_DROP, IO_OKAY, 0,
                  "stashing write presented at reset");
+    // A count follows its StashAck by a few cycles, so it is read only once
+    // the block is idle
+    wait_idle();
     stash_counts_check("after the write presented at reset");
     stash_enable(1'b1);
     stash_line(2, stash_fresh(2950 + pass, 1235), 18, STASH_ACCEPT, "stash after reset");

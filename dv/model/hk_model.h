@@ -400,13 +400,14 @@ typedef struct {
   int       io;
   long long retry_cause;
 
-  // Stashing write: its phase, target and the line it sends
+  // Stashing write: its phase, target, the line it sends and the write's
+  // sequence number on the I/O port
   int       stash_phase;
   int       stash_target;
   int       stash_rec;
   int       stash_known;
-  int       stash_maybe_poison;
   hkm_val   stash_val;
+  long long stash_seq;
 } hkm_htxn;
 
 // ---- Lines ----------------------------------------------------------------------
@@ -643,6 +644,8 @@ int         hkm_io_mem_write_bind(int line, const hkm_event *e);
 int         hkm_io_explain(int line, int beat, const uint64_t *data);
 int         hkm_io_stash_commit_bind(int line, const hkm_entry *seen, int tid);
 int         hkm_io_stash_take(int line, int target, int tid);
+int         hkm_io_stash_poisoned(int ti);
+void        hkm_io_stash_sent(int ti);
 void        hkm_io_end_cycle(void);
 void        hkm_io_final(void);
 long long   hkm_io_stat(int id);

@@ -68,11 +68,14 @@ typedef struct {
   uint8_t   rbytes[LINE_BYTES];
 
   // Stash request: eligible (enabled, burst accepted), the target, the
-  // outcome record, and whether a miss took a way for it
+  // outcome record, whether a miss took a way for it, the tracker left to
+  // the stash at visibility, and whether StashData went out
   int       stash;
   int       target;
   int       stash_rec;
   int       stash_miss;
+  int       stash_ti;
+  int       stash_sent;
 } io_op;
 
 enum {
@@ -395,6 +398,7 @@ static void merge(const io_op *o, hkm_val *v) {
 }
 
 static void stash_applied(io_op *o, const hkm_val *v, int known, int poison);
+static void stash_poisoned(const io_op *o);
 
 static void apply_write(io_op *o, int dirty, const hkm_val *dirty_val, int dirty_poison) {
   hkm_line *ln = &hkm.lines[o->line];
@@ -442,6 +446,7 @@ static void stash_mark(hkm_htxn *t, const io_op *o, const hkm_dec *d) {
   t->stash_phase = SP_LOOKED;
   t->stash_target = o->target;
   t->stash_rec = o->stash_rec;
+  t->stash_seq = o->seq;
 }
 
 // Look the operation up now, with the tracker tid when one is known.
@@ -514,6 +519,7 @@ int hkm_io_may_release(int ti) {
   // A stashing write is visible now and leaves its tracker to the stash: its
   // B may go while the tracker waits for StashAck.
   if (t->stash_phase != SP_NONE) {
+    o->stash_ti = ti;
     o->ti = -1;
     t->io = -1;
   }
@@ -840,6 +846,7 @@ int hkm_io_mem_write_bind(int line, const hkm_event *e) {
       o->converted = 1;
       o->resp = RESP_SLVERR;
       io_stat[IO_STAT_READ_ERRORS]++;
+      stash_poisoned(o);
       return 1;
     }
   }
@@ -950,6 +957,7 @@ static int accept(hkm_event *e, int write) {
   o->ti = -1;
   o->resp = RESP_OKAY;
   o->stash_rec = -1;
+  o->stash_ti = -1;
   if (write && e->poison) {
     // AWUSER asked for a stash: it stashes only with ENABLE set at the AW
     // handshake and the burst accepted.
@@ -1270,6 +1278,30 @@ static int read_beat(hkm_event *e) {
   return 1;
 }
 
+// A partial write applied before its memory read was seen to fail merged
+// into poisoned data after all.
+static int read_error_fits(const io_op *o) {
+  return o->write && o->resp == RESP_OKAY && !o->full && !o->cross && hkm.lines[o->line].rd_err_credit > 0;
+}
+
+static void read_error(io_op *o) {
+  hkm_line *ln = &hkm.lines[o->line];
+  ln->rd_err_credit--;
+  io_stat[IO_STAT_READ_ERRORS]++;
+  o->resp = RESP_SLVERR;
+
+  // Its memory write, if still queued, carries the poison.
+  if (!o->converted && ln->n_pw > 0 && !ln->pw[ln->n_pw - 1].poison) {
+    ln->pw[ln->n_pw - 1].poison = 1;
+    ln->pw[ln->n_pw - 1].known = 0;
+    ln->mem_poison = 1;
+    ln->mem_known = 0;
+    ln->cur_known = 0;
+    o->converted = 1;
+  }
+  stash_poisoned(o);
+}
+
 static int write_resp(hkm_event *e) {
   int i = oldest(1, (unsigned)e->tid, 0);
   io_op *o;
@@ -1307,22 +1339,7 @@ static int write_resp(hkm_event *e) {
     hkm_why("every snoop answer of %s before its B", io_name(o));
     return 0;
   }
-  if (resp == RESP_SLVERR && o->resp == RESP_OKAY && !o->full && !o->cross &&
-      hkm.lines[o->line].rd_err_credit > 0) {
-    hkm_line *ln = &hkm.lines[o->line];
-    ln->rd_err_credit--;
-    io_stat[IO_STAT_READ_ERRORS]++;
-    o->resp = RESP_SLVERR;
-    // Its memory write, if still queued, carries the poison.
-    if (!o->converted && ln->n_pw > 0 && !ln->pw[ln->n_pw - 1].poison) {
-      ln->pw[ln->n_pw - 1].poison = 1;
-      ln->pw[ln->n_pw - 1].known = 0;
-      ln->mem_poison = 1;
-      ln->mem_known = 0;
-      ln->cur_known = 0;
-      o->converted = 1;
-    }
-  }
+  if (resp == RESP_SLVERR && read_error_fits(o)) read_error(o);
   check_resp("I/O B response", o, o->resp, resp);
   io_stat[IO_STAT_B_RESPONSES]++;
   hkm_trace("I/O B resp=%d for %s", resp, io_name(o));
@@ -1428,11 +1445,54 @@ static void stash_applied(io_op *o, const hkm_val *v, int known, int poison) {
   } else {
     t->stash_val = *v;
     t->stash_known = known;
-    t->stash_maybe_poison = hkm.lines[o->line].rd_err_credit > 0;
     t->stash_phase = poison ? SP_RELEASE : SP_DATA;
     if (poison) hkm_stash_resolve(o->stash_rec, SO_DROPPED);
   }
   o->stash_rec = -1;
+}
+
+// The write of a stashing tracker, until its B
+static io_op *stash_op(int ti) {
+  for (int i = 0; i < n_ops; i++) {
+    io_op *o = &ops[i];
+    if (o->used && o->stash_ti == ti && o->seq == hkm.tx[ti].stash_seq) return o;
+  }
+  return NULL;
+}
+
+// The write was found poisoned after it was applied, by its memory write,
+// its B or its release pass. A stash that still owes StashData ends with the
+// release pass, and one that has sent it broke the rule for poisoned lines.
+static void stash_poisoned(const io_op *o) {
+  hkm_htxn *t;
+  char seen[128];
+  if (o->stash_sent) {
+    snprintf(seen, sizeof seen, "StashData to agent %d for line %llx, whose merge was poisoned", o->target,
+             (unsigned long long)hkm_line_addr(o->line));
+    hkm_error("home StashData", "none for a poisoned line", seen);
+    return;
+  }
+  if (o->stash_ti < 0) return;
+  t = &hkm.tx[o->stash_ti];
+  if (t->state != H_ACTIVE || t->kind != K_IO || t->stash_seq != o->seq || t->stash_phase != SP_DATA) return;
+  t->stash_phase = SP_RELEASE;
+  hkm_stash_resolve(t->stash_rec, SO_DROPPED);
+  hkm_trace("I/O %s merged into poisoned data: no StashData", io_name(o));
+}
+
+void hkm_io_stash_sent(int ti) {
+  io_op *o = stash_op(ti);
+  if (o) o->stash_sent = 1;
+}
+
+// A release pass in place of StashData: the write's memory read failed,
+// which the model learns only from the write's B, its memory write or this
+// pass, whichever comes first.
+int hkm_io_stash_poisoned(int ti) {
+  io_op *o = stash_op(ti);
+  if (!o || !read_error_fits(o)) return 0;
+  read_error(o);
+  return 1;
 }
 
 // An E commit for a stash target with no agent request to explain it

@@ -208,6 +208,7 @@ int hkm_stash_data(hkm_event *e) {
     hkm_error(seen, want, got);
   }
   t->stash_phase = SP_ACK;
+  hkm_io_stash_sent(ti);
   stats[STASH_STAT_DATA]++;
   hkm_trace("home sends StashData to agent %d line=%llx tid=%d", a, (unsigned long long)ln->addr, t->tid);
   return 1;
@@ -250,20 +251,17 @@ void hkm_stash_ack(int a, const hkm_hdr *h, int line) {
 }
 
 // The release pass: the second commit of a stashing write, entry I. A line
-// whose memory read failed may be poisoned without the model knowing it, so
-// its release pass may come in place of StashData.
+// whose memory read failed may be poisoned without the model knowing it yet,
+// so its release pass may come in place of StashData.
 int hkm_stash_commit(int line, const hkm_entry *seen, int tid) {
   int ti = stash_tx(line);
   hkm_htxn *t;
   hkm_entry empty;
   if (ti < 0 || seen->st != DIR_I) return 0;
   t = &hkm.tx[ti];
-  if (t->stash_phase != SP_RELEASE && !(t->stash_phase == SP_DATA && t->stash_maybe_poison)) return 0;
+  if (t->stash_phase == SP_DATA && !hkm_io_stash_poisoned(ti)) return 0;
+  if (t->stash_phase != SP_RELEASE) return 0;
   if (tid >= 0 && t->tid >= 0) field("stash release commit", "tid", (unsigned)t->tid, (unsigned)tid);
-  if (t->stash_phase == SP_DATA) {
-    if (hkm.lines[line].rd_err_credit > 0) hkm.lines[line].rd_err_credit--;
-    hkm_stash_resolve(t->stash_rec, SO_DROPPED);
-  }
   memset(&empty, 0, sizeof empty);
   hkm_entry_write(line, &empty);
   t->stash_phase = SP_DONE;

@@ -3089,6 +3089,59 @@ static void bad_stash_data_poisoned(void) {
   stash_poisoned_merge(1);
 }
 
+// A partial stashing write to a line no agent holds, whose memory read fails
+// after the write has looked up. The model learns of the poison only from
+// the memory write, the B or the release pass. Order 0 gives the memory
+// write and B first, order 1 the release pass first, order 2 a StashData,
+// which a poisoned merge must not send, and order 3 a release pass after an
+// OKAY B.
+static void stash_read_error(int order) {
+  unsigned long long l = lineaddr(52, 24);
+  line_t junk = initial(l);
+  line_t vm = junk;
+  uint64_t beat[4] = {0, UINT64_C(0x99aabbccddeeff00), 0, 0};
+  stash_ctrl(1);
+  io_aw_stash(4, (l << 6) + 8, 0, 3, 1);
+  tick();
+  io_w(beat, 0xff00u, 1);
+  commit(l, E, 0, 1, 30);
+  tick();
+  tick();
+  mem_read(l, &junk, order != 3);
+  tick();
+  vm.w[1] = beat[1];
+  if (order == 1) {
+    commit(l, I, 0, 0, 30);
+    tick();
+  }
+  if (order == 2) {
+    stash_data(1, 30, l, &vm);
+    stash_ack(1, 30, l, I);
+  }
+  mem_write(l, &vm, order != 3);
+  io_b(4, order == 3 ? 0 : 2);
+  tick();
+  if (order != 1) commit(l, I, 0, 0, 30);
+  tick();
+  stash_counts(0, order == 2, order != 2);
+}
+
+static void sc_stash_read_error_b_first(void) {
+  stash_read_error(0);
+}
+
+static void sc_stash_read_error_release_first(void) {
+  stash_read_error(1);
+}
+
+static void bad_stash_data_read_error(void) {
+  stash_read_error(2);
+}
+
+static void bad_stash_release_unpoisoned(void) {
+  stash_read_error(3);
+}
+
 // A StashAck that no tracker waits for, and a second one after the first,
 // are dropped: the line and the counts do not change.
 static void sc_stash_stray_ack(void) {
@@ -3318,12 +3371,16 @@ static const scenario_t scenarios[] = {
   {"stash_accept_forward",          sc_stash_accept_forward,          1, 32},
   {"stash_hit_declined",            sc_stash_hit_declined,            1, 32},
   {"stash_poisoned_merge",          sc_stash_poisoned_merge,          1, 32},
+  {"stash_read_error_b_first",      sc_stash_read_error_b_first,      1, 32},
+  {"stash_read_error_release_first", sc_stash_read_error_release_first, 1, 32},
   {"stash_stray_ack",               sc_stash_stray_ack,               1, 32},
   {"stash_disabled",                sc_stash_disabled,                1, 32},
   {"stash_same_id",                 sc_stash_same_id,                 1, 32},
   {"lp64_stash_accept_forward",     sc_stash_accept_forward,          1, 64},
   {"bad_stash_no_release",          bad_stash_no_release,             0, 32},
   {"bad_stash_data_poisoned",       bad_stash_data_poisoned,          0, 32},
+  {"bad_stash_data_read_error",     bad_stash_data_read_error,        0, 32},
+  {"bad_stash_release_unpoisoned",  bad_stash_release_unpoisoned,     0, 32},
   {"bad_stash_disabled_commit",     bad_stash_disabled_commit,        0, 32},
   {"bad_stash_accept_with_request", bad_stash_accept_with_request,    0, 32},
   {"bad_stash_data_value",          bad_stash_data_value,             0, 32},

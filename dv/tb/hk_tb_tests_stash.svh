@@ -775,8 +775,18 @@ endtask
 // allocated in the cycle in which the stash's recall tracker is, and the CAM
 // search on V hits. A request would replay there; the stash is dropped. In
 // other rounds V is busy before the busy-way mask is read (an E victim) or
-// recalled first (the Evict finds it gone), and the stash is accepted.
+// recalled first (the Evict finds it gone, or is not sent when the recall's
+// SnpInv reaches the sharer first), and the stash is accepted.
 localparam int CAM_OFFSETS = 24;
+
+// A snoop for the line to the agent on the link output, delivered at the
+// next edge ahead of the agent's own step
+function automatic bit snoop_on_link(int agent, longint line);
+  flit_hdr_t h;
+  if (!lnk_out_valid || lnk_out_ch != CH_SNP) return 1'b0;
+  h = flit_hdr_t'(lnk_out_hdr);
+  return int'(h.dst) == agent && longint'(addr_line(h.addr)) == line;
+endfunction
 
 task automatic t_stash_drop_cam();
   longint lines[WAYS];
@@ -802,7 +812,11 @@ task automatic t_stash_drop_cam();
     mark = cycle;
     s    = u_io.write_line_stash(round % 2, line, 20);
     repeat (round % CAM_OFFSETS) @(negedge clk);
-    send_cmd(0, OP_EVICT, lines[0]);
+
+    // An agent sends Evict only for a line it holds, and the recall may have
+    // taken V already.
+    if (agents[0].state_of(lines[0]) != ST_I && !snoop_on_link(0, lines[0]))
+      send_cmd(0, OP_EVICT, lines[0]);
     io_expect(s, IO_OKAY, "stash racing an Evict of its victim");
     wait_idle();
     repeat (STASH_QUIET) @(negedge clk);

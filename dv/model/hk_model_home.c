@@ -1243,7 +1243,7 @@ static int home_snoop(hkm_event *e) {
       }
     }
   }
-  if (ti < 0 || !((hkm.tx[ti].snp_todo >> a) & 1u)) {
+  if (ti < 0 || !((hkm.tx[ti].snp_todo >> a) & 1u) || (int)h->op != hkm.tx[ti].d.snp_op) {
     int io = hkm_io_snoop_bind(line, a, h);
     if (io >= 0) ti = io;
   }

@@ -646,10 +646,10 @@ int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {
       decide(o, &t->pre, &d);
       if (d.snp_op != (int)h->op || !((d.snp_to >> agent) & 1u)) continue;
       if (!((t->snp_todo >> agent) & 1u) && ((t->d.snp_to >> agent) & 1u)) continue;
-      if (t->d.snp_op != d.snp_op || t->d.snp_to != d.snp_to) {
+      if ((t->d.snp_op != d.snp_op || t->d.snp_to != d.snp_to) && t->d.entry.st == DIR_I) {
         // A decision with other snoops fits only before anything was sent.
         if (t->snp_todo != t->d.snp_to || t->ack_wait || t->resp_sent) continue;
-        if (d.changed != t->d.changed || d.entry.st != t->d.entry.st || t->d.entry.st != DIR_I) continue;
+        if (d.changed != t->d.changed || d.entry.st != t->d.entry.st) continue;
         pre = t->pre;
         if (t->tid >= 0 && hkm.tid_map[t->tid] == ln->active) hkm.tid_map[t->tid] = -1;
         t->tid = -1;
@@ -661,6 +661,9 @@ int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {
                   (unsigned long long)ln->addr, t->agent, t->txn, io_name(o));
         return lookup(i, &d, (int)h->htid, &pre);
       }
+      // A stash commits E for its target as the target's own ReadUnique or
+      // CleanUnique does, with other snoops, and take_over() keeps the
+      // agent request only while it has sent none.
       {
         int ti = take_over(i, (int)h->htid);
         if (ti >= 0) return ti;

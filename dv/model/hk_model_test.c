@@ -3142,6 +3142,39 @@ static void bad_stash_release_unpoisoned(void) {
   stash_read_error(3);
 }
 
+// A stash hit on a line that agent 0 owns, for agent 2, whose ReadUnique for
+// the line waits. Both commit E for agent 2, so only the SnpInv to agent 0 in
+// place of SnpFwdUnique shows that the stash looked up. Agent 2 declines, and
+// its ReadUnique misses after the release pass.
+static void sc_stash_hit_as_request(void) {
+  unsigned long long l = lineaddr(53, 24);
+  line_t vw = pattern(53);
+  stash_ctrl(1);
+  read_miss(0, RU, 1, 5, l);
+  request(2, RU, 1, l);
+  io_aw_stash(3, l << 6, 1, 5, 2);
+  tick();
+  io_write_line_data(&vw);
+  commit(l, E, 0, 2, 22);
+  tick();
+  snp_inv(0, 22, l);
+  snp_resp(0, 22, l);
+  mem_write(l, &vw, 0);
+  io_b(3, 0);
+  tick();
+  stash_data(2, 22, l, &vw);
+  stash_ack(2, 22, l, I);
+  commit(l, I, 0, 0, 22);
+  tick();
+  commit(l, E, 0, 2, 23);
+  tick();
+  mem_read(l, &vw, 0);
+  tick();
+  comp_data(2, 1, 23, l, E, &vw);
+  comp_ack(2, 1, 23, l);
+  stash_counts(0, 1, 0);
+}
+
 // A StashAck that no tracker waits for, and a second one after the first,
 // are dropped: the line and the counts do not change.
 static void sc_stash_stray_ack(void) {
@@ -3372,6 +3405,7 @@ static const scenario_t scenarios[] = {
   {"stash_hit_declined",            sc_stash_hit_declined,            1, 32},
   {"stash_poisoned_merge",          sc_stash_poisoned_merge,          1, 32},
   {"stash_read_error_b_first",      sc_stash_read_error_b_first,      1, 32},
+  {"stash_hit_as_request",          sc_stash_hit_as_request,          1, 32},
   {"stash_read_error_release_first", sc_stash_read_error_release_first, 1, 32},
   {"stash_stray_ack",               sc_stash_stray_ack,               1, 32},
   {"stash_disabled",                sc_stash_disabled,                1, 32},

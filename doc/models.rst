@@ -429,19 +429,19 @@ machine and vary between runs. An earlier run under heavier load found no
 error but exceeded the 300 s limit on protocol_fm_two and protocol_lp_two,
 which then passed with ``MODEL_TIMEOUT=1500`` in 270 s and 426 s.
 
-The stash runs and the two-way pipeline run were made after the stash was
-added, each alone with the commands of ``make model`` and the 300 s limit.
-They pass with every cover hit. The four runs without the writer and
-pipe_park were not rerun after the change for want of time, so their figures
-above are from before it. The writer is switched off in them, and the model
-only gained fields that stay idle there. pipe_park now also carries the
-stash and has not been checked since, which is a check not yet made.
+After the stash was added, ``make model`` was run once more in full, with two
+runs at a time beside other jobs, and every variant passed within the 300 s
+limit with every cover hit. The whole target took 27 minutes. The reduced
+figures below come from that run.
 
 The unreduced figures come from ``make model-full``, which exceeds the
 five-minute budget. protocol_lp_two without reduction takes about fifty
-minutes and was not rerun for this release. The protocol model has not
-changed since its last unreduced run, which counted 8,367,464 states. The
-unreduced two-way pipeline was stopped after 38 minutes without a result.
+minutes and was not rerun for this release. The unreduced figures were
+counted before the stash was added and were not counted again. The runs
+without the writer gained only idle fields, but pipe_park now carries the
+stash (its reduced count grew from 9,403 to 34,071 states), so its unreduced
+figure is out of date. The unreduced two-way pipeline was stopped after 38
+minutes without a result.
 
 The table below gives the figures of both targets for each variant.
 
@@ -456,42 +456,42 @@ The table below gives the figures of both targets for each variant.
      - Time
    * - protocol_fm_one
      - 542,079
-     - 108 s
+     - 183 s
      - 6,479,446
      - 2,420 s
    * - protocol_lp_one
      - 559,989
-     - 114 s
+     - 171 s
      - 6,694,494
      - 1,146 s
    * - protocol_fm_two
-     - 276,117
-     - 197 s
+     - 276,037
+     - 165 s
      - 4,624,456
      - 3,145 s
    * - protocol_lp_two
-     - 471,389
-     - 275 s
+     - 471,319
+     - 146 s
      - Not rerun
      -
    * - protocol_fm_stash
      - 258,554
-     - 75 s
+     - 65 s
      - Not run
      -
    * - protocol_lp_stash
      - 812,479
-     - 230 s
+     - 218 s
      - Not run
      -
    * - pipe
      - 136,150
-     - 164 s
+     - 256 s
      - Not run
      -
    * - pipe_park
-     - 9,403
-     - 12 s
+     - 34,071
+     - 28 s
      - 278,977
      - 268 s
 

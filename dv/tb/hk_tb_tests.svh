@@ -153,11 +153,11 @@ endtask
 
 // Stash outcomes of a run that asked for stashes, as the agents saw them
 task automatic stash_report();
-  if (u_io.stash_requests == 0) return;
-  $display("TARGET stash_requests %0d none INFO", u_io.stash_requests);
-  $display("TARGET stash_accepted %0d none INFO", stash_acc_sent);
-  $display("TARGET stash_declined %0d none INFO", stash_dec_sent);
-  $display("TARGET stash_dropped %0d none INFO", u_io.stash_requests - stash_data_seen);
+  if (model_stat("stash_requests") == 0) return;
+  $display("TARGET stash_requests %0d none INFO", model_stat("stash_requests"));
+  $display("TARGET stash_accepted %0d none INFO", model_stat("stash_accepted"));
+  $display("TARGET stash_declined %0d none INFO", model_stat("stash_declined"));
+  $display("TARGET stash_dropped %0d none INFO", model_stat("stash_dropped"));
   $display("TARGET io_write_data_busy_stash %0d none INFO", u_io.write_busy_pct());
 endtask
 

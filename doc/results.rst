@@ -1074,15 +1074,22 @@ a weakness found by review, with its reason.
         ``reset_live`` gathers its held channels for up to 8 tries of 1,000 cycles and lets
         traffic run between tries, because the block need not present a new AW while W is
         held.
-   34   ``top/reset_live_stall`` seed 15 and ``top64/reset_live_stall`` seeds 14 and 19 fail
+   34   ``top/reset_live_stall`` seed 15 and ``top64/reset_live_stall`` seeds 14 and 19 failed
         with a reference-model error on the old word of an AtomicResult (cycles 9,554,
-        19,576 and 15,176). Each is an Atomic min or max that misses on an entry in state I,
-        in the traffic between two of the resets. The returned word differs from the model's
-        in all eight bytes, in the upper six and in the lowest one. Whether the design
-        returned stale data or the model lacks a rule for a memory write held across the
-        resets (issue 26) has not been found, so this may be data corruption. Before
-        ``reset_live`` ended with directed I/O, ``top64/reset_live_stall`` seed 15 also
-        failed, on one byte of an I/O read beat in its last stretch. The sweep of every
-        reset and I/O test on seeds 1 to 20 on both builds found no other failing seed. The
-        three runs are in the test list as known.
+        19,576 and 15,176). The design was right and the model lacked a rule. In each run an
+        I/O write to an uncached line had its W beats in and the previous write with its ID
+        visible when an Atomic to the line arrived with a credit, so either could look up
+        first (Hokitika-HN Interface Specification, section 9.1). The design took
+        the write first. It snooped nobody and changed no entry, and the Atomic then missed
+        and read the written line from the write buffer. In seed 15 the returned word
+        (12b6d742b573738d) is word 0 of the write's first W beat. The write's memory W
+        beats and its B were held by the test and then lost at the next reset, so the old
+        word was the only sign of that order. The model took such a write ahead of a read
+        only from CompData, and now also from the old word of an Atomic that has found no
+        dirty data. The old word shows one 64-bit word only, so a write that looked up first
+        is accepted when it gives that word, whatever it wrote to the other seven. The
+        three runs now pass, and so do seeds 1 to 6 on both builds. Before ``reset_live``
+        ended with directed I/O, ``top64/reset_live_stall`` seed 15 also failed, on one
+        byte of an I/O read beat in its last stretch. That run no longer reaches the case,
+        and its cause was not found.
    ===  ====================================================================================

@@ -644,6 +644,7 @@ int         hkm_io_commit_bind(int line, const hkm_entry *seen, int tid);
 int         hkm_io_take_lookup(int ta);
 int         hkm_io_mem_write_bind(int line, const hkm_event *e);
 int         hkm_io_explain(int line, int beat, const uint64_t *data);
+int         hkm_io_explain_word(int line, int word, uint64_t value);
 int         hkm_io_stash_commit_bind(int line, const hkm_entry *seen, int tid);
 int         hkm_io_stash_take(int line, int target, int tid);
 void        hkm_io_end_cycle(void);

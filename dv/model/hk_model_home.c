@@ -1166,6 +1166,12 @@ static int home_response(hkm_event *e) {
   ln = &hkm.lines[t->line];
   if (h->op == OP_COMP_DATA && ln->cur_known && !hkm_beat_eq(&ln->cur, (int)h->beat, e->data))
     hkm_io_explain(t->line, (int)h->beat, e->data);
+  if (h->op == OP_ATOMIC_RESULT && t->d.dec != D_FENCED_ATOMIC && !t->applied && !t->dirty && !h->poison) {
+    hkm_val v;
+    uint64_t old;
+    atomic_compute(t, &v, &old);
+    if (e->data[0] != old) hkm_io_explain_word(t->line, (int)((t->addr >> 3) & 7), e->data[0]);
+  }
 
   // Header
   field(rule, "src", 0, h->src);

@@ -894,6 +894,25 @@ int hkm_io_explain(int line, int beat, const uint64_t *data) {
   return 0;
 }
 
+// The old word of an Atomic that the line did not hold under the model's
+// order so far: a write with no other evidence may have looked up first.
+int hkm_io_explain_word(int line, int word, uint64_t value) {
+  hkm_line *ln = &hkm.lines[line];
+  hkm_entry pre;
+  for (int i = 0; i < n_ops; i++) {
+    io_op *o = &ops[i];
+    hkm_val v;
+    if (!o->used || o->line != line || !quiet_ok(o, &pre)) continue;
+    if (!o->full && !ln->cur_known) continue;
+    v = ln->cur;
+    merge(o, &v);
+    if (v.w[word] != value) continue;
+    quiet_bind(i);
+    return 1;
+  }
+  return 0;
+}
+
 // ---- Port events ------------------------------------------------------------------------------
 
 static void check_resp(const char *rule, const io_op *o, int want, int seen) {

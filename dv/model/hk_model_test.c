@@ -2818,6 +2818,44 @@ static void sc_io_write_before_atomic(void) {
   read_miss_v(4, RS, 3, 24, l, &va);
 }
 
+// A full-line I/O write and an Atomic wait on an uncached line, and the write
+// looks up first without a snoop. Its memory write and B are held, so the
+// old word of the AtomicResult is the first sign of it. With bad set, the old
+// word is one that neither order gives.
+static void io_write_before_atomic_miss(int bad) {
+  unsigned long long l = lineaddr(603, 29);
+  line_t vw = pattern(63);
+  line_t va = vw;
+  uint64_t opnd[4] = {5, 0, 0, 0};
+  uint64_t res[4] = {0, 0, 0, 0};
+  hdr_t h;
+  io_aw(6, l << 6, 1, 5, 1);
+  tick();
+  io_write_line_data(&vw);
+  h = mk(AT, 2, 0, 4, 0, l);
+  h.atom_op = 0;
+  msg(2, HOME, h, opnd);
+  tick();
+  tick();
+  res[0] = bad ? vw.w[0] + 1 : vw.w[0];
+  msg(HOME, 2, mk(ATOMIC_RESULT, 0, 2, 4, 25, l), res);
+  tick();
+  va.w[0] += 5;
+  mem_write(l, &vw, 0);
+  mem_write(l, &va, 0);
+  io_b(6, 0);
+  tick();
+  read_miss_v(4, RS, 3, 26, l, &va);
+}
+
+static void sc_io_write_before_atomic_miss(void) {
+  io_write_before_atomic_miss(0);
+}
+
+static void bad_io_write_before_atomic_miss(void) {
+  io_write_before_atomic_miss(1);
+}
+
 // A ReadUnique accepted well before an I/O write to its line still waits in
 // the inbound request buffer when the write takes the request port, so the
 // write commits first and the ReadUnique then misses and reads its data.
@@ -3359,6 +3397,8 @@ static const scenario_t scenarios[] = {
   {"io_write_before_evict",         sc_io_write_before_evict,         1, 32},
   {"io_write_overtakes_request",    sc_io_write_overtakes_request,    1, 32},
   {"io_write_before_atomic",        sc_io_write_before_atomic,        1, 32},
+  {"io_write_before_atomic_miss",   sc_io_write_before_atomic_miss,   1, 32},
+  {"bad_io_write_before_atomic_miss", bad_io_write_before_atomic_miss, 0, 32},
   {"io_lookup_first_request",       sc_io_lookup_first_request,       1, 32},
   {"io_same_id_unseen",             sc_io_same_id_unseen,             1, 32},
   {"bad_io_same_id_unseen_data",    bad_io_same_id_unseen_data,       0, 32},

@@ -505,6 +505,7 @@ module hk_tb_io
       if (wvalid && wready) begin
         last_progress = cycle;
         if (model_on) model_add(hkm_io_w(cycle, wdata, wstrb, int'(wlast)));
+        if (verbose >= 3) $display("%8d io W  last %0d strb %h d %h", cycle, wlast, wstrb, wdata);
         w_beats++;
         last_w = cycle;
         void'(w_q.pop_front());

@@ -214,6 +214,7 @@ module hk_tb_mem
         r.due  = cycle + latency();
         r.sent = 0;
         rd_q.push_back(r);
+        if (verbose >= 3) $display("%8d mem AR id %0d line %0h", cycle, arid, r.line);
       end
 
       // ---- Read data ----
@@ -222,6 +223,15 @@ module hk_tb_mem
         last_progress = cycle;
         if (meas_on) meas_rbusy++;
         index = rd_index(r_seq);
+        if (verbose >= 3)
+          $display(
+              "%8d mem R  id %0d line %0h beat %0d d %h",
+              cycle,
+              rid,
+              rd_q[index].line,
+              rd_q[index].sent,
+              rdata
+          );
         rd_q[index].sent++;
         if (rd_q[index].sent == BEATS) begin
           if (model_on)
@@ -277,16 +287,19 @@ module hk_tb_mem
         if (bvalid && !bready && bid == awid)
           tb_error($sformatf("memory: write ID %0d reused while outstanding", awid));
         aw_q.push_back('{id: int'(awid), line: longint'(addr_line(awaddr))});
+        if (verbose >= 3) $display("%8d mem AW id %0d line %0h", cycle, awid, addr_line(awaddr));
       end
       if (wvalid && wready) begin
         last_progress = cycle;
         w_q.push_back('{data: wdata, strb: wstrb, last: wlast, user: wuser});
+        if (verbose >= 3) $display("%8d mem W  last %0d d %h", cycle, wlast, wdata);
       end
       complete_writes();
 
       // ---- Write response ----
       if (bvalid && bready) begin
         last_progress = cycle;
+        if (verbose >= 3) $display("%8d mem B  id %0d", cycle, bid);
       end
       if (!bvalid || bready) begin
         int index;

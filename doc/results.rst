@@ -1087,8 +1087,9 @@ a weakness found by review, with its reason.
         word was the only sign of that order. The model took such a write ahead of a read
         only from CompData, and now also from the old word of an Atomic that has found no
         dirty data. The old word shows one 64-bit word only, so a write that looked up first
-        is accepted when it gives that word, whatever it wrote to the other seven. The
-        three runs now pass, and so do seeds 1 to 6 on both builds. Before ``reset_live``
+        is accepted when it gives that word, whatever it wrote to the other seven. The same
+        order shown first by the Atomic's own memory write has no rule yet and would be
+        reported as a model error, which no run has reached. The three runs now pass, and so do seeds 1 to 6 on both builds. Before ``reset_live``
         ended with directed I/O, ``top64/reset_live_stall`` seed 15 also failed, on one
         byte of an I/O read beat in its last stretch. That run no longer reaches the case,
         and its cause was not found.

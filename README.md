@@ -5,7 +5,8 @@ caching agents. Memory is interleaved by line over 16 such slices. Each slice
 keeps an inclusive snoop filter of 2,048 sets by 12 ways with SECDED, orders
 every request to its lines in 64 transaction trackers with per-line wait lists,
 snoops and forwards between agents (three-hop transfers), and reads and writes
-memory through a 256-bit AXI4 master. The ports and registers are specified in
+memory through a 256-bit AXI4 master. An I/O write can stash its line in a
+named agent's cache. The ports and registers are specified in
 [Hokitika-HN Interface Specification](doc/interface.rst).
 
 ## Block diagram
@@ -41,7 +42,8 @@ memory through a 256-bit AXI4 master. The ports and registers are specified in
 
 ## Features
 
-The table below gives the state of each feature in release 1.0.
+The table below gives the state of each feature. The I/O stash is the first
+feature added after release 1.0.
 
 | Feature | State |
 | --- | --- |
@@ -56,6 +58,7 @@ The table below gives the state of each feature in release 1.0.
 | Sender checks on responses and data, with protocol error reports | Built |
 | I/O-coherent AXI4 slave | Built |
 | APB maintenance registers, error log, interrupt, range clean, sweep, scrub | Built |
+| I/O stash: a write names a target agent in AWUSER and its line is placed in that agent's cache in E, with enable and outcome counts | Built |
 
 ## Build and test
 

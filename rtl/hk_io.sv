@@ -285,8 +285,9 @@ module hk_io
       .dbuf_wr      (dbuf_wr)
   );
 
-  assign race.merged_valid = merged_valid;
-  assign race.merged_tid   = merged_tid;
+  assign race.merged_valid  = merged_valid;
+  assign race.merged_tid    = merged_tid;
+  assign race.merged_poison = merged_poison;
 
   // ---- Tracker requests -----------------------------------------------------------------
   // Reads ask in AR order, from a queue. A write asks once its data is in and

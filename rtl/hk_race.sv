@@ -119,7 +119,7 @@ module hk_race
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign unused_lookup = ^{decide.op.skip, decide.op.stash.valid, decide.alloc_entry.tag, evt.dat_hdr};
-  assign unused_memory = ^{mem.rd_err, mem.wr_err, mem.err_line};
+  assign unused_memory = ^{mem.rd_poison, mem.rd_err, mem.wr_err, mem.err_line};
   assign unused_tracker = ^{trk.ent_valid, rsp_out.done, rsp_out.done_tid};
   assign snp_done = snpjob.done;
 
@@ -470,10 +470,8 @@ module hk_race
       .dat_htid       (dat_htid),
       .dat_beat       (dat_beat),
       .dat_state      (dat_state),
-      .dat_poison     (evt.dat_hdr.poison),
       .rd_done        (rd_done),
       .rd_done_tid    (rd_done_tid),
-      .rd_poison      (mem.rd_poison),
       .drop_valid     (drop_valid),
       .drop_tid       (drop_tid),
       .wr_posted      (wr_posted),
@@ -487,6 +485,7 @@ module hk_race
       .atom_done_tid  (atom_done_tid),
       .io_merged_valid(io.merged_valid),
       .io_merged_tid  (io.merged_tid),
+      .io_line_poison (io.merged_poison),
       .ack_zero       (trk.ack_zero),
       .take_send      (take_send),
       .take_post      (take_post),

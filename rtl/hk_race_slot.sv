@@ -43,14 +43,13 @@ module hk_race_slot
     input  opcode_e dat_opcode,
     input  logic    dat_index,
     input  logic    dat_dirty,
-    input  logic    dat_poison,
     input  logic    rd_done,
-    input  logic    rd_poison,
     input  logic    drop_now,
     input  logic    wr_posted,
     input  logic    sent,
     input  logic    atom_done,
     input  logic    io_merged,
+    input  logic    merged_poison,
     input  logic    ack_zero,
     input  logic    ack_loading,
     input  logic    stash_ack,
@@ -123,8 +122,7 @@ module hk_race_slot
   logic sack_wait, sack_wait_d;
   logic pass_pend, pass_pend_d;
   logic pass_busy, pass_busy_d;
-  logic mem_poison, mem_poison_d;
-  logic agent_poison, agent_poison_d;
+  logic line_poison, line_poison_d;
   logic    busy_d;
   logic    ack_wait_d;
   logic    mem_in_d;
@@ -192,9 +190,9 @@ module hk_race_slot
   assign dat_ok     = write_data || ack_wait || fwd_dat_ok;
   assign stash_wait = sack_wait;
 
-  // The merged line of a partial write carries the poison of the data it
-  // merged into: dirty snoop data when there was some, else memory's.
-  assign stash_bad  = need_data && (dirty_in ? agent_poison : mem_poison);
+  // The I/O unit reports the poison of the line it merged, so the stash is
+  // decided on exactly the data that StashData would carry.
+  assign stash_bad  = line_poison;
 
   // ---- Data beats ----------------------------------------------------------
   logic snp_beat;
@@ -246,18 +244,16 @@ module hk_race_slot
     sack_wait_d     = sack_wait;
     pass_pend_d     = pass_pend;
     pass_busy_d     = pass_busy;
-    mem_poison_d    = mem_poison;
-    agent_poison_d  = agent_poison;
+    line_poison_d   = line_poison;
 
     // New occupant. A recall tracker is allocated in the cycle of its P5
     // set-up, which takes precedence below.
     if (alloc && !busy) begin
-      need_data_d  = 1'b0;
-      dirty_in_d   = 1'b0;
-      seen_d       = '0;
-      mem_in_d     = 1'b0;
-      rd_live_d    = 1'b0;
-      mem_poison_d = 1'b0;
+      need_data_d = 1'b0;
+      dirty_in_d  = 1'b0;
+      seen_d      = '0;
+      mem_in_d    = 1'b0;
+      rd_live_d   = 1'b0;
     end
 
     // Acks counted down
@@ -297,7 +293,7 @@ module hk_race_slot
       sack_wait_d     = 1'b0;
       pass_pend_d     = 1'b0;
       pass_busy_d     = 1'b0;
-      agent_poison_d  = 1'b0;
+      line_poison_d   = 1'b0;
       if (set_recall) begin
         mem_in_d  = 1'b0;
         rd_live_d = 1'b0;
@@ -309,15 +305,13 @@ module hk_race_slot
     if (keep_read && !mem_in && !rd_done) rd_live_d = 1'b1;
     if (late_read) rd_live_d = 1'b1;
     if (rd_done && !drop_now) begin
-      mem_in_d     = 1'b1;
-      rd_live_d    = 1'b0;
-      mem_poison_d = rd_poison;
+      mem_in_d  = 1'b1;
+      rd_live_d = 1'b0;
     end
     if (drop_now) rd_live_d = 1'b0;
     if (read_reset) begin
-      mem_in_d     = 1'b0;
-      rd_live_d    = 1'b0;
-      mem_poison_d = 1'b0;
+      mem_in_d  = 1'b0;
+      rd_live_d = 1'b0;
     end
 
     // Responses
@@ -344,8 +338,9 @@ module hk_race_slot
       io_busy_d = io_merge;
     end
     if (io_merged && io_busy) begin
-      io_busy_d   = 1'b0;
-      post_pend_d = 1'b1;
+      io_busy_d     = 1'b0;
+      post_pend_d   = 1'b1;
+      line_poison_d = merged_poison;
     end
     if (atom_done && exec_busy) begin
       exec_busy_d = 1'b0;
@@ -356,7 +351,6 @@ module hk_race_slot
     if (beat_taken) begin
       seen_d[dat_index] = 1'b1;
       if (wd_beat && dat_dirty) wd_dirty_d = 1'b1;
-      if (snp_beat && dat_poison) agent_poison_d = 1'b1;
     end
     if (msg_done) begin
       seen_d     = '0;
@@ -453,8 +447,7 @@ module hk_race_slot
       sack_wait     <= 1'b0;
       pass_pend     <= 1'b0;
       pass_busy     <= 1'b0;
-      mem_poison    <= 1'b0;
-      agent_poison  <= 1'b0;
+      line_poison   <= 1'b0;
     end else begin
       busy          <= busy_d;
       need_data     <= need_data_d;
@@ -490,8 +483,7 @@ module hk_race_slot
       sack_wait     <= sack_wait_d;
       pass_pend     <= pass_pend_d;
       pass_busy     <= pass_busy_d;
-      mem_poison    <= mem_poison_d;
-      agent_poison  <= agent_poison_d;
+      line_poison   <= line_poison_d;
     end
   end
 

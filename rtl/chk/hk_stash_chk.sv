@@ -40,9 +40,7 @@ module hk_stash_chk
     input flit_hdr_t dat_hdr,
     input logic      rel_valid     [2],
     input tid_t      rel_tid       [2],
-    input logic      merged_valid,
-    input tid_t      merged_tid,
-    input logic      merged_poison,
+    input tid_mask_t line_poison,
     input logic      stash_acc,
     input logic      stash_dec,
     input logic      stash_drop,
@@ -173,12 +171,16 @@ module hk_stash_chk
     else $error("stash way of tracker %0d left the busy-way mask before its release", t);
   end
 
-  // ---- Poison agrees with the I/O unit ------------------------------------------------
+  // ---- Poison agrees with the data buffer ----------------------------------------------
+  // The decision is compared with the line as the data buffer holds it, which
+  // is written apart from the merge report that the decision is taken from.
   a_poison_agrees :
-  assert property (merged_valid && live[merged_tid] |-> ##1 stash_bad[merged_tid] == $past(
-      merged_poison
-  ))
-  else $error("stash poison of tracker %0d differs from the merged line", merged_tid);
+  assert property ((take_vis & (stash_bad ^ line_poison)) == '0)
+  else $error("stash poison differs from the buffered line for trackers %h", take_vis);
+
+  a_data_clean :
+  assert property (data_sent |-> !line_poison[dat_hdr.htid])
+  else $error("StashData for tracker %0d reads a poisoned line", dat_hdr.htid);
 
   a_drop_room :
   assert property (!drop_owed_full)

@@ -8,19 +8,21 @@
 // nothing to merge. rel: copies of the tracker release ports. vis: a stashing
 // write is visible but keeps its tracker until the stash is answered; an
 // ordinary write is visible at its release. merged: the I/O unit has written
-// the whole line of tracker merged_tid into hk_dbuf.
+// the whole line of tracker merged_tid into hk_dbuf, and merged_poison is that
+// line's poison.
 interface hk_ioev_if;
   import hk_pkg::*;
 
   logic ev_valid;
   tid_t ev_tid;
   logic ev_fail;
-  logic rel_valid    [2];
-  tid_t rel_tid      [2];
-  logic vis_valid    [2];
-  tid_t vis_tid      [2];
+  logic rel_valid     [2];
+  tid_t rel_tid       [2];
+  logic vis_valid     [2];
+  tid_t vis_tid       [2];
   logic merged_valid;
   tid_t merged_tid;
+  logic merged_poison;
 
   modport race(
       output ev_valid,
@@ -31,7 +33,8 @@ interface hk_ioev_if;
       output vis_valid,
       output vis_tid,
       input merged_valid,
-      input merged_tid
+      input merged_tid,
+      input merged_poison
   );
   modport io(
       input ev_valid,
@@ -42,7 +45,8 @@ interface hk_ioev_if;
       input vis_valid,
       input vis_tid,
       output merged_valid,
-      output merged_tid
+      output merged_tid,
+      output merged_poison
   );
   modport mon(
       input ev_valid,
@@ -53,6 +57,7 @@ interface hk_ioev_if;
       input vis_valid,
       input vis_tid,
       input merged_valid,
-      input merged_tid
+      input merged_tid,
+      input merged_poison
   );
 endinterface

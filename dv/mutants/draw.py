@@ -48,10 +48,10 @@ def mutate(text):
 
 
 def changed_lines(files, base):
-    """Lines of each file added or changed since the git revision base."""
+    """Lines of each file added or changed since the git revision base, white space aside."""
     changed = {}
     for path in files:
-        diff = subprocess.run(["git", "diff", "-U0", base, "--", path], capture_output=True,
+        diff = subprocess.run(["git", "diff", "-w", "-U0", base, "--", path], capture_output=True,
                               text=True, check=True).stdout
         numbers = set()
         for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):

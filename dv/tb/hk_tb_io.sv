@@ -179,12 +179,6 @@ module hk_tb_io
   int         rd_outstanding_max = 0;
   int         r_burst_id = -1;
 
-  // Stash requests issued, and the W beats of the run with their first AW
-  // and last W cycles
-  int         stash_requests = 0;
-  int         w_beats = 0;
-  int         first_aw = -1;
-  int         last_w = -1;
 
   initial rng = new(1, 3000);
 
@@ -197,10 +191,6 @@ module hk_tb_io
     wr_line.delete();
     wr_line_id.delete();
     r_burst_id = -1;
-    stash_requests = 0;
-    w_beats = 0;
-    first_aw = -1;
-    last_w = -1;
     rng = new(seed, 3000);
   endfunction
 
@@ -265,13 +255,6 @@ module hk_tb_io
     while ((2 << size) <= bytes && size < 5 && offset % (2 << size) == 0) size++;
     return push_stash(1'b1, id, (line << 6) + offset, bytes / (1 << size) - 1, size,
                       int'(BURST_INCR), 1'b0, STRB_ALL, target);
-  endfunction
-
-  // Percent of cycles from the first AW handshake to the last W beat that
-  // carried a W beat
-  function automatic int write_busy_pct();
-    if (first_aw < 0 || last_w < first_aw) return 0;
-    return w_beats * 100 / (last_w - first_aw + 1);
   endfunction
 
   function automatic bit done(int seq_value);
@@ -495,8 +478,6 @@ module hk_tb_io
           model_add(hkm_io_aw(cycle, int'(awid), longint'(awaddr), int'(awlen), int'(awsize),
                               int'(awburst), int'(awlock), int'(awuser.valid),
                               int'(awuser.target)));
-        if (awuser.valid) stash_requests++;
-        if (first_aw < 0) first_aw = cycle;
         wr_out.push_back('{seq: c.seq, beat: 0, len: c.len, id: c.id, start: cycle, worst: 0});
         for (int b = 0; b <= c.len; b++)
           w_q.push_back('{seq: c.seq, addr: c.addr, beat: b, len: c.len, size: c.size,
@@ -506,8 +487,6 @@ module hk_tb_io
         last_progress = cycle;
         if (model_on) model_add(hkm_io_w(cycle, wdata, wstrb, int'(wlast)));
         if (verbose >= 3) $display("%8d io W  last %0d strb %h d %h", cycle, wlast, wstrb, wdata);
-        w_beats++;
-        last_w = cycle;
         void'(w_q.pop_front());
       end
       if (rvalid && rready) begin

@@ -154,11 +154,10 @@ endtask
 // Stash outcomes of a run that asked for stashes, as the agents saw them
 task automatic stash_report();
   if (model_stat("stash_requests") == 0) return;
-  $display("TARGET stash_requests %0d none INFO", model_stat("stash_requests"));
-  $display("TARGET stash_accepted %0d none INFO", model_stat("stash_accepted"));
-  $display("TARGET stash_declined %0d none INFO", model_stat("stash_declined"));
-  $display("TARGET stash_dropped %0d none INFO", model_stat("stash_dropped"));
-  $display("TARGET io_write_data_busy_stash %0d none INFO", u_io.write_busy_pct());
+  target($sformatf("stash_requests %0d none", model_stat("stash_requests")), "INFO");
+  target($sformatf("stash_accepted %0d none", model_stat("stash_accepted")), "INFO");
+  target($sformatf("stash_declined %0d none", model_stat("stash_declined")), "INFO");
+  target($sformatf("stash_dropped %0d none", model_stat("stash_dropped")), "INFO");
 endtask
 
 task automatic finish_test();

@@ -831,7 +831,8 @@ endtask
 
 // ---- Throughput ------------------------------------------------------------------------------
 // Full-line reads, then full-line writes, to lines no agent holds
-task automatic io_stream(bit write, int count, output int percent);
+// With stash set, every write names a target agent, in turn
+task automatic io_stream(bit write, bit stash, int count, output int percent);
   int first;
   int seq_last;
   int beats;
@@ -839,8 +840,10 @@ task automatic io_stream(bit write, int count, output int percent);
   beats = write ? 0 : u_io.r_beats;
   for (int i = 0; i < count; i++) begin
     longint line;
-    line = mk_line(3000 + i / NUM_SETS + (write ? 64 : 0), i % NUM_SETS);
-    seq_last = write ? u_io.write_line(i % 8, line) : u_io.read_line(i % 8, line);
+    line = mk_line(3000 + i / NUM_SETS + (write ? 64 : 0) + (stash ? 128 : 0), i % NUM_SETS);
+    if (!write) seq_last = u_io.read_line(i % 8, line);
+    else if (stash) seq_last = u_io.write_line_stash(i % 8, line, i % NUM_AGENTS);
+    else seq_last = u_io.write_line(i % 8, line);
   end
   while (first < 0) begin
     @(negedge clk);
@@ -857,10 +860,15 @@ task automatic t_io_throughput();
   net_delay_max = 2;
   start();
   repeat (20) @(negedge clk);
-  io_stream(1'b0, 600, read_pct);
-  io_stream(1'b1, 600, write_pct);
+  io_stream(1'b0, 1'b0, 600, read_pct);
+  io_stream(1'b1, 1'b0, 600, write_pct);
   target($sformatf("io_read_data_busy %0d none", read_pct), "INFO");
   target($sformatf("io_write_data_busy %0d none", write_pct), "INFO");
+
+  // Full-line writes that each stash in an idle agent
+  stash_enable(1'b1);
+  io_stream(1'b1, 1'b1, 600, write_pct);
+  target($sformatf("io_write_data_busy_stash %0d none", write_pct), "INFO");
   finish_test();
 endtask
 

@@ -769,6 +769,131 @@ task automatic t_stash_drop_busy_ways();
   stash_finish();
 endtask
 
+// ---- Held and claimed sets -------------------------------------------------------------
+// Every way of the set holds a line of a ReadUnique whose CompAck is parked
+task automatic stash_hold_set(int set, int tag, int first_agent, ref longint held[WAYS]);
+  net_extra[OP_COMP_ACK] = MAX_DELAY;
+  foreach (held[i]) begin
+    held[i] = stash_fresh(tag + i, set);
+    send_cmd(first_agent + i, OP_READ_UNIQUE, held[i]);
+  end
+  foreach (held[i]) wait_agent(first_agent + i);
+  foreach (held[i])
+    if (park_flits(OP_COMP_ACK, first_agent + i) != 1)
+      fail($sformatf("no CompAck of agent %0d to park", first_agent + i));
+  net_extra[OP_COMP_ACK] = 0;
+  settle(4);
+endtask
+
+// Every way of the set is held as above, and twelve ReadShared misses then
+// claim one held way each. A stashing miss finds no way it may use or claim
+// and is dropped at its lookup, with its B as soon as an ordinary write's.
+// The claims are spaced because a pass without a ticket is refused in the
+// cycle after a request and a recall were allocated together. Once the
+// CompAcks go, each held line must be recalled from its holder and no
+// claimer's line snooped, which shows that every miss had claimed a held way.
+localparam int CLAIM_HOLDER = 1;
+localparam int CLAIM_MISS = CLAIM_HOLDER + WAYS;
+localparam int CLAIM_TARGET = CLAIM_MISS + WAYS;
+localparam int CLAIM_GAP = 40;
+localparam int CLAIM_ROUNDS = 2;
+
+task automatic t_stash_drop_claimed();
+  longint held  [WAYS];
+  longint claims[WAYS];
+  net_delay_min = 0;
+  net_delay_max = 0;
+  mem_lat       = 30;
+  need("victims");
+  stash_start();
+  for (int round = 0; round < CLAIM_ROUNDS; round++) begin
+    int     set;
+    int     tag;
+    int     retries;
+    int     takes;
+    int     claim_mark;
+    int     plain_latency;
+    int     stash_latency;
+    int     mark;
+    int     s;
+    int     found[$];
+    longint plain_line;
+    longint line;
+    set = 1200 + round * 41;
+    tag = 1500 + round * 32;
+    stash_hold_set(set, tag, CLAIM_HOLDER, held);
+
+    // Claims
+    retries    = total_retries();
+    takes      = ticket_takes;
+    claim_mark = cycle;
+    foreach (claims[k]) begin
+      claims[k] = stash_fresh(tag + WAYS + k, set);
+      watch_line(held[k]);
+      watch_line(claims[k]);
+      send_cmd(CLAIM_MISS + k, OP_READ_SHARED, claims[k]);
+      repeat (CLAIM_GAP) @(negedge clk);
+    end
+    repeat (100) @(negedge clk);
+    foreach (claims[k]) begin
+      if (accepted_at(CLAIM_MISS + k, OP_READ_SHARED, claims[k], claim_mark) < 0)
+        fail($sformatf("round %0d: the miss of agent %0d was not accepted", round, CLAIM_MISS + k));
+      if (agents[CLAIM_MISS + k].idle())
+        fail($sformatf("round %0d: the miss of agent %0d ended while every way was held", round,
+                       CLAIM_MISS + k));
+    end
+    if (total_retries() != retries) fail($sformatf("round %0d: a miss was retried", round));
+    if (ticket_takes != takes)
+      fail($sformatf("round %0d: %0d misses waited for a recall tracker instead of claiming", round,
+                     ticket_takes - takes));
+
+    // Ordinary write, then the stash
+    plain_line = stash_fresh(tag + 2 * WAYS, set);
+    line       = stash_fresh(tag + 2 * WAYS + 1, set);
+    mark       = cycle;
+    s          = round == 1 ? u_io.write_part(3, plain_line, 16, 8) :
+                              u_io.write_line(3, plain_line);
+    io_expect(s, IO_OKAY, "ordinary write into a claimed set");
+    plain_latency = u_io.done_at[s] - mark;
+    repeat (4) @(negedge clk);
+    mark = cycle;
+    s = round == 1 ? u_io.write_part_stash(3, line, 16, 8, CLAIM_TARGET) :
+                     u_io.write_line_stash(3, line, CLAIM_TARGET);
+    stash_expect(s, line, CLAIM_TARGET, STASH_DROP, IO_OKAY, mark, "stash into a claimed set");
+    stash_latency = u_io.done_at[s] - mark;
+    stash_commits(line, mark, found);
+    if (found.size() != 0)
+      fail($sformatf("round %0d: the dropped stash committed line %0h", round, line));
+    $display("tb_top: stash_drop_claimed round %0d: B after %0d cycles, %0d without the stash",
+             round, stash_latency, plain_latency);
+    if (stash_latency > plain_latency + STASH_B_SLACK)
+      fail($sformatf("round %0d: the dropped stash's B took %0d cycles, the ordinary write's %0d",
+                     round, stash_latency, plain_latency));
+    foreach (claims[k])
+      if (agents[CLAIM_MISS + k].idle())
+        fail($sformatf("round %0d: the miss of agent %0d ended before the holds", round,
+                       CLAIM_MISS + k));
+
+    // Holds end: one recall per held line, none of a claimed line
+    unpark_all();
+    wait_idle();
+    foreach (held[k]) begin
+      if (inv_count[held[k]] != 1 || !inv_sent[held[k]][CLAIM_HOLDER+k])
+        fail($sformatf("round %0d: held line %0h got %0d SnpInv, expected one to agent %0d", round,
+                       held[k], inv_count[held[k]], CLAIM_HOLDER + k));
+      if (inv_count[claims[k]] != 0)
+        fail($sformatf("round %0d: claimed line %0h was snooped", round, claims[k]));
+      if (agents[CLAIM_HOLDER + k].state_of(held[k]) != ST_I)
+        fail($sformatf("round %0d: agent %0d still holds line %0h", round, CLAIM_HOLDER + k,
+                       held[k]));
+    end
+
+    // The written line reads back
+    run_cmd(CLAIM_TARGET + 1, OP_READ_SHARED, line);
+  end
+  stash_finish();
+endtask
+
 // A set of eleven idle E lines and one S line V, the preferred victim. The
 // stashing write misses in the set while an Evict of V from one of its
 // sharers is sent at swept offsets, so that in some round the Evict is
@@ -1675,6 +1800,7 @@ task automatic run_test_stash(string name, output bit found);
     "stash_decline_random":    t_stash_decline_random();
     "stash_drop_disabled":     t_stash_drop_disabled();
     "stash_drop_busy_ways":    t_stash_drop_busy_ways();
+    "stash_drop_claimed":      t_stash_drop_claimed();
     "stash_drop_tickets":      t_stash_drop_tickets();
     "stash_drop_cam":          t_stash_drop_cam();
     "stash_drop_fenced":       t_stash_drop_fenced();

@@ -894,6 +894,92 @@ task automatic t_stash_drop_claimed();
   stash_finish();
 endtask
 
+// Two stashes dropped in one cycle, one at an AW handshake and one at another
+// write's lookup. Write B misses in a set whose ways are all held and is
+// dropped at its lookup. Write A, a one-beat burst to a line of another
+// slice, is answered SLVERR and dropped at its AW handshake. The lookup is
+// not seen at the ports, but it lies between B's AW and B handshakes, so A's
+// AW is swept over every cycle of that window and a margin on either side.
+// STASH_DROPPED must count both drops of every round.
+localparam int BOTH_HOLDER = 1;
+localparam int BOTH_TARGET = 20;
+localparam int BOTH_MARGIN = 4;
+localparam int BOTH_LIMIT = 200;
+
+task automatic stash_drop_pair(int round, longint line, int offset, output int aw_offset,
+                               output int window);
+  longint other;
+  int     mark;
+  int     seq_b;
+  int     seq_a;
+  int     b_aw;
+  int     a_aw;
+  other = stash_fresh(3000 + round, 3) ^ 64'h1;
+  mark  = cycle;
+  if (offset < 0) begin
+    seq_a = u_io.write_part_stash(6, other, 0, 8, BOTH_TARGET);
+    repeat (-offset) @(negedge clk);
+    seq_b = u_io.write_line_stash(5, line, BOTH_TARGET);
+  end else begin
+    seq_b = u_io.write_line_stash(5, line, BOTH_TARGET);
+    repeat (offset) @(negedge clk);
+    seq_a = u_io.write_part_stash(6, other, 0, 8, BOTH_TARGET);
+  end
+  io_expect(seq_b, IO_OKAY, "stash dropped at its lookup");
+  io_expect(seq_a, IO_SLVERR, "stash dropped at its AW handshake");
+  stash_want_dropped += 2;
+  b_aw = stash_aws[stash_aw_index(line, mark)].cycle;
+  a_aw = stash_aws[stash_aw_index(other, mark)].cycle;
+  aw_offset = a_aw - b_aw;
+  window    = u_io.done_at[seq_b] - b_aw;
+endtask
+
+task automatic t_stash_drop_both();
+  longint held[WAYS];
+  bit     covered[int];
+  int     window;
+  int     widest;
+  int     aw_offset;
+  int     round;
+  int     mark;
+  net_delay_min = 0;
+  net_delay_max = 0;
+  mem_lat       = 30;
+  need("io_refused_bursts");
+  stash_start();
+  stash_hold_set(1300, 1600, BOTH_HOLDER, held);
+  mark = cycle;
+
+  // B alone gives the first window, and the sweep grows with the widest seen
+  round = 0;
+  stash_line(5, stash_fresh(1620, 1300), BOTH_TARGET, STASH_DROP, "stash into a held set");
+  widest = u_io.done_at[u_io.next_seq - 1] - stash_aws[stash_aws.size() - 1].cycle;
+  for (int offset = -BOTH_MARGIN; offset <= widest + BOTH_MARGIN; offset++) begin
+    stash_drop_pair(round, stash_fresh(1621 + round, 1300), offset, aw_offset, window);
+    covered[aw_offset] = 1'b1;
+    if (window > widest) widest = window;
+    if (verbose >= 1)
+      $display("tb_top: stash_drop_both offset %0d: A's AW %0d cycles after B's, B after %0d",
+               offset, aw_offset, window);
+    if (++round > BOTH_LIMIT) fail("the sweep did not settle on a window");
+  end
+
+  // Two AW handshakes never share a cycle
+  for (int offset = -BOTH_MARGIN; offset <= widest + BOTH_MARGIN; offset++)
+    if (offset != 0 && !covered.exists(offset))
+      fail($sformatf("no round put A's AW %0d cycles after B's, within B's window of %0d", offset,
+                     widest));
+  $display("tb_top: stash_drop_both: %0d rounds over A's AW from %0d to %0d cycles after B's",
+           round, -BOTH_MARGIN, widest + BOTH_MARGIN);
+  if (stash_datas.size() != 0) fail("StashData sent for a dropped stash");
+  foreach (commit_log[i])
+    if (int'(line_set(line_t'(commit_log[i].line))) == 1300 && commit_log[i].cycle >= mark)
+      fail($sformatf("line %0h of the held set committed", commit_log[i].line));
+  stash_counts_check("after the sweep");
+  unpark_all();
+  stash_finish();
+endtask
+
 // A set of eleven idle E lines and one S line V, the preferred victim. The
 // stashing write misses in the set while an Evict of V from one of its
 // sharers is sent at swept offsets, so that in some round the Evict is
@@ -1801,6 +1887,7 @@ task automatic run_test_stash(string name, output bit found);
     "stash_drop_disabled":     t_stash_drop_disabled();
     "stash_drop_busy_ways":    t_stash_drop_busy_ways();
     "stash_drop_claimed":      t_stash_drop_claimed();
+    "stash_drop_both":         t_stash_drop_both();
     "stash_drop_tickets":      t_stash_drop_tickets();
     "stash_drop_cam":          t_stash_drop_cam();
     "stash_drop_fenced":       t_stash_drop_fenced();

@@ -1759,7 +1759,10 @@ lookup, so no other operation has taken it, and the pass writes no other way of
 the row. It enters the pipeline with the priority of a request that leaves a
 wait list, ahead of new requests, I/O operations and maintenance passes. Its
 order against operations on other lines is free and changes no outcome. For a
-poisoned stash, the order of the release pass and the B response is free.
+poisoned stash, the order of the release pass and the B response is free. A
+release pass that finds its way fenced by a double-bit error (section 13)
+writes nothing, so the fence stays, and that transaction then has no second
+commit.
 
 The line stays busy from the stashing write's lookup to its release, and the
 write's I/O slot stays in use until the release (section 15.6). Section 9.2

@@ -40,20 +40,50 @@ held to the same 90% and miss it. Their causes, and the reason for the LP64
 fairness figure, are given in section 6.
 
 The I/O port has no performance target. ``make io_throughput`` runs
-``top/io_throughput``, which streams 600 full-line reads and then 600
-full-line writes, eight IDs in turn, to lines no agent holds, against the
-50-cycle memory model. Each figure is the share of cycles, from the first
-address handshake to the last response, that carry an R or a W beat. The table
-below gives the figures of that run.
+``top/io_throughput``, which streams 600 full-line reads, then 600 full-line
+writes, and then 600 full-line writes that each stash in an idle agent, eight
+IDs in turn, to lines no agent holds, against the 50-cycle memory model. Each
+figure is the share of cycles, from the first address handshake to the last
+response, that carry an R or a W beat. The table below gives the figures of
+that run. ``top64/io_throughput`` in ``make test`` gives the same three figures.
 
 .. table:: I/O port throughput, FM32
 
    ==============================================  ========  ======================
    Figure                                          Measured  Test
    ==============================================  ========  ======================
-   I/O read data busy, full-line reads             44%       top/io_throughput
+   I/O read data busy, full-line reads             43%       top/io_throughput
    I/O write data busy, full-line writes           50%       top/io_throughput
+   I/O write data busy, every write stashing       50%       top/io_throughput
    ==============================================  ========  ======================
+
+A stashing write sends B once it is visible, as an ordinary write does, and
+holds its I/O slot and its tracker for the round trip of StashData and
+StashAck beyond that. In this stream the slots were not the limit, so the
+stash left the write figure unchanged.
+
+The requirements give no figure for the stash. Every run that asks for
+stashes prints their outcomes, as counted by the reference model from the
+ports, in ``INFO`` lines. The table below gives them for the random I/O test,
+which asks for a stash on 30% of its writes, to random targets, and has the
+agents decline 5% of the stashes they could take.
+
+.. table:: Stash outcomes of the random I/O test (``make test``)
+
+   =====================  ==========  ==========  ==========  ==========
+   Run                    Requests    Accepted    Declined    Dropped
+   =====================  ==========  ==========  ==========  ==========
+   ``top/io_random 1``    147         95          52          0
+   ``top/io_random 2``    171         105         66          0
+   ``top64/io_random 1``  243         159         84          0
+   ``top64/io_random 2``  228         138         90          0
+   =====================  ==========  ==========  ==========  ==========
+
+The declines beyond the 5% drawn at random come from the agent rule: the
+target had a request of its own outstanding on the line, or an Evict or
+WriteBack pending, when StashData arrived. None of these runs drops a stash at
+the lookup. The drop cases are reached by the directed ``stash_drop_*``
+tests.
 
 Synthesis
 =========
@@ -68,12 +98,12 @@ constraints of ``syn/hk_top.sdc``. The table below gives the figures of both.
    ==================================================  ======================  ======================
    Figure                                              FM32                    LP64
    ==================================================  ======================  ======================
-   Cells                                               297,139                 306,635
-   Registers                                           75,008                  76,792
-   Area (square micrometres)                           136,237                 137,249
+   Cells                                               304,951                 315,189
+   Registers                                           76,665                  78,527
+   Area (square micrometres)                           137,240                 138,382
    Area of the macros (square micrometres)             95,647                  95,647
-   Clock at the layout estimate                        Met, 91 ps to spare     Met, 54 ps to spare
-   Worst endpoint before repair                        -501 ps                 -586 ps
+   Clock at the layout estimate                        Met, 3 ps to spare      Met, 58 ps to spare
+   Worst endpoint before repair                        -613 ps                 -591 ps
    Timed paths from an input port to an output port    None                    None
    ==================================================  ======================  ======================
 
@@ -85,21 +115,24 @@ the clock is met.
 
 The worst endpoints before repair are timed with ideal clocks, wires by
 fan-out and high fan-out nets not yet buffered, so they measure how much repair
-has to do rather than a path that the layout estimate misses. The previous
-release measured -676 ps in FM32 and -919 ps in LP64. The table below gives the
-worst path of each variant in this release. Both builds were laid out from
-these netlists (section 3).
+has to do rather than a path that the layout estimate misses. Release 1.0
+measured -501 ps in FM32 and -586 ps in LP64. The table below gives the worst
+path of each variant with the I/O stash. Both builds were laid out from these
+netlists (section 3).
 
 .. table:: Worst paths before repair
 
    =======  ==============================================================  ==========
    Variant  Path                                                            Slack (ps)
    =======  ==============================================================  ==========
-   FM32     Reservation count of the Retry unit (hk_retry, resv_cnt) to     -501
-            the snoop unit's selection register (hk_snoop, sel_q)
-   LP64     Read-done flags of the I/O unit (hk_io, r_done) to the burst    -586
-            register of its read return (hk_io_rd, act_burst)
+   FM32     Current line of the maintenance walk (hk_maint_walk,            -613
+            cur_line) to its next-line register (next_line)
+   LP64     The same path                                                   -591
    =======  ==============================================================  ==========
+
+The walk's next-line path was not changed by the stash, and no register that
+the stash added is among the worst ten endpoints of either build
+(``worst_endpoints.rpt`` of ``make synth``).
 
 ``make synth`` fails on either build when any timed path runs from an input
 port to an output port. The synthesis script reports every output that an
@@ -139,62 +172,71 @@ edge and each unit takes its reset from a register of its own, so the reset
 port feeds one register rather than every register of the block.
 
 The table below gives the sign-off figures of the final run of each build,
-on the RTL of this release, as ``syn/pnr_report.py`` read them. Each run used
-four threads. Attempt 1 of each build took the RTL with the registered reset
-and the registered port outputs but before the recall queue.
+on the RTL with the I/O stash, as ``syn/pnr_report.py`` read them. Each run
+used four threads, and the two builds ran at the same time.
 
 .. table:: Layout sign-off figures (``make pnr-fm32``, ``make pnr-lp64``)
 
    ================================  ==================================  ==================================
-   Figure                            FM32, attempt 3                     LP64, attempt 2
+   Figure                            FM32, stash attempt 2               LP64, stash attempt 2
    ================================  ==================================  ==================================
-   Signal nets                       493,871                             515,902
+   Signal nets                       509,528                             525,412
    Unrouted signal nets              0                                   0
    Router DRC violations             0                                   0
-   Worst setup slack, WC             +221.5 ps                           +152.4 ps
-   Worst hold slack, WC              +64.4 ps                            +83.3 ps
-   Worst setup slack, BC             +783.5 ps                           +756.2 ps
-   Worst hold slack, BC              +12.4 ps                            +13.4 ps
-   Clock insertion delay, WC         486.5 to 635.1 ps                   443.9 to 575.9 ps
-   Clock skew, WC                    148.6 ps                            132.0 ps
-   Clock insertion delay, BC         296.1 to 389.3 ps                   264.5 to 342.7 ps
-   Clock skew, BC                    93.2 ps                             78.1 ps
-   Standard cells                    519,675                             542,211
-   Standard cell area                57,963 um2                          59,814 um2
+   Worst setup slack, WC             +130.7 ps                           +135.3 ps
+   Worst hold slack, WC              +69.8 ps                            +70.3 ps
+   Worst setup slack, BC             +753.1 ps                           +782.0 ps
+   Worst hold slack, BC              +6.8 ps                             +2.0 ps
+   Clock insertion delay, WC         423.2 to 560.3 ps                   478.5 to 642.8 ps
+   Clock skew, WC                    137.1 ps                            164.3 ps
+   Clock insertion delay, BC         255.1 to 336.3 ps                   292.7 to 386.4 ps
+   Clock skew, BC                    81.2 ps                             93.7 ps
+   Standard cells                    535,337                             551,174
+   Standard cell area                59,518 um2                          61,015 um2
    Macros and their area             37, 97,156 um2                      37, 97,156 um2
-   Core area                         344,070 um2                         346,609 um2
-   Utilization                       45.1%                               45.3%
-   Flow time, four threads           1,608 s                             1,941 s
+   Core area                         346,577 um2                         349,444 um2
+   Utilization                       45.2%                               45.3%
+   Flow time, four threads           1,396 s                             1,485 s
    ================================  ==================================  ==================================
 
 Both builds meet every sign-off figure. The worst paths are these. At WC,
-setup is worst from the memory port's ready inputs (``mem_wready`` into the
-write buffer's RAM output register on FM32, ``mem_arready`` into the read
-unit's head line register on LP64), and hold is worst from ``slice_id`` to the
-P2 operation register on FM32 and from a data buffer macro to its read
-register on LP64. At BC, hold is worst into a data buffer macro from its skid
-register on both builds. The timing of the final report is taken on the
-parasitics extracted from the routed wires.
+setup is worst from the P5 operation register of the filter pipeline into the
+snoop unit's job register on FM32, and from the I/O turn of the Retry unit into
+a wait-list link register of the trackers on LP64. Hold is worst from
+``io_araddr`` into an I/O slot's line register on FM32 and from the atomic
+unit's operand macro to its output register on LP64. At BC, hold is worst into
+a macro: the atomic operand macro from the inbound header register on FM32, and
+a filter macro from the P6 row register on LP64. The timing of the final report
+is taken on the parasitics extracted from the routed wires. The BC hold slack
+of LP64, 2.0 ps, is the smallest of any run so far (section 6).
 
-The attempts before these are given in the table below. Attempt 1 of FM32
-was made before the hold buffers were let through the list of barred cells.
-Attempt 2 of FM32 took the RTL of this release with hold repair aiming 20 ps
-above zero, and missed hold at BC on an input port path, which led to the
-margin of 40 ps. A run of LP64 on the RTL of this release with the 20 ps
-margin was stopped by a shutdown of the machine before it finished, and left
-no figures.
+The attempts before these are given in the table below. Stash attempt 1 took
+the RTL with the I/O stash before the stash's poison was taken from the I/O
+unit (one flop and its source changed in hk_race_slot and hk_io). The FM32 run
+of that attempt was stopped once by the machine's memory limit during global
+routing, while the LP64 run and tests shared the machine, and went on from its
+last finished step. Both met sign-off, and ``make equiv`` proved both routed
+netlists equal to that RTL. The release 1.0 attempts are kept below them.
 
 .. table:: Earlier layout attempts (``make pnr``)
 
-   ==========  ====================  ==================  ==================  ============================
-   Attempt     RTL                   Setup WC / BC       Hold WC / BC        Result
-   ==========  ====================  ==================  ==================  ============================
-   FM32, 1     before the queue      +239.7 / +805.0 ps  -7.7 / -26.9 ps     Missed hold at both corners
-   FM32, 2     this release          +288.3 / +814.8 ps  +11.5 / -4.3 ps     Missed hold at BC, from
-                                                                             ``slice_id[2]`` to
-                                                                             ``u_dir_pipe.p2_op[79]``
-   LP64, 1     before the queue      +212.1 / +793.9 ps  +42.5 / +9.0 ps     Met
-   ==========  ====================  ==================  ==================  ============================
+   ==============  ====================  ==================  ==================  ============================
+   Attempt         RTL                   Setup WC / BC       Hold WC / BC        Result
+   ==============  ====================  ==================  ==================  ============================
+   FM32, stash 1   stash, first poison   +109.0 / +742.2 ps  +71.0 / +6.6 ps     Met
+   LP64, stash 1   stash, first poison   +94.1 / +742.3 ps   +58.3 / +7.0 ps     Met
+   FM32, 1.0 #3    release 1.0           +221.5 / +783.5 ps  +64.4 / +12.4 ps    Met
+   LP64, 1.0 #2    release 1.0           +152.4 / +756.2 ps  +83.3 / +13.4 ps    Met
+   FM32, 1.0 #2    release 1.0           +288.3 / +814.8 ps  +11.5 / -4.3 ps     Missed hold at BC, from
+                                                                                 ``slice_id[2]`` to
+                                                                                 ``u_dir_pipe.p2_op[79]``
+   FM32, 1.0 #1    before the queue      +239.7 / +805.0 ps  -7.7 / -26.9 ps     Missed hold at both corners
+   LP64, 1.0 #1    before the queue      +212.1 / +793.9 ps  +42.5 / +9.0 ps     Met
+   ==============  ====================  ==================  ==================  ============================
+
+Attempt 1 of release 1.0 on FM32 was made before the hold buffers were let
+through the list of barred cells, and its attempt 2 missed hold at BC on an
+input port path, which led to the hold margin of 40 ps.
 
 ``make equiv`` proves the routed netlist of each build (``6_final.v``) equal
 to its RTL. The reference is written by the synthesis tool from the RTL with
@@ -902,7 +944,7 @@ a weakness found by review, with its reason.
    3    LP64 misses the fairness target: ``top64/fairness``, with all 64 agents, measures 62
         against the required 32. With one request per agent on the line and grants in age
         order, the specification's bound for 64 agents is 63, so the design is not changed.
-   4    The layouts meet sign-off with 12.4 ps (FM32) and 13.4 ps (LP64) of hold
+   4    The layouts meet sign-off with 6.8 ps (FM32) and 2.0 ps (LP64) of hold
         slack at BC (``make pnr``). Hold is repaired on estimated wires before detailed
         routing and not again after it, so the margin of 40 ps stands in for a repair on
         routed wires. The macros have one Liberty view, used at both corners. No DRC or

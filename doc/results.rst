@@ -1148,4 +1148,34 @@ a weakness found by review, with its reason.
         caused, and a write that asked for a stash and got B SLVERR, make the write pending
         and not held. A pending slot that is never freed is found only once the port is
         seen full.
+   36   The reference model cannot see why a stash is dropped at the lookup, because the
+        busy ways, the claims, the recall trackers and the snoop unit are not seen at the
+        ports. On a miss it therefore accepts either the stash's commit or an ordinary
+        write, so a design that dropped a stash it could have placed would not be caught
+        by the model. The way choice and the drop reasons are checked at the filter
+        pipeline by ``dir_pipe/stash``, and each drop reason has a cover point in
+        ``hk_stash_chk`` that ``make coverage`` requires hit.
+   37   A release pass that finds its way fenced by a double-bit error writes nothing, so
+        that transaction has no second commit (specification, I/O stash section). No test
+        injects an upset into a stashed way before its release pass.
+   38   A second StashAck that arrives after its tracker has been given to a later
+        stashing write of the same line and target is taken as that write's answer. The
+        sender check cannot tell the two apart. Only an agent that breaks the protocol
+        sends one.
+   39   The protocol model checks the stash with one I/O write per run, agents limited to
+        ReadShared, Evict and WriteBack with one request outstanding in total, and no
+        stores, so dirty data discarded by the write, a second write, and a write starting
+        while the previous one waits for its StashAck (review row 28) are left to the
+        simulation tests (Hokitika-HN Protocol Models, section 2). The pipeline model
+        leaves out the recall queue: a refused pass drops the stash there.
+   40   The STASH_* counts are exact only while no stash is in progress, because their
+        update is not timed against the events that decide them. The tests read them once
+        the block is idle. A count that saturates at FFFF is not tested.
+   41   The I/O unit reports the poison of a merged line from the data buffer's line
+        poison, which it writes into both beats of the line. A data buffer with poison per
+        beat would need the merged poison taken from both beats.
+   42   ``top/stash_drop_both`` and ``top64/stash_drop_both`` reach a stash dropped at
+        an AW handshake in the same cycle as another dropped at its lookup at one offset
+        of their sweep of 41, and ``stash_drop_claimed`` relies on the ticket monitor,
+        an internal probe, to know that every claim was in place at the stash's lookup.
    ===  ====================================================================================

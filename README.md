@@ -98,8 +98,9 @@ known-issues list and what was not run are in
 | Header accepted to first snoop at the port | 7 cycles | 7 | 7 | `make test` (latency) |
 | Completions waited behind after the first Retry | 32 | 30 | 62 (missed) | `make test` (fairness) |
 | AXI read data busy, streaming cold misses | 90% | 100% | 100% | `make test` (stream) |
+| I/O write data busy, full-line writes, every one stashing | none | 50% | 50% | `make test` (io_throughput) |
 | Line and branch coverage of the design | 90% | 99.7% lines, 98.9% branches | 99.3% lines, 98.0% branches | `make coverage` |
-| Clock at the slow corner, layout estimate | 425 MHz | met, 91 ps to spare | met, 54 ps to spare | `make synth` |
+| Clock at the slow corner, layout estimate | 425 MHz | met, 3 ps to spare | met, 58 ps to spare | `make synth` |
 | Timed paths from an input port to an output port | none | none | none | `make synth` |
 | Whole continuous integration run, 8 cores | 45 min | 28 min 14 s, both builds | | `.ci/run` |
 
@@ -112,11 +113,11 @@ the routed netlists.
 
 | Layout figure | FM32 | LP64 | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack, WC / BC | +221.5 / +783.5 ps | +152.4 / +756.2 ps | `make pnr` |
-| Worst hold slack, WC / BC | +64.4 / +12.4 ps | +83.3 / +13.4 ps | `make pnr` |
-| Clock skew, WC / BC | 148.6 / 93.2 ps | 132.0 / 78.1 ps | `make pnr` |
-| Standard cells | 519,675 | 542,211 | `make pnr` |
-| Core area, utilization | 344,070 um2, 45.1% | 346,609 um2, 45.3% | `make pnr` |
+| Worst setup slack, WC / BC | +130.7 / +753.1 ps | +135.3 / +782.0 ps | `make pnr` |
+| Worst hold slack, WC / BC | +69.8 / +6.8 ps | +70.3 / +2.0 ps | `make pnr` |
+| Clock skew, WC / BC | 137.1 / 81.2 ps | 164.3 / 93.7 ps | `make pnr` |
+| Standard cells | 535,337 | 551,174 | `make pnr` |
+| Core area, utilization | 346,577 um2, 45.2% | 349,444 um2, 45.3% | `make pnr` |
 | Routed netlist equal to RTL | proved | proved | `make equiv` |
 
 ## Repository

@@ -548,6 +548,8 @@ extern hkm_model hkm;
 
 // ---- Shared helpers ------------------------------------------------------------------
 void        hkm_error(const char *rule, const char *expected, const char *seen);
+void        hkm_field(const char *rule, const char *name, unsigned long long want,
+                      unsigned long long seen);
 void        hkm_trace(const char *fmt, ...);
 void        hkm_why(const char *fmt, ...);
 int         hkm_line_get(uint64_t addr_line);

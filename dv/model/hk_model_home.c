@@ -22,8 +22,8 @@ int hkm_set_of(int line) {
   return (int)((hkm_line_addr(line) >> 4) & (HKM_NUM_SETS - 1));
 }
 
-static void field(const char *rule, const char *name, unsigned long long want,
-                  unsigned long long seen) {
+void hkm_field(const char *rule, const char *name, unsigned long long want,
+               unsigned long long seen) {
   char e[64];
   char s[64];
   char r[96];
@@ -909,13 +909,13 @@ static void gq_push(int a) {
 }
 
 static void check_plain(const char *rule, const hkm_hdr *h, const uint64_t *data) {
-  field(rule, "src", 0, h->src);
-  field(rule, "fwd_id", 0, h->fwd_id);
-  field(rule, "fwd_txn", 0, h->fwd_txn);
-  field(rule, "atom_op", 0, h->atom_op);
-  field(rule, "beat", 0, h->beat);
-  field(rule, "credit", 0, h->credit);
-  if (data && !zero4(data)) field(rule, "data", 0, 1);
+  hkm_field(rule, "src", 0, h->src);
+  hkm_field(rule, "fwd_id", 0, h->fwd_id);
+  hkm_field(rule, "fwd_txn", 0, h->fwd_txn);
+  hkm_field(rule, "atom_op", 0, h->atom_op);
+  hkm_field(rule, "beat", 0, h->beat);
+  hkm_field(rule, "credit", 0, h->credit);
+  if (data && !zero4(data)) hkm_field(rule, "data", 0, 1);
 }
 
 static int home_retry(hkm_event *e) {
@@ -939,12 +939,12 @@ static int home_retry(hkm_event *e) {
     hkm_error(rule, "a tracker for every credited request", seen);
   }
   check_plain(rule, h, e->data);
-  field(rule, "dst", (unsigned)a, h->dst);
-  field(rule, "htid", 0, h->htid);
-  field(rule, "state", 0, h->state);
-  field(rule, "poison", 0, h->poison);
-  field(rule, "err", 0, h->err);
-  if (h->addr != t->addr) field(rule, "addr", hkm_line_addr(t->line) << 6, h->addr);
+  hkm_field(rule, "dst", (unsigned)a, h->dst);
+  hkm_field(rule, "htid", 0, h->htid);
+  hkm_field(rule, "state", 0, h->state);
+  hkm_field(rule, "poison", 0, h->poison);
+  hkm_field(rule, "err", 0, h->err);
+  if (h->addr != t->addr) hkm_field(rule, "addr", hkm_line_addr(t->line) << 6, h->addr);
 
   ar = &hkm.agents[a].req[t->txn];
   if (ar->status != AR_FREE && !ar->retried_once) {
@@ -979,13 +979,13 @@ static int home_grant(hkm_event *e) {
   hkm.grants_sent[a]++;
   hkm.stat[HKM_STAT_GRANTS]++;
   check_plain(rule, h, e->data);
-  field(rule, "dst", (unsigned)a, h->dst);
-  field(rule, "txn", 0, h->txn);
-  field(rule, "htid", 0, h->htid);
-  field(rule, "addr", 0, h->addr);
-  field(rule, "state", 0, h->state);
-  field(rule, "poison", 0, h->poison);
-  field(rule, "err", 0, h->err);
+  hkm_field(rule, "dst", (unsigned)a, h->dst);
+  hkm_field(rule, "txn", 0, h->txn);
+  hkm_field(rule, "htid", 0, h->htid);
+  hkm_field(rule, "addr", 0, h->addr);
+  hkm_field(rule, "state", 0, h->state);
+  hkm_field(rule, "poison", 0, h->poison);
+  hkm_field(rule, "err", 0, h->err);
   hkm_msg_sent(hkm.home, a, h, hkm_line_get(h->addr >> 6), e->data);
   hkm_trace("home grants agent %d", a);
   return 1;
@@ -1104,9 +1104,9 @@ static int home_response(hkm_event *e) {
       hkm_error(rule, "Comp err=1 for a bad request", seen);
     }
     check_plain(rule, h, e->data);
-    field(rule, "dst", (unsigned)a, h->dst);
-    field(rule, "state", 0, h->state);
-    field(rule, "poison", 0, h->poison);
+    hkm_field(rule, "dst", (unsigned)a, h->dst);
+    hkm_field(rule, "state", 0, h->state);
+    hkm_field(rule, "poison", 0, h->poison);
     hkm.home_req[a][h->txn] = -1;
     tx_free(ti);
     hkm_msg_sent(hkm.home, a, h, hkm_line_get(h->addr >> 6), e->data);
@@ -1174,16 +1174,16 @@ static int home_response(hkm_event *e) {
   }
 
   // Header
-  field(rule, "src", 0, h->src);
-  field(rule, "dst", (unsigned)a, h->dst);
-  field(rule, "htid", (unsigned)t->tid, h->htid);
-  if (h->addr != t->addr) field(rule, "addr", hkm_line_addr(t->line) << 6, h->addr);
-  field(rule, "fwd_id", 0, h->fwd_id);
-  field(rule, "fwd_txn", 0, h->fwd_txn);
-  field(rule, "atom_op", 0, h->atom_op);
-  field(rule, "credit", 0, h->credit);
-  field(rule, "err", (unsigned)t->d.resp_err, h->err);
-  field(rule, "state", h->op == OP_COMP_DATA ? (unsigned)t->d.resp_state : 0, h->state);
+  hkm_field(rule, "src", 0, h->src);
+  hkm_field(rule, "dst", (unsigned)a, h->dst);
+  hkm_field(rule, "htid", (unsigned)t->tid, h->htid);
+  if (h->addr != t->addr) hkm_field(rule, "addr", hkm_line_addr(t->line) << 6, h->addr);
+  hkm_field(rule, "fwd_id", 0, h->fwd_id);
+  hkm_field(rule, "fwd_txn", 0, h->fwd_txn);
+  hkm_field(rule, "atom_op", 0, h->atom_op);
+  hkm_field(rule, "credit", 0, h->credit);
+  hkm_field(rule, "err", (unsigned)t->d.resp_err, h->err);
+  hkm_field(rule, "state", h->op == OP_COMP_DATA ? (unsigned)t->d.resp_state : 0, h->state);
 
   m = hkm_msg_sent(hkm.home, a, h, t->line, e->data);
   p = &hkm.msgs[m];
@@ -1207,20 +1207,20 @@ static int home_response(hkm_event *e) {
     }
     case OP_ATOMIC_RESULT:
       if (t->d.dec == D_FENCED_ATOMIC) {
-        field(rule, "poison", 1, h->poison);
-        if (!zero4(e->data)) field(rule, "data", 0, 1);
+        hkm_field(rule, "poison", 1, h->poison);
+        if (!zero4(e->data)) hkm_field(rule, "data", 0, 1);
       } else {
         if (!t->applied) atomic_apply(ti, (int)h->poison);
-        field(rule, "poison", (unsigned)t->at_poison, h->poison);
-        if (!h->poison && e->data[0] != t->at_old) field(rule, "old word", t->at_old, e->data[0]);
-        if (e->data[1] | e->data[2] | e->data[3]) field(rule, "data[255:64]", 0, 1);
+        hkm_field(rule, "poison", (unsigned)t->at_poison, h->poison);
+        if (!h->poison && e->data[0] != t->at_old) hkm_field(rule, "old word", t->at_old, e->data[0]);
+        if (e->data[1] | e->data[2] | e->data[3]) hkm_field(rule, "data[255:64]", 0, 1);
       }
       if (h->poison) hkm.stat[HKM_STAT_POISONED_RESP]++;
       break;
     default:
-      field(rule, "poison", 0, h->poison);
-      if (!zero4(e->data)) field(rule, "data", 0, 1);
-      field(rule, "beat", 0, h->beat);
+      hkm_field(rule, "poison", 0, h->poison);
+      if (!zero4(e->data)) hkm_field(rule, "data", 0, 1);
+      hkm_field(rule, "beat", 0, h->beat);
       break;
   }
   hkm_trace("home sends %s to agent %d txn=%u tid=%d", hkm_op_name((int)h->op), a, h->txn, t->tid);
@@ -1273,24 +1273,24 @@ static int home_snoop(hkm_event *e) {
     snprintf(seen, sizeof seen, "%s to agent %d for %s", hkm_op_name((int)h->op), a, dec_name(t->d.dec));
     hkm_error(rule, hkm_op_name(t->d.snp_op), seen);
   }
-  field(rule, "src", 0, h->src);
-  field(rule, "dst", (unsigned)a, h->dst);
-  field(rule, "txn", 0, h->txn);
-  field(rule, "addr", hkm_line_addr(line) << 6, h->addr);
+  hkm_field(rule, "src", 0, h->src);
+  hkm_field(rule, "dst", (unsigned)a, h->dst);
+  hkm_field(rule, "txn", 0, h->txn);
+  hkm_field(rule, "addr", hkm_line_addr(line) << 6, h->addr);
   if (h->op == OP_SNP_FWD_SHARED || h->op == OP_SNP_FWD_UNIQUE) {
-    field(rule, "fwd_id", (unsigned)t->agent, h->fwd_id);
-    field(rule, "fwd_txn", (unsigned)t->txn, h->fwd_txn);
+    hkm_field(rule, "fwd_id", (unsigned)t->agent, h->fwd_id);
+    hkm_field(rule, "fwd_txn", (unsigned)t->txn, h->fwd_txn);
   } else {
-    field(rule, "fwd_id", 0, h->fwd_id);
-    field(rule, "fwd_txn", 0, h->fwd_txn);
+    hkm_field(rule, "fwd_id", 0, h->fwd_id);
+    hkm_field(rule, "fwd_txn", 0, h->fwd_txn);
   }
-  field(rule, "state", 0, h->state);
-  field(rule, "atom_op", 0, h->atom_op);
-  field(rule, "beat", 0, h->beat);
-  field(rule, "poison", 0, h->poison);
-  field(rule, "credit", 0, h->credit);
-  field(rule, "err", 0, h->err);
-  if (!zero4(e->data)) field(rule, "data", 0, 1);
+  hkm_field(rule, "state", 0, h->state);
+  hkm_field(rule, "atom_op", 0, h->atom_op);
+  hkm_field(rule, "beat", 0, h->beat);
+  hkm_field(rule, "poison", 0, h->poison);
+  hkm_field(rule, "credit", 0, h->credit);
+  hkm_field(rule, "err", 0, h->err);
+  if (!zero4(e->data)) hkm_field(rule, "data", 0, 1);
 
   t->snp_todo &= ~bit(a);
   t->ack_wait |= bit(a);

@@ -70,17 +70,6 @@ static long long   stats[STASH_STAT_COUNT];
 
 // ---- Helpers ---------------------------------------------------------------------
 
-static void field(const char *rule, const char *name, unsigned long long want, unsigned long long seen) {
-  char e[64];
-  char s[64];
-  char r[96];
-  if (want == seen) return;
-  snprintf(e, sizeof e, "%s=%llx", name, want);
-  snprintf(s, sizeof s, "%s=%llx", name, seen);
-  snprintf(r, sizeof r, "%s field", rule);
-  hkm_error(r, e, s);
-}
-
 void hkm_stash_init(void) {
   free(recs);
   free(ctrl);
@@ -181,18 +170,18 @@ int hkm_stash_data(hkm_event *e) {
     return 1;
   }
   if (t->tid < 0) hkm_tx_claim(ti, (int)h->htid);
-  field(rule, "dst", (unsigned)t->stash_target, (unsigned)a);
-  field(rule, "src", 0, h->src);
-  field(rule, "txn", 0, h->txn);
-  field(rule, "htid", (unsigned)t->tid, h->htid);
-  field(rule, "addr", hkm_line_addr(line) << 6, h->addr);
-  field(rule, "fwd_id", 0, h->fwd_id);
-  field(rule, "fwd_txn", 0, h->fwd_txn);
-  field(rule, "state", ST_E, h->state);
-  field(rule, "atom_op", 0, h->atom_op);
-  field(rule, "poison", 0, h->poison);
-  field(rule, "credit", 0, h->credit);
-  field(rule, "err", 0, h->err);
+  hkm_field(rule, "dst", (unsigned)t->stash_target, (unsigned)a);
+  hkm_field(rule, "src", 0, h->src);
+  hkm_field(rule, "txn", 0, h->txn);
+  hkm_field(rule, "htid", (unsigned)t->tid, h->htid);
+  hkm_field(rule, "addr", hkm_line_addr(line) << 6, h->addr);
+  hkm_field(rule, "fwd_id", 0, h->fwd_id);
+  hkm_field(rule, "fwd_txn", 0, h->fwd_txn);
+  hkm_field(rule, "state", ST_E, h->state);
+  hkm_field(rule, "atom_op", 0, h->atom_op);
+  hkm_field(rule, "poison", 0, h->poison);
+  hkm_field(rule, "credit", 0, h->credit);
+  hkm_field(rule, "err", 0, h->err);
 
   m = hkm_msg_sent(hkm.home, a, h, line, e->data);
   p = &hkm.msgs[m];
@@ -261,7 +250,7 @@ int hkm_stash_commit(int line, const hkm_entry *seen, int tid) {
   t = &hkm.tx[ti];
   if (t->stash_phase == SP_DATA && !hkm_io_stash_poisoned(ti)) return 0;
   if (t->stash_phase != SP_RELEASE) return 0;
-  if (tid >= 0 && t->tid >= 0) field("stash release commit", "tid", (unsigned)t->tid, (unsigned)tid);
+  if (tid >= 0 && t->tid >= 0) hkm_field("stash release commit", "tid", (unsigned)t->tid, (unsigned)tid);
   memset(&empty, 0, sizeof empty);
   hkm_entry_write(line, &empty);
   t->stash_phase = SP_DONE;

@@ -750,7 +750,9 @@ in the reference's order. Each next link names the tracker directly behind,
 only the tail has none behind it, and a tracker waits exactly when another is
 ahead of it. Every phase matches the reference's state, the age matrix is a
 strict order of the trackers allocated two or more cycles earlier, and the
-offered and next trackers are ready and carry their own line and kind. For
+offered and next trackers are ready and carry their own line and kind. A
+pending release pass equals the reference's and is held only by a valid
+tracker without an install flag. For
 grant_wait, a full response queue has just taken a grant. During the turn of
 a waiting I/O operation, the grant wait plus the reservations and a pending
 request pulse never exceed the I/O wait plus 3. This bounds every grant wait
@@ -844,8 +846,10 @@ other units. The table below lists the assumptions.
                                 pipeline at least a cycle earlier, one such decision per cycle,
                                 and an install pass may hold the way of its claiming miss in the
                                 same cycle. A refused claim may be replayed in the cycle of the
-                                claim. A release names a head that is active or decided, and two
-                                releases differ
+                                claim. A release pass names an active head without an install flag
+                                that holds a stashing I/O write, and no hold or release names it in
+                                that cycle. A release names a head that is active or decided, and
+                                two releases differ
    Trackers (issue tasks only)  A tracker is ready only while valid, is not released while ready,
                                 stays ready until taken and is not ready after, and only free
                                 trackers are allocated. The head task proves these of hk_tracker

@@ -37,6 +37,8 @@ module hk_tracker_fv
     input logic inst_valid,
     input tid_t inst_tid,
     input tid_t inst_aux,
+    input logic rel_pass_valid,
+    input tid_t rel_pass_tid,
     input logic rel0_valid,
     input tid_t rel0_tid,
     input logic rel1_valid,
@@ -46,6 +48,7 @@ module hk_tracker_fv
     input logic       io_req_valid,
     input logic       io_line_sel,
     input logic [1:0] io_kind_sel,
+    input logic       io_stash_sel,
     input logic       io_free_valid,
     input tid_t       io_free_tid,
 
@@ -144,8 +147,8 @@ module hk_tracker_fv
   assign trk.inst_valid   = inst_valid;
   assign trk.inst_tid     = inst_tid;
   assign trk.inst_aux     = inst_aux;
-  assign trk.rel_pass_valid = 1'b0;
-  assign trk.rel_pass_tid   = '0;
+  assign trk.rel_pass_valid = rel_pass_valid;
+  assign trk.rel_pass_tid   = rel_pass_tid;
   assign trk.rel_valid[0] = rel0_valid;
   assign trk.rel_tid[0]   = rel0_tid;
   assign trk.rel_valid[1] = rel1_valid;
@@ -165,7 +168,7 @@ module hk_tracker_fv
   assign io.req_opcode = (io_kind_sel == 2'd0) ? OP_IO_READ :
                          (io_kind_sel == 2'd1) ? OP_IO_FULL : OP_IO_PART;
   assign io.req_slot   = '0;
-  assign io.req_stash  = '0;
+  assign io.req_stash  = '{valid: io_stash_sel && io_kind_sel != 2'd0, target: '0};
   assign io.free_valid = io_free_valid;
   assign io.free_tid   = io_free_tid;
 
@@ -259,6 +262,7 @@ module hk_tracker_fv
   logic    io_wait_q;
   logic    io_line_q;
   opcode_e io_opcode_q;
+  logic    io_stash_q;
 
   always_ff @(posedge clk) begin
     req_wait_q   <= rst_n && req.valid && !req.ready;
@@ -269,6 +273,7 @@ module hk_tracker_fv
     io_wait_q    <= rst_n && io.req_valid && !io.admit;
     io_line_q    <= io_line_sel;
     io_opcode_q  <= io.req_opcode;
+    io_stash_q   <= io.req_stash.valid;
   end
 
   m_req_hold :
@@ -277,7 +282,8 @@ module hk_tracker_fv
                     && req_line_sel == req_line_q && req_credit == req_credit_q));
   m_io_hold :
   assume property (@(posedge clk)
-    !io_wait_q || (io.req_valid && io_line_sel == io_line_q && io.req_opcode == io_opcode_q));
+    !io_wait_q || (io.req_valid && io_line_sel == io_line_q && io.req_opcode == io_opcode_q
+                   && io.req_stash.valid == io_stash_q));
   m_q_take :
   assume property (@(posedge clk) !lookup.q_take || lookup.q_valid);
   m_n_take :
@@ -288,6 +294,12 @@ module hk_tracker_fv
   assume property (@(posedge clk) !rst_n || env_decide);
   m_release :
   assume property (@(posedge clk) !rst_n || env_release);
+
+  // The race unit asks for a release pass only for a stashing write, once it
+  // has committed. The reference checks the rest of the pass obligation.
+  m_rel_pass :
+  assume property (@(posedge clk) !rst_n || !trk.rel_pass_valid
+                   || trk.ent_stash[trk.rel_pass_tid].valid);
   m_recall :
   assume property (@(posedge clk) !rst_n || env_recall);
   m_io_free :
@@ -391,7 +403,8 @@ module hk_tracker_fv
   // is ahead of the other, the next link of a tracker names the tracker
   // directly behind it, and the tail has none behind it. A tracker waits
   // exactly when another is ahead of it, and the phases follow the
-  // reference's states.
+  // reference's states. A release pass is pending only on a valid tracker
+  // without an install flag.
   localparam logic [2:0] PH_WAIT = 3'd0;
   localparam logic [2:0] PH_READY = 3'd1;
   localparam logic [2:0] PH_ISSUED = 3'd2;
@@ -411,6 +424,10 @@ module hk_tracker_fv
   logic inv_phase;
   logic inv_late;
   logic inv_issue;
+  logic inv_pass;
+
+  assign inv_pass = u_trk.pass_q == u_ref.pass_s && (u_ref.pass_s & ~u_ref.sv) == '0
+                    && (u_ref.pass_s & u_ref.install) == '0;
 
   always_comb begin
     logic [2:0] ph;
@@ -527,13 +544,15 @@ module hk_tracker_fv
     if (u_trk.u_issue.cand_valid) begin
       if (u_trk.q_op_q.tid != c || u_trk.q_op_q.line != u_trk.line_q[c]) inv_issue = 1'b0;
       if ((u_trk.q_op_q.kind == LK_INSTALL) != u_trk.inst_q[c]) inv_issue = 1'b0;
+      if ((u_trk.q_op_q.kind == LK_RELEASE) != u_trk.pass_q[c]) inv_issue = 1'b0;
       if (u_trk.inst_q[c] && u_trk.q_op_q.aux_tid != u_trk.aux_q[c]) inv_issue = 1'b0;
     end
   end
 
   a_inv_list :
   assert property (@(posedge clk)
-    !rst_n || (inv_view && inv_chain && inv_link && inv_phase && inv_late && inv_issue));
+    !rst_n || (inv_view && inv_chain && inv_link && inv_phase && inv_late && inv_issue
+               && inv_pass));
 `endif
 
 `ifdef FV_GRANT_QUEUE

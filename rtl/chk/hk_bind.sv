@@ -244,7 +244,8 @@ bind hk_tracker hk_tracker_chk u_chk (
     .rel_pass_valid(trk.rel_pass_valid),
     .rel_pass_tid  (trk.rel_pass_tid),
     .ent_valid     (trk.ent_valid),
-    .ent_line      (trk.ent_line)
+    .ent_line      (trk.ent_line),
+    .ent_stash     (trk.ent_stash)
 );
 
 bind hk_retry hk_retry_chk u_chk (

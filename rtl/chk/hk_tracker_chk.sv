@@ -109,8 +109,9 @@ module hk_tracker_chk
     input tid_t      inst_aux,
     input logic      rel_pass_valid,
     input tid_t      rel_pass_tid,
-    input tid_mask_t ent_valid,
-    input line_t     ent_line     [NUM_TRK]
+    input tid_mask_t  ent_valid,
+    input line_t      ent_line     [NUM_TRK],
+    input stash_req_t ent_stash    [NUM_TRK]
 );
 
   // Two batches of 64 trackers at most
@@ -906,6 +907,11 @@ module hk_tracker_chk
   a_env_release :
   assert property (@(posedge clk) disable iff (!rst_n) env_release)
   else $error("release of a tracker that is not an active head");
+
+  a_env_rel_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !rel_pass_valid || ent_stash[rel_pass_tid].valid)
+  else $error("release pass for a tracker without a stash");
 
   a_env_recall :
   assert property (@(posedge clk) disable iff (!rst_n) env_recall)

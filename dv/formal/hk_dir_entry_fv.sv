@@ -25,6 +25,9 @@ module hk_dir_entry_fv
     input agent_t      alloc_owner,
     input line_t       alloc_line,
     input logic        fenced,
+    input stash_way_e  stash_way,
+    input agent_t      stash_target,
+    input way_t        claim_way,
     input opcode_e     aux_opcode,
     input agent_t      aux_src,
     input tid_mask_t   mem_in,
@@ -105,6 +108,9 @@ module hk_dir_entry_fv
       .alloc_owner    (alloc_owner),
       .alloc_line     (alloc_line),
       .fenced         (fenced),
+      .stash_way      (stash_way),
+      .stash_target   (stash_target),
+      .claim_way      (claim_way),
       .ent_opcode     (ent_opcode),
       .ent_src        (ent_src),
       .ent_txn        (ent_txn),
@@ -125,6 +131,10 @@ module hk_dir_entry_fv
       .vic_tid        (),
       .hold_valid     (),
       .hold_set       (),
+      .hold_way       (),
+      .stash_rc       (),
+      .stash_drop     (),
+      .pass_done      (),
       .rc_valid       (),
       .cl_valid       (),
       .park_valid     (),
@@ -170,15 +180,42 @@ module hk_dir_entry_fv
       .plan_snp_post  (),
       .plan_io        (),
       .plan_io_merge  (),
-      .plan_io_fail   ()
+      .plan_io_fail   (),
+      .plan_stash     ()
   );
+
+  // ---- Stash way ----------------------------------------------------------------
+  // The way class of a stashing write, as P4 of the pipeline finds it
+  logic       io_write;
+  stash_way_e pipe_way;
+
+  assign io_write = kind == LK_IO && (op_opcode == OP_IO_FULL || op_opcode == OP_IO_PART);
+
+  always_comb begin
+    if (hit) pipe_way = STASH_HIT;
+    else if (fenced) pipe_way = STASH_FENCED;
+    else begin
+      unique case (alloc_kind)
+        ALLOC_EMPTY:  pipe_way = STASH_EMPTY;
+        ALLOC_VICTIM: pipe_way = STASH_VICTIM;
+        ALLOC_CLAIM:  pipe_way = STASH_BUSY;
+        default:      pipe_way = STASH_NO_WAY;
+      endcase
+    end
+  end
+
+  m_stash_way :
+  assume property (@(posedge clk) stash_way == STASH_NONE || (io_write && stash_way == pipe_way));
 
   // ---- Properties ---------------------------------------------------------------
   // A hit finds a well-formed S or E entry. Every written entry is well formed,
-  // and an entry written in E is owned by the requester alone.
+  // and an entry written in E is owned by the requester alone, or by the target
+  // of a stashing write that keeps its stash.
   agent_t requester;
+  logic   stash_keep;
 
-  assign requester = (valid && kind == LK_INSTALL) ? aux_src : op_src;
+  assign stash_keep = io_write && stash_way inside {STASH_HIT, STASH_EMPTY, STASH_VICTIM};
+  assign requester = (valid && kind == LK_INSTALL) ? aux_src : stash_keep ? stash_target : op_src;
 
   m_hit :
   assume property (@(posedge clk)

@@ -1187,4 +1187,8 @@ a weakness found by review, with its reason.
         stash is live, so a StashAck naming an active tracker that holds no stash would be
         taken instead of being reported. Only an agent that breaks the protocol sends one,
         and no test sends one while such a tracker is active.
+   44   Of the random I/O stimulus, only ``io_random`` asks for stashes (on 30% of its
+        writes). The other I/O tests keep every write ordinary unless the test is a stash
+        test, so their traffic patterns (backpressure, same-ID order, fenced sets, resets)
+        meet stashing writes only in the directed ``stash_*`` tests.
    ===  ====================================================================================

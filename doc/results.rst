@@ -265,28 +265,21 @@ gives what each one covers and its result on this release.
    ``make test``      The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
                       and of hk_dir_pipe, and the top-level testbench against the C reference model on
                       both builds, on fixed seeds under Verilator, with a subset also under the second
-                      simulator. The list holds 217 entries. The new tests of this release are the
-                      recall queue tests (``victim_storm``, the rewritten ``maint_walk_bound``, unit
-                      ``tracker/queue``), the reset tests (``reset_mid``, ``reset_live``,
-                      ``reset_live_stall``, ``reset_credits``, ``reset_first``) and the slot-turn
-                      test ``io_turns``, each on both builds
+                      simulator. The list holds 271 entries, 315 runs, all passing. The new tests of
+                      this release are the stash tests (``stash_*``, 22 on FM32 and 24 on LP64, unit
+                      ``dir_pipe/stash``), ``reset_apb_error``, unit ``tracker/wake`` and
+                      ``top64/reset_live`` seed 14
    ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
                       the Verilator runs of ``make test`` on both builds (section 4.1). FM32 reaches
-                      99.7% of lines and 98.9% of branches, LP64 99.3% and 98.0%. Every cover point
-                      is hit on both builds
+                      99.7% of lines and 98.7% of branches, LP64 99.4% and 97.8%. Every cover point
+                      is hit on both builds, the stash's accept, decline, drop and release-pass points
+                      among them. The stage also fails when a run printed a ``TARGET`` line with PASS
+                      and failed, or printed one it cannot read
    ``make formal``    SymbiYosys proofs of tracker allocation, credit grants, wait-list order, the
-                      issue and head bounds, the recall queue's order, promptness and one-pass rule, the
-                      committed directory entry and the read drop port (section 5), each for every
-                      depth. All sixteen tasks passed
-   ``make mutants``   72 one-line deliberate faults applied to copies of the RTL
-                      (``dv/mutants/mutants.tsv``). Rows 1 to 67 were drawn so that each unit's
-                      share of them is within one row of its share of the logic lines, and rows 68
-                      to 76 were written by hand after the draws (``dv/mutants/README.rst``). 66
-                      are killed, 63 by their tests, row 46 by the drop proof and rows 68 and 69 by
-                      the queue count proof, 4 are proved equal to their unit from reset (rows 28,
-                      31 and 44 by the equivalence check, row 52 by the open-tool proof of ``make
-                      mutant-prove``), 2 are waived (rows 2 and 3), and none is open. Each mutant
-                      copy holds the register header of ``sw/``, which the maintenance tests need
+                      issue and head bounds, the recall queue's order, promptness, one-pass and wake
+                      rules, the committed directory entry and the read drop port (section 5), each
+                      for every depth. All seventeen tasks passed
+   ``make mutants``   MUTANTS_FIGURES
    =================  ==================================================================================
 
 Continuous integration aims at half an hour for the whole of ``.ci/run``, as
@@ -469,8 +462,8 @@ in a clean clone after ``make test``.
    =====  ====  ======================  ======================  ======
    Build  Runs  Lines                   Branches                Target
    =====  ====  ======================  ======================  ======
-   FM32   120   2,680 of 2,688 (99.7%)  1,168 of 1,181 (98.9%)  90%
-   LP64   96    2,844 of 2,863 (99.3%)  1,201 of 1,226 (98.0%)  90%
+   FM32   146   2,823 of 2,831 (99.7%)  1,233 of 1,249 (98.7%)  90%
+   LP64   124   2,987 of 3,006 (99.4%)  1,266 of 1,294 (97.8%)  90%
    =====  ====  ======================  ======================  ======
 
 The table below gives the figures of each design file, measured by ``make
@@ -494,7 +487,7 @@ coverage``. Files that hold only continuous assignments and instances (such as
    hk_io.sv              100.0%      100.0%         100.0%      100.0%
    hk_io_rd.sv           100.0%      100.0%         100.0%      100.0%
    hk_io_wr.sv           100.0%      100.0%         100.0%      100.0%
-   hk_maint.sv           100.0%      100.0%         100.0%      100.0%
+   hk_maint.sv           100.0%      78.6%          100.0%      78.6%
    hk_maint_apb.sv       100.0%      100.0%         100.0%      100.0%
    hk_maint_log.sv       100.0%      100.0%         100.0%      100.0%
    hk_maint_scrub.sv     100.0%      100.0%         100.0%      100.0%
@@ -503,8 +496,8 @@ coverage``. Files that hold only continuous assignments and instances (such as
    hk_mem_rd.sv          100.0%      100.0%         100.0%      100.0%
    hk_mem_wbuf.sv        100.0%      100.0%         100.0%      100.0%
    hk_pkg.sv             -           -              92.6%       73.3%
-   hk_race_check.sv      100.0%      96.9%          100.0%      96.9%
-   hk_race_decide.sv     96.6%       95.2%          100.0%      95.2%
+   hk_race_check.sv      100.0%      97.0%          100.0%      97.0%
+   hk_race_decide.sv     96.8%       95.5%          100.0%      95.5%
    hk_race_effect.sv     100.0%      100.0%         100.0%      100.0%
    hk_race_pick.sv       100.0%      100.0%         100.0%      100.0%
    hk_race_progress.sv   100.0%      100.0%         100.0%      100.0%
@@ -532,7 +525,10 @@ those of ``hk_tb_cov_trk`` the claims, releases and requests of the trackers,
 and those of ``hk_tb_cov_retry`` the Retry and grant logic. The ``c_model_*``
 points of ``hk_tb_cov_top`` are hit in each cycle in which the reference model
 counts one more case of a statistic, so they classify traffic from the ports
-alone. The ``_i``, ``_s``, ``_e`` and ``_coarse`` points are the request types
+alone. The stash has one point for each outcome, each reason of a drop and the
+release pass in ``hk_stash_chk``, the slot kept after B and the early same-ID
+successor in ``hk_io_chk``, the counts in ``hk_maint_chk``, and the stash
+messages and writes seen at the ports in ``hk_tb_cov_stash``. The ``_i``, ``_s``, ``_e`` and ``_coarse`` points are the request types
 against the entry state found, where ``_i`` is a miss, ``_s`` an S entry in
 full-map or pointer mode and ``_coarse`` an LP64 S entry in coarse mode. The
 table below gives every point with its count on each build, measured by ``make
@@ -543,134 +539,159 @@ coverage``. A dash marks a point that the build does not have.
    =====================================================  =======  =======
    Cover point                                            FM32     LP64
    =====================================================  =======  =======
-   hk_io_chk.c_all_slots                                  259,278  378,244
-   hk_io_chk.c_last_slot_both_wait                        9,846    12,509
-   hk_race_chk.c_forward                                  99,941   96,066
-   hk_race_chk.c_install                                  4,605    4,892
-   hk_race_chk.c_replay                                   23,807   26,260
-   hk_race_chk.c_two_releases                             8,563    8,063
-   hk_tb_cov_log.c_double_bit_group0                      7        7
+   hk_egress_chk.c_stash_data                             1,713    1,476
+   hk_io_chk.c_all_slots                                  298,075  447,946
+   hk_io_chk.c_last_slot_both_wait                        10,293   13,592
+   hk_io_chk.c_stash_drop_io                              49       49
+   hk_io_chk.c_stash_slot_kept                            58,779   84,180
+   hk_io_chk.c_stash_successor_early                      1,306    978
+   hk_maint_chk.c_stash_accepted                          1,309    975
+   hk_maint_chk.c_stash_declined                          394      494
+   hk_maint_chk.c_stash_dropped                           112      112
+   hk_maint_chk.c_stash_dropped_two                       1        1
+   hk_race_chk.c_forward                                  103,926  102,995
+   hk_race_chk.c_install                                  4,629    4,916
+   hk_race_chk.c_replay                                   23,862   26,315
+   hk_race_chk.c_two_releases                             8,617    8,171
+   hk_stash_chk.c_accept                                  1,309    975
+   hk_stash_chk.c_commit_victim                           46       46
+   hk_stash_chk.c_decline                                 394      494
+   hk_stash_chk.c_drop_busy                               45       45
+   hk_stash_chk.c_drop_cam                                8        8
+   hk_stash_chk.c_drop_fenced                             2        2
+   hk_stash_chk.c_drop_no_way                             2        2
+   hk_stash_chk.c_drop_poison                             6        6
+   hk_stash_chk.c_drop_recall                             1        1
+   hk_stash_chk.c_release_pass                            400      500
+   hk_tb_cov_log.c_double_bit_group0                      8        8
    hk_tb_cov_log.c_double_bit_group1                      2        1
    hk_tb_cov_log.c_double_bit_group2                      1        1
    hk_tb_cov_log.c_double_bit_group3                      1        2
    hk_tb_cov_log.c_log_corr                               10       10
    hk_tb_cov_log.c_log_fence                              2        2
-   hk_tb_cov_log.c_log_mem_rd                             1,713    879
+   hk_tb_cov_log.c_log_mem_rd                             1,715    881
    hk_tb_cov_log.c_log_mem_wr                             337      154
-   hk_tb_cov_log.c_log_poison                             298      143
-   hk_tb_cov_log.c_log_proto                              230      230
-   hk_tb_cov_log.c_log_uncorr                             11       11
+   hk_tb_cov_log.c_log_poison                             300      145
+   hk_tb_cov_log.c_log_proto                              235      235
+   hk_tb_cov_log.c_log_uncorr                             12       12
    hk_tb_cov_log.c_proto_opcode                           2        2
    hk_tb_cov_log.c_proto_owner                            11       11
-   hk_tb_cov_log.c_proto_sender                           7        7
+   hk_tb_cov_log.c_proto_sender                           9        9
    hk_tb_cov_log.c_proto_slice                            2        2
-   hk_tb_cov_log.c_proto_stray                            208      208
+   hk_tb_cov_log.c_proto_stray                            211      211
    hk_tb_cov_log.c_single_bit_group0                      4        4
    hk_tb_cov_log.c_single_bit_group1                      4        4
    hk_tb_cov_log.c_single_bit_group2                      1        1
    hk_tb_cov_log.c_single_bit_group3                      1        1
-   hk_tb_cov_race.c_atomic_add                            3,201    2,565
-   hk_tb_cov_race.c_atomic_cas                            3,285    2,571
-   hk_tb_cov_race.c_atomic_coarse                         -        526
-   hk_tb_cov_race.c_atomic_e                              9,764    7,814
+   hk_tb_cov_race.c_atomic_add                            3,247    2,682
+   hk_tb_cov_race.c_atomic_cas                            3,328    2,708
+   hk_tb_cov_race.c_atomic_coarse                         -        572
+   hk_tb_cov_race.c_atomic_e                              10,024   8,118
    hk_tb_cov_race.c_atomic_fenced                         2        3
-   hk_tb_cov_race.c_atomic_i                              5,375    4,286
-   hk_tb_cov_race.c_atomic_s                              7,628    5,616
-   hk_tb_cov_race.c_atomic_smax                           3,203    2,551
-   hk_tb_cov_race.c_atomic_smin                           3,245    2,659
-   hk_tb_cov_race.c_atomic_swap                           3,299    2,618
-   hk_tb_cov_race.c_atomic_umax                           3,315    2,748
-   hk_tb_cov_race.c_atomic_umin                           3,173    2,476
-   hk_tb_cov_race.c_claim_install                         4,605    4,892
-   hk_tb_cov_race.c_claim_queued                          4,605    4,892
-   hk_tb_cov_race.c_clean_unique_coarse                   -        330
-   hk_tb_cov_race.c_clean_unique_e                        1,207    1,029
-   hk_tb_cov_race.c_clean_unique_i                        307      223
-   hk_tb_cov_race.c_clean_unique_s                        2,647    1,636
-   hk_tb_cov_race.c_coarse_to_pointer                     -        4,363
-   hk_tb_cov_race.c_drop_wait_other_done                  288      275
-   hk_tb_cov_race.c_drop_wait_own_done                    72       71
-   hk_tb_cov_race.c_evict_coarse                          -        269
-   hk_tb_cov_race.c_evict_e                               4,370    3,889
-   hk_tb_cov_race.c_evict_i                               418      440
-   hk_tb_cov_race.c_evict_s                               2,249    1,640
+   hk_tb_cov_race.c_atomic_i                              5,426    4,375
+   hk_tb_cov_race.c_atomic_s                              7,815    5,991
+   hk_tb_cov_race.c_atomic_smax                           3,307    2,636
+   hk_tb_cov_race.c_atomic_smin                           3,335    2,756
+   hk_tb_cov_race.c_atomic_swap                           3,378    2,711
+   hk_tb_cov_race.c_atomic_umax                           3,396    2,873
+   hk_tb_cov_race.c_atomic_umin                           3,214    2,605
+   hk_tb_cov_race.c_claim_install                         4,629    4,916
+   hk_tb_cov_race.c_claim_queued                          4,629    4,916
+   hk_tb_cov_race.c_clean_unique_coarse                   -        346
+   hk_tb_cov_race.c_clean_unique_e                        1,336    1,176
+   hk_tb_cov_race.c_clean_unique_i                        323      221
+   hk_tb_cov_race.c_clean_unique_s                        2,764    1,736
+   hk_tb_cov_race.c_coarse_to_pointer                     -        4,685
+   hk_tb_cov_race.c_drop_wait_other_done                  332      304
+   hk_tb_cov_race.c_drop_wait_own_done                    74       82
+   hk_tb_cov_race.c_evict_coarse                          -        278
+   hk_tb_cov_race.c_evict_e                               4,536    4,183
+   hk_tb_cov_race.c_evict_i                               435      453
+   hk_tb_cov_race.c_evict_s                               2,371    1,735
    hk_tb_cov_race.c_fenced_miss                           32       37
-   hk_tb_cov_race.c_io_fenced_miss                        6        6
-   hk_tb_cov_race.c_pointer_to_coarse                     -        4,928
-   hk_tb_cov_race.c_read_shared_coarse                    -        4,170
-   hk_tb_cov_race.c_read_shared_e                         56,683   54,362
-   hk_tb_cov_race.c_read_shared_i                         57,260   54,285
-   hk_tb_cov_race.c_read_shared_s                         44,146   40,574
-   hk_tb_cov_race.c_read_unique_coarse                    -        3,198
-   hk_tb_cov_race.c_read_unique_e                         39,933   38,083
-   hk_tb_cov_race.c_read_unique_i                         22,242   20,361
-   hk_tb_cov_race.c_read_unique_s                         32,915   29,727
-   hk_tb_cov_race.c_recall_trackers_busy                  13,234   13,585
-   hk_tb_cov_race.c_set_full_claim                        4,718    4,949
-   hk_tb_cov_race.c_victim                                13,319   13,631
-   hk_tb_cov_race.c_victim_with_waiting_request           93       98
+   hk_tb_cov_race.c_io_fenced_miss                        8        8
+   hk_tb_cov_race.c_pointer_to_coarse                     -        5,305
+   hk_tb_cov_race.c_read_shared_coarse                    -        4,519
+   hk_tb_cov_race.c_read_shared_e                         58,769   57,744
+   hk_tb_cov_race.c_read_shared_i                         57,767   55,158
+   hk_tb_cov_race.c_read_shared_s                         45,890   43,278
+   hk_tb_cov_race.c_read_unique_coarse                    -        3,447
+   hk_tb_cov_race.c_read_unique_e                         41,507   41,093
+   hk_tb_cov_race.c_read_unique_i                         23,246   21,802
+   hk_tb_cov_race.c_read_unique_s                         34,243   31,554
+   hk_tb_cov_race.c_recall_trackers_busy                  14,518   14,869
+   hk_tb_cov_race.c_set_full_claim                        4,742    4,973
+   hk_tb_cov_race.c_victim                                13,335   13,647
+   hk_tb_cov_race.c_victim_with_waiting_request           99       104
    hk_tb_cov_race.c_walk_recall_queued                    255      249
-   hk_tb_cov_race.c_write_back_coarse                     -        39
-   hk_tb_cov_race.c_write_back_e                          2,794    2,357
-   hk_tb_cov_race.c_write_back_i                          202      128
-   hk_tb_cov_race.c_write_back_s                          531      410
-   hk_tb_cov_retry.c_credited_admit                       232,850  248,651
-   hk_tb_cov_retry.c_grant_sent                           233,108  249,035
-   hk_tb_cov_retry.c_retry_sent                           241,770  274,138
-   hk_tb_cov_retry.c_trackers_full                        15,612   39,985
+   hk_tb_cov_race.c_write_back_coarse                     -        52
+   hk_tb_cov_race.c_write_back_e                          2,858    2,405
+   hk_tb_cov_race.c_write_back_i                          204      135
+   hk_tb_cov_race.c_write_back_s                          569      451
+   hk_tb_cov_retry.c_credited_admit                       240,152  261,294
+   hk_tb_cov_retry.c_grant_sent                           240,513  261,879
+   hk_tb_cov_retry.c_retry_sent                           253,263  305,679
+   hk_tb_cov_retry.c_trackers_full                        19,286   56,183
+   hk_tb_cov_stash.c_stash_accepted                       1,313    979
+   hk_tb_cov_stash.c_stash_data                           1,710    1,475
+   hk_tb_cov_stash.c_stash_declined                       395      495
+   hk_tb_cov_stash.c_stash_enable_write                   36       37
+   hk_tb_cov_stash.c_stash_full_write                     1,194    695
+   hk_tb_cov_stash.c_stash_high_target                    -        638
+   hk_tb_cov_stash.c_stash_partial_write                  650      917
    hk_tb_cov_top.c_err_queue_overflow                     1        1
    hk_tb_cov_top.c_io_read_bad_burst                      17       23
    hk_tb_cov_top.c_io_read_slverr                         194      243
-   hk_tb_cov_top.c_io_write_bad_burst                     12       12
-   hk_tb_cov_top.c_io_write_slverr                        19       19
+   hk_tb_cov_top.c_io_write_bad_burst                     55       55
+   hk_tb_cov_top.c_io_write_slverr                        70       70
    hk_tb_cov_top.c_irq                                    14       14
-   hk_tb_cov_top.c_mem_read_error                         2,285    1,169
+   hk_tb_cov_top.c_mem_read_error                         2,287    1,171
    hk_tb_cov_top.c_mem_write_error                        337      154
-   hk_tb_cov_top.c_model_acks_before_data                 34,814   35,956
+   hk_tb_cov_top.c_model_acks_before_data                 36,784   39,351
    hk_tb_cov_top.c_model_bad_request                      4        4
-   hk_tb_cov_top.c_model_clean_unique_after_invalidation  2,205    2,165
-   hk_tb_cov_top.c_model_clean_unique_coarse              -        330
-   hk_tb_cov_top.c_model_coarse_acks_before_data          -        750
-   hk_tb_cov_top.c_model_coarse_atomic                    -        507
-   hk_tb_cov_top.c_model_coarse_conversion                -        4,926
-   hk_tb_cov_top.c_model_coarse_invalidation              -        4,205
+   hk_tb_cov_top.c_model_clean_unique_after_invalidation  2,463    2,424
+   hk_tb_cov_top.c_model_clean_unique_coarse              -        346
+   hk_tb_cov_top.c_model_coarse_acks_before_data          -        782
+   hk_tb_cov_top.c_model_coarse_atomic                    -        558
+   hk_tb_cov_top.c_model_coarse_conversion                -        5,302
+   hk_tb_cov_top.c_model_coarse_invalidation              -        4,521
    hk_tb_cov_top.c_model_coarse_recall                    -        172
-   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack          19,586   16,248
-   hk_tb_cov_top.c_model_credited_request                 210,346  224,683
-   hk_tb_cov_top.c_model_dirty_snoop_data                 2,818    3,148
-   hk_tb_cov_top.c_model_dropped_stray                    215      215
-   hk_tb_cov_top.c_model_evict_coarse                     -        239
-   hk_tb_cov_top.c_model_evict_stale                      2,353    2,152
+   hk_tb_cov_top.c_model_comp_ack_before_fwd_ack          20,015   16,847
+   hk_tb_cov_top.c_model_credited_request                 217,336  236,537
+   hk_tb_cov_top.c_model_dirty_snoop_data                 3,041    3,583
+   hk_tb_cov_top.c_model_dropped_stray                    220      220
+   hk_tb_cov_top.c_model_evict_coarse                     -        236
+   hk_tb_cov_top.c_model_evict_stale                      2,591    2,498
    hk_tb_cov_top.c_model_fenced_miss                      23       28
-   hk_tb_cov_top.c_model_forward_to_pending_write_back    1,885    1,679
-   hk_tb_cov_top.c_model_grant                            233,058  248,952
-   hk_tb_cov_top.c_model_grant_before_retry               514      493
-   hk_tb_cov_top.c_model_invalidation_to_pending_drop     2,833    2,684
-   hk_tb_cov_top.c_model_io_dirty_merge                   155      158
-   hk_tb_cov_top.c_model_io_fenced_miss                   4        4
-   hk_tb_cov_top.c_model_io_poison_error                  2        2
-   hk_tb_cov_top.c_model_io_read_error                    2        2
-   hk_tb_cov_top.c_model_io_refused_burst                 29       35
-   hk_tb_cov_top.c_model_io_snoop_copy                    2,127    2,602
-   hk_tb_cov_top.c_model_io_write_invalidation            3,868    4,842
-   hk_tb_cov_top.c_model_memory_read_error                465      248
-   hk_tb_cov_top.c_model_pointer_return                   -        4,205
-   hk_tb_cov_top.c_model_poisoned_response                9,905    4,515
+   hk_tb_cov_top.c_model_forward_to_pending_write_back    2,088    1,955
+   hk_tb_cov_top.c_model_grant                            240,442  261,743
+   hk_tb_cov_top.c_model_grant_before_retry               514      494
+   hk_tb_cov_top.c_model_invalidation_to_pending_drop     3,169    3,123
+   hk_tb_cov_top.c_model_io_dirty_merge                   166      195
+   hk_tb_cov_top.c_model_io_fenced_miss                   6        6
+   hk_tb_cov_top.c_model_io_poison_error                  6        6
+   hk_tb_cov_top.c_model_io_read_error                    4        4
+   hk_tb_cov_top.c_model_io_refused_burst                 72       78
+   hk_tb_cov_top.c_model_io_snoop_copy                    2,322    2,992
+   hk_tb_cov_top.c_model_io_write_invalidation            4,249    5,528
+   hk_tb_cov_top.c_model_memory_read_error                471      254
+   hk_tb_cov_top.c_model_pointer_return                   -        4,521
+   hk_tb_cov_top.c_model_poisoned_response                9,909    4,519
    hk_tb_cov_top.c_model_read_from_owner                  11       11
-   hk_tb_cov_top.c_model_retry                            241,723  274,088
-   hk_tb_cov_top.c_model_write_back_coarse                -        28
-   hk_tb_cov_top.c_model_write_back_from_sharer           81       72
-   hk_tb_cov_top.c_model_write_back_stale                 1,195    993
+   hk_tb_cov_top.c_model_retry                            253,196  305,583
+   hk_tb_cov_top.c_model_write_back_coarse                -        38
+   hk_tb_cov_top.c_model_write_back_from_sharer           82       82
+   hk_tb_cov_top.c_model_write_back_stale                 1,286    1,080
    hk_tb_cov_trk.c_claim_head_released                    57       53
    hk_tb_cov_trk.c_claim_head_released_request            2        1
-   hk_tb_cov_trk.c_io_ahead_of_request                    314      354
-   hk_tb_cov_trk.c_io_write_ahead_same_line               9        6
-   hk_tracker_chk.c_tkt_all_busy                          46,578   36,725
-   hk_tracker_chk.c_tkt_give                              17,058   16,627
-   hk_tracker_chk.c_tkt_hand_back                         109      6
+   hk_tb_cov_trk.c_io_ahead_of_request                    336      439
+   hk_tb_cov_trk.c_io_write_ahead_same_line               9        5
+   hk_tracker_chk.c_tkt_all_busy                          48,389   37,214
+   hk_tracker_chk.c_tkt_give                              17,151   16,628
+   hk_tracker_chk.c_tkt_hand_back                         110      6
    hk_tracker_chk.c_tkt_overtaken                         28       25
-   hk_tracker_chk.c_tkt_pass                              297      111
-   hk_tracker_chk.c_tkt_take                              17,542   16,517
+   hk_tracker_chk.c_tkt_pass                              322      111
+   hk_tracker_chk.c_tkt_take                              17,623   16,518
    =====================================================  =======  =======
 
 Every exclusion is one line of ``dv/coverage_waivers.txt`` with its reason, and

@@ -57,6 +57,7 @@ stash_w_t    stash_w_q    [$];
 line_data_t  stash_written[longint];
 bit [63:0]   stash_snooped[longint];
 int          stash_snoop_op[longint];
+int          stash_comp_htid[longint];
 
 function automatic string stash_header_fault(flit_hdr_t h);
   if (h.state != ST_E) return $sformatf("state %0d", h.state);
@@ -78,6 +79,7 @@ function automatic void stash_watch_out(flit_hdr_t h, beat_t data);
     stash_snooped[line][int'(h.dst)] = 1'b1;
     stash_snoop_op[line] = int'(h.opcode);
   end
+  if (h.opcode == OP_COMP_DATA && h.beat == 1'b0) stash_comp_htid[line] = int'(h.htid);
   if (h.opcode != OP_STASH_DATA) return;
   fault = stash_header_fault(h);
   if (fault != "") tb_error($sformatf("StashData on line %0h to agent %0d: %s", line, h.dst, fault));
@@ -183,6 +185,7 @@ function automatic void stash_watch_clear();
   stash_written.delete();
   stash_snooped.delete();
   stash_snoop_op.delete();
+  stash_comp_htid.delete();
 endfunction
 
 // ---- Registers ----------------------------------------------------------------------
@@ -1647,9 +1650,10 @@ task automatic stash_expect_proto(int kind, longint line, int src, string what);
 endtask
 
 // A StashAck to an idle home, one from the wrong agent and one naming the
-// wrong line while a tracker waits, and a second StashAck after the
-// answer. Each is logged and dropped with its credit returned, and the stash
-// waiting at the time ends as its true answer says.
+// wrong line while a tracker waits, a second StashAck after the answer, and
+// one naming the tracker of a ReadUnique that waits for its CompAck. Each is
+// logged and dropped with its credit returned, and the transaction waiting at
+// the time ends as its own answers say.
 localparam int STRAY_HOLD = 1500;
 
 task automatic t_stash_stray_ack();
@@ -1704,8 +1708,75 @@ task automatic t_stash_stray_ack();
   check_credits("after the stray StashAcks");
   if (agents[8].state_of(line) != ST_E) fail("the duplicate StashAck changed the target's line");
   stash_line(2, line, 9, STASH_ACCEPT, "stash after the duplicate");
+
+  // Trackers that hold no stash, with an acceptance and a refusal
+  stash_stray_read(0, ST_E);
+  stash_stray_read(1, ST_I);
   log_faults_end();
   stash_finish();
+endtask
+
+// A ReadUnique's CompAck is parked after its CompData, and its requester then
+// sends a StashAck with the tracker and line of the CompData. The tracker waits
+// for no StashAck, so the answer is a stray in either state. The read must end
+// as usual once the CompAck is let go, with no commit, StashData or log record
+// in between and the requester's copy unchanged.
+localparam int STRAY_READ_WAIT = 100;
+
+task automatic stash_stray_read(int round, cstate_e state);
+  longint  line;
+  int      agent;
+  int      htid;
+  int      mark;
+  int      count;
+  int      found[$];
+  cstate_e held;
+  string   what;
+  agent = 11 + round;
+  line  = stash_fresh(1904 + round, 704 + round);
+  what  = $sformatf("StashAck in %s to a ReadUnique tracker", state.name());
+
+  // Read with its CompAck parked
+  net_extra[OP_COMP_ACK] = MAX_DELAY;
+  run_cmd(agent, OP_READ_UNIQUE, line);
+  if (park_flits(OP_COMP_ACK, agent) != 1) fail($sformatf("%s: no CompAck to park", what));
+  net_extra[OP_COMP_ACK] = 0;
+  if (!stash_comp_htid.exists(line)) fail($sformatf("%s: no CompData for line %0h", what, line));
+  htid = stash_comp_htid[line];
+  if (int'(parked[parked.size()-1].hdr.htid) != htid)
+    fail($sformatf("%s: CompAck htid %0d, CompData htid %0d", what,
+                   parked[parked.size()-1].hdr.htid, htid));
+  held = agents[agent].state_of(line);
+  settle(4);
+
+  // Stray while the tracker is active
+  mark = cycle;
+  send_stash_ack(agent, htid, line, state);
+  stash_expect_proto(PK_STRAY, line, agent, what);
+  repeat (STRAY_READ_WAIT) @(negedge clk);
+  stash_commits(line, mark, found);
+  if (found.size() != 0) fail($sformatf("%s: line %0h committed after the stray", what, line));
+  if (stash_data_count(line, 0) != 0 || stash_ack_index(line, 0) >= 0)
+    fail($sformatf("%s: StashData or StashAck taken for line %0h", what, line));
+  if (agents[agent].state_of(line) != held)
+    fail($sformatf("%s: the requester's line changed from %s to %s", what, held.name(),
+                   agents[agent].state_of(line).name()));
+
+  // The CompAck ends the read, and the line is served again
+  unpark_line(line);
+  settle(10);
+  log_count(count);
+  if (count != 0) fail($sformatf("%s: %0d log records after the CompAck", what, count));
+  stash_commits(line, mark, found);
+  if (found.size() != 0) fail($sformatf("%s: line %0h committed by the CompAck", what, line));
+  check_credits(what);
+  if (agents[agent].state_of(line) != held)
+    fail($sformatf("%s: the requester's line changed from %s to %s after the CompAck", what,
+                   held.name(), agents[agent].state_of(line).name()));
+  run_cmd(20 + round, OP_READ_SHARED, line);
+  if (agents[20 + round].state_of(line) != ST_S || agents[agent].state_of(line) != ST_S)
+    fail($sformatf("%s: a later ReadShared left agents %0d and %0d in %s and %s", what, 20 + round,
+                   agent, agents[20 + round].state_of(line).name(), agents[agent].state_of(line).name()));
 endtask
 
 // An answer to a home with no stash outstanding, in both states

@@ -1182,9 +1182,4 @@ a weakness found by review, with its reason.
         an AW handshake in the same cycle as another dropped at its lookup at one offset
         of their sweep of 41, and ``stash_drop_claimed`` relies on the ticket monitor,
         an internal probe, to know that every claim was in place at the stash's lookup.
-   43   Mutant row 79 survives ``top/stash_stray_ack 1`` and ``top/io_random 1``. It sets
-        the StashAck wait of every tracker that sends a response, not only of one whose
-        stash is live, so a StashAck naming an active tracker that holds no stash would be
-        taken instead of being reported. Only an agent that breaks the protocol sends one,
-        and no test sends one while such a tracker is active.
    ===  ====================================================================================

@@ -1776,7 +1776,8 @@ task automatic stash_stray_read(int round, cstate_e state);
   run_cmd(20 + round, OP_READ_SHARED, line);
   if (agents[20 + round].state_of(line) != ST_S || agents[agent].state_of(line) != ST_S)
     fail($sformatf("%s: a later ReadShared left agents %0d and %0d in %s and %s", what, 20 + round,
-                   agent, agents[20 + round].state_of(line).name(), agents[agent].state_of(line).name()));
+                   agent, agents[20 + round].state_of(line).name(),
+                   agents[agent].state_of(line).name()));
 endtask
 
 // An answer to a home with no stash outstanding, in both states

@@ -279,7 +279,17 @@ gives what each one covers and its result on this release.
                       issue and head bounds, the recall queue's order, promptness, one-pass and wake
                       rules, the committed directory entry and the read drop port (section 5), each
                       for every depth. All seventeen tasks passed
-   ``make mutants``   MUTANTS_FIGURES
+   ``make mutants``   84 one-line deliberate faults applied to copies of the RTL
+                      (``dv/mutants/mutants.tsv``). Rows 1 to 67 were drawn so that each unit's
+                      share of them is within one row of its share of the logic lines, rows 68
+                      to 78 were written by hand after the draws, and rows 79 to 88 were drawn
+                      on the lines that the I/O stash added or changed (``dv/mutants/README.rst``).
+                      78 are killed, 75 by their tests, row 46 by the drop proof and rows 68 and
+                      69 by the queue count proof, 4 are proved equal to their unit from reset
+                      (rows 28, 31 and 44 by the equivalence check, row 52 by the open-tool proof
+                      of ``make mutant-prove``), 2 are waived (rows 2 and 3), and none is open.
+                      Each mutant copy holds the register header of ``sw/``, which the
+                      maintenance tests need
    =================  ==================================================================================
 
 Continuous integration aims at half an hour for the whole of ``.ci/run``, as

@@ -307,27 +307,36 @@ files that its line changes. Lint, elaboration and the proofs run beside
 ``make test``.
 
 Each stage of ``.ci/run`` prints its wall-clock time in a line that begins
-with ``==``. The table below gives the stage times of the run of this release
-on eight cores, and the time of the whole run. Lint, elaboration and the proofs
-run beside ``make test`` and ``make coverage``, so the whole run is shorter
-than the sum of the stages.
+with ``==``. The table below gives the stage times of the run of the stash
+release on eight cores, and the time of the whole run. Lint, elaboration and
+the proofs run beside ``make test`` and ``make coverage``, so the whole run is
+shorter than the sum of the stages.
 
 .. table:: Stage times of ``.ci/run``
 
    ==================  ========  ==================================================
    Stage               Time      Note
    ==================  ========  ==================================================
-   ``make test``       528 s     Both testbenches built, then every listed run
-   ``make coverage``   6 s       After ``make test``
-   ``make lint``       111 s     Beside ``make test``
-   ``make elab``       6 s       Beside ``make test``, after ``make lint``
-   ``make formal``     293 s     Beside ``make test``, four tasks at a time
-   ``make mutants``    1,160 s   After the others, eight mutants at a time
-   Whole run           1,694 s   28 minutes 14 seconds, every stage with exit 0
+   ``make test``       634 s     Both testbenches built, then every listed run
+   ``make coverage``   4 s       After ``make test``
+   ``make lint``       78 s      Beside ``make test``
+   ``make elab``       3 s       Beside ``make test``, after ``make lint``
+   ``make formal``     220 s     Beside ``make test``, four tasks at a time
+   ``make mutants``    2,083 s   After the others, eight mutants at a time
+   Whole run           2,721 s   45 minutes 21 seconds
    ==================  ========  ==================================================
 
-The run was made on a clean clone of this release on eight cores, with no
-other work on the machine. It meets the 45 minutes and the half-hour aim.
+The run was made on a clean clone of the stash release on eight cores while
+other jobs shared the machine: three mutant rows were run again beside its
+mutant stage, and a test of row 79 was built and run. Its time is therefore
+longer than that of a run alone, and it ends 21 seconds past the 45 minutes.
+The release 1.0 run alone took 1,160 s for 72 mutant rows. Every stage passed
+but ``make mutants``, where row 15 survived and row 79 was open. Both were
+mended after the run and not run through a whole ``.ci/run`` again: row 15
+stood on a repeated line that the stash had moved nearer to its old number
+(``dv/mutants/README.rst``), and with the line column set to its drawn line
+rows 15, 26 and 55 were run again and killed, and row 79 is killed by the
+StashAck rounds added to ``stash_stray_ack`` (``make mutants MUTANT_ROWS=79``).
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64
 on the LP64 build), a network model that delays and reorders every message,

@@ -102,7 +102,7 @@ known-issues list and what was not run are in
 | Line and branch coverage of the design | 90% | 99.7% lines, 98.9% branches | 99.3% lines, 98.0% branches | `make coverage` |
 | Clock at the slow corner, layout estimate | 425 MHz | met, 3 ps to spare | met, 58 ps to spare | `make synth` |
 | Timed paths from an input port to an output port | none | none | none | `make synth` |
-| Whole continuous integration run, 8 cores | 45 min | 28 min 14 s, both builds | | `.ci/run` |
+| Whole continuous integration run, 8 cores | 45 min | 45 min 21 s, both builds, with other jobs on the machine (missed) | | `.ci/run` |
 
 Both builds were placed and routed whole and meet sign-off at both corners:
 every signal net routed, no DRC violation from the router, and setup and hold

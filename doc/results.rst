@@ -1226,4 +1226,8 @@ a weakness found by review, with its reason.
         writes). The other I/O tests keep every write ordinary unless the test is a stash
         test, so their traffic patterns (backpressure, same-ID order, fenced sets, resets)
         meet stashing writes only in the directed ``stash_*`` tests.
+   44   The clean-clone ``.ci/run`` of the stash release took 45 minutes 21 seconds on
+        eight cores, past both the 45 minutes and the half-hour aim, with other jobs on the
+        machine (section 4). The mutant stage, 84 rows, is most of it. No run alone was
+        measured.
    ===  ====================================================================================

@@ -19,6 +19,7 @@ rtl/if/hk_ioev_if.sv
 rtl/if/hk_maint_if.sv
 rtl/if/hk_drain_if.sv
 rtl/if/hk_stash_if.sv
+rtl/if/hk_qos_if.sv
 rtl/hk_sram.sv
 rtl/hk_fifo.sv
 rtl/hk_secded_enc.sv

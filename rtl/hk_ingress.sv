@@ -17,6 +17,7 @@ module hk_ingress
            hk_req_if.src                  req,
            hk_evt_if.src                  evt,
            hk_dbuf_wr_if.src              dbuf_wr,
+           hk_qos_if.map_rd               qos,
            hk_err_if.src                  err
 );
 
@@ -124,8 +125,21 @@ module hk_ingress
     else if (head_free) head_valid_q <= !fifo_empty || req_push;
   end
 
+  // A credited request keeps the class of the grant it spends. Any other
+  // takes the class that the map gives its QoS value as it enters the head
+  // register, so the trackers see the class from a flop.
+  logic      [REQ_W-1:0] head_d;
+  flit_hdr_t             head_hdr;
+
+  always_comb begin
+    head_d   = fifo_empty ? push_word : fifo_head;
+    head_hdr = flit_hdr_t'(head_d[HDR_W-1:0]);
+    if (!head_hdr.credit) head_hdr.cls = qos.map[head_hdr.qos];
+    head_d[HDR_W-1:0] = head_hdr;
+  end
+
   always_ff @(posedge clk) begin
-    if (head_free) head_q <= fifo_empty ? push_word : fifo_head;
+    if (head_free) head_q <= head_d;
   end
 
   assign req_empty = !head_valid_q;

@@ -17,6 +17,7 @@ module hk_io
     hk_dbuf_wr_if.src dbuf_wr,
     hk_dbuf_rd_if.src dbuf_rd,
     hk_stash_if.io stash,
+    hk_qos_if.map_rd qos,
 
     // ---- AXI4 slave -----------------------------------------------------------
     input  logic                     awvalid,
@@ -26,6 +27,7 @@ module hk_io
     input  logic       [        7:0] awlen,
     input  logic       [        2:0] awsize,
     input  logic       [        1:0] awburst,
+    input  qos_t                     awqos,
     input  stash_req_t               awuser,
     input  logic                     wvalid,
     output logic                     wready,
@@ -43,6 +45,7 @@ module hk_io
     input  logic       [        7:0] arlen,
     input  logic       [        2:0] arsize,
     input  logic       [        1:0] arburst,
+    input  qos_t                     arqos,
     output logic                     rvalid,
     input  logic                     rready,
     output logic       [IO_ID_W-1:0] rid,
@@ -390,6 +393,13 @@ module hk_io
   assign trk.req_opcode = req_opcode;
   assign trk.req_slot   = req_slot;
   assign trk.req_stash  = req_stash;
+  assign trk.req_qos    = '0;
+  assign trk.req_cls    = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_qos;
+  assign unused_qos = ^{awqos, arqos, qos.map, trk.cls_ok[0]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---- Tracker events ---------------------------------------------------------------------
   // Events name trackers, so each is matched against the slots that hold one.

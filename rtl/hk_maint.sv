@@ -23,16 +23,18 @@ module hk_maint
     // ---- Units -------------------------------------------------------------------
     hk_maint_if.maint walk,
     hk_stash_if.maint stash,
+    hk_qos_if.maint   qos,
     hk_drain_if.dst   drain,
     hk_err_if.dst     err_corr,
     hk_err_if.dst     err_fence,
     hk_err_if.dst     err_mem,
     hk_err_if.dst     err_in,
     hk_err_if.dst     err_owner,
-    hk_err_if.dst     err_stray
+    hk_err_if.dst     err_stray,
+    hk_err_if.dst     err_credit
 );
 
-  localparam int NUM_SRC = 7;
+  localparam int NUM_SRC = 8;
 
   // ---- Register port -----------------------------------------------------------
   logic                        scrub_enable;
@@ -239,6 +241,23 @@ module hk_maint
   assign rpt_rec[5]   = err_stray.rec;
   assign rpt_valid[6] = fence_report;
   assign rpt_rec[6]   = fence_rec;
+  assign rpt_valid[7] = err_credit.valid;
+  assign rpt_rec[7]   = err_credit.rec;
+
+  // ---- QoS partition --------------------------------------------------------------
+  assign qos.map     = '0;
+  assign qos.mem_qos = '0;
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      qos.reserve[c] = '0;
+      qos.limit[c]   = trk_cnt_t'(NUM_GEN_TRK);
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_qos;
+  assign unused_qos = ^{qos.held[0], qos.retry_valid, qos.retry_cls};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   hk_maint_log #(
       .NUM_SRC(NUM_SRC)

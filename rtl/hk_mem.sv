@@ -25,6 +25,7 @@ module hk_mem
     output logic                 awlock,
     output logic  [         3:0] awcache,
     output logic  [         2:0] awprot,
+    output qos_t                 awqos,
     output logic                 wvalid,
     input  logic                 wready,
     output beat_t                wdata,
@@ -45,6 +46,7 @@ module hk_mem
     output logic                 arlock,
     output logic  [         3:0] arcache,
     output logic  [         2:0] arprot,
+    output qos_t                 arqos,
     input  logic                 rvalid,
     output logic                 rready,
     input  logic  [         4:0] rid,
@@ -69,6 +71,7 @@ module hk_mem
   assign awlock  = 1'b0;
   assign awcache = AX_CACHE;
   assign awprot  = AX_PROT;
+  assign awqos   = '0;
   assign wstrb   = '1;
   assign arlen   = AX_LEN;
   assign arsize  = AX_SIZE;
@@ -76,6 +79,7 @@ module hk_mem
   assign arlock  = 1'b0;
   assign arcache = AX_CACHE;
   assign arprot  = AX_PROT;
+  assign arqos   = '0;
 
   // ---- Read side -------------------------------------------------------------------
   line_t probe_line;

@@ -63,6 +63,7 @@ package hk_pkg;
   localparam int TXN_W = 8;
 
   typedef logic [TID_W-1:0] tid_t;
+  typedef logic [TID_W:0] trk_cnt_t;
   typedef logic [NUM_TRK-1:0] tid_mask_t;
   typedef logic [AGENT_W-1:0] agent_t;
   typedef logic [NUM_AGENTS-1:0] agent_vec_t;
@@ -78,6 +79,26 @@ package hk_pkg;
 
   typedef logic [TKT_W-1:0] tkt_t;
   typedef logic [NUM_TICKET-1:0] tkt_mask_t;
+
+  // ---- QoS classes -------------------------------------------------------------
+  // Every request and I/O operation carries a 4-bit QoS value, and the map
+  // register gives each value one of four classes. The proofs run at two.
+  localparam int QOS_W = 4;
+  localparam int NUM_QOS = 1 << QOS_W;
+  localparam int CLS_W = 2;
+  localparam int NUM_CLS = FORMAL_SMALL ? 2 : 4;
+
+  // Reserves leave this many general trackers outside every class's reserve
+  localparam int RESERVE_SUM_MAX = FORMAL_SMALL ? NUM_GEN_TRK - 1 : NUM_GEN_TRK - 4;
+
+  typedef logic [QOS_W-1:0] qos_t;
+  typedef logic [CLS_W-1:0] cls_t;
+  typedef cls_t [NUM_QOS-1:0] qos_map_t;
+
+  // Unspent grants of one agent in one class
+  localparam int GRANT_CNT_W = $clog2(MAX_AGENT_REQ + 1);
+
+  typedef logic [GRANT_CNT_W-1:0] grant_cnt_t;
 
   // ---- Data --------------------------------------------------------------------
   localparam int DATA_W = 256;
@@ -178,6 +199,8 @@ package hk_pkg;
     txn_t     fwd_txn;
     cstate_e  state;
     atom_op_e atom_op;
+    qos_t     qos;
+    cls_t     cls;
     logic     beat;
     logic     poison;
     logic     credit;
@@ -341,7 +364,8 @@ package hk_pkg;
     PE_SLICE   = 3'd1,
     PE_OWNER   = 3'd2,
     PE_STRAY   = 3'd3,
-    PE_SENDER  = 3'd4
+    PE_SENDER  = 3'd4,
+    PE_CREDIT  = 3'd5
   } proto_err_e;
 
   localparam int ERR_SRC_W = 8;

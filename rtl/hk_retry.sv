@@ -17,7 +17,6 @@ module hk_retry
   localparam int RSPQ_DEPTH = 4;
   localparam int RPTR_W = $clog2(RSPQ_DEPTH);
 
-  typedef logic [TID_W:0] trk_cnt_t;
 
   // ---- State ----------------------------------------------------------------
   trk_cnt_t               resv_cnt;

@@ -36,6 +36,7 @@ module hk_top
     output logic                 mem_awlock,
     output logic  [         3:0] mem_awcache,
     output logic  [         2:0] mem_awprot,
+    output qos_t                 mem_awqos,
     output logic                 mem_wvalid,
     input  logic                 mem_wready,
     output beat_t                mem_wdata,
@@ -56,6 +57,7 @@ module hk_top
     output logic                 mem_arlock,
     output logic  [         3:0] mem_arcache,
     output logic  [         2:0] mem_arprot,
+    output qos_t                 mem_arqos,
     input  logic                 mem_rvalid,
     output logic                 mem_rready,
     input  logic  [         4:0] mem_rid,
@@ -79,6 +81,7 @@ module hk_top
     input  logic  [         3:0] io_awcache,
     input  logic  [         2:0] io_awprot,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  qos_t                 io_awqos,
     input  stash_req_t           io_awuser,
     input  logic                 io_wvalid,
     output logic                 io_wready,
@@ -103,6 +106,7 @@ module hk_top
     input  logic  [         3:0] io_arcache,
     input  logic  [         2:0] io_arprot,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  qos_t                 io_arqos,
     output logic                 io_rvalid,
     input  logic                 io_rready,
     output logic  [ IO_ID_W-1:0] io_rid,
@@ -150,6 +154,7 @@ module hk_top
   hk_dbuf_rd_if dbuf_rd_io_bus ();
   hk_maint_if maint_bus ();
   hk_stash_if stash_bus ();
+  hk_qos_if qos_bus ();
   hk_drain_if drain_bus ();
   hk_err_if err_corr_bus ();
   hk_err_if err_fence_bus ();
@@ -157,6 +162,7 @@ module hk_top
   hk_err_if err_in_bus ();
   hk_err_if err_owner_bus ();
   hk_err_if err_stray_bus ();
+  hk_err_if err_credit_bus ();
 
   logic init_done;
   logic alloc_valid;
@@ -252,6 +258,7 @@ module hk_top
       .req       (req_bus.src),
       .evt       (evt_bus.src),
       .dbuf_wr   (dbuf_wr_in_bus.src),
+      .qos       (qos_bus.map_rd),
       .err       (err_in_bus.src)
   );
 
@@ -265,7 +272,9 @@ module hk_top
       .trk        (trk_bus.trk),
       .atom       (atom_bus.trk),
       .io         (io_trk_bus.trk),
+      .qos        (qos_bus.trk),
       .rsp_out    (rsp_retry_bus.src),
+      .err        (err_credit_bus.src),
       .alloc_valid(alloc_valid),
       .alloc_tid  (alloc_tid)
   );
@@ -336,6 +345,7 @@ module hk_top
       .awlock (mem_awlock),
       .awcache(mem_awcache),
       .awprot (mem_awprot),
+      .awqos  (mem_awqos),
       .wvalid (core_mem_wvalid),
       .wready (mem_wready),
       .wdata  (mem_wdata),
@@ -356,6 +366,7 @@ module hk_top
       .arlock (mem_arlock),
       .arcache(mem_arcache),
       .arprot (mem_arprot),
+      .arqos  (mem_arqos),
       .rvalid (mem_rvalid),
       .rready (core_mem_rready),
       .rid    (mem_rid),
@@ -421,6 +432,7 @@ module hk_top
       .dbuf_wr  (dbuf_wr_io_bus.src),
       .dbuf_rd  (dbuf_rd_io_bus.src),
       .stash    (stash_bus.io),
+      .qos      (qos_bus.map_rd),
       .awvalid  (io_awvalid),
       .awready  (core_io_awready),
       .awid     (io_awid),
@@ -428,6 +440,7 @@ module hk_top
       .awlen    (io_awlen),
       .awsize   (io_awsize),
       .awburst  (io_awburst),
+      .awqos    (io_awqos),
       .awuser   (io_awuser),
       .wvalid   (io_wvalid),
       .wready   (core_io_wready),
@@ -445,6 +458,7 @@ module hk_top
       .arlen    (io_arlen),
       .arsize   (io_arsize),
       .arburst  (io_arburst),
+      .arqos    (io_arqos),
       .rvalid   (core_io_rvalid),
       .rready   (io_rready),
       .rid      (io_rid),
@@ -469,13 +483,15 @@ module hk_top
       .irq      (irq),
       .walk     (maint_bus.maint),
       .stash    (stash_bus.maint),
+      .qos      (qos_bus.maint),
       .drain    (drain_bus.dst),
       .err_corr (err_corr_bus.dst),
       .err_fence(err_fence_bus.dst),
       .err_mem  (err_mem_bus.dst),
       .err_in   (err_in_bus.dst),
       .err_owner(err_owner_bus.dst),
-      .err_stray(err_stray_bus.dst)
+      .err_stray(err_stray_bus.dst),
+      .err_credit(err_credit_bus.dst)
   );
 
 endmodule

@@ -13,7 +13,9 @@ module hk_tracker
            hk_trk_if.trk    trk,
            hk_atom_if.trk   atom,
            hk_io_trk_if.trk io,
+           hk_qos_if.trk    qos,
            hk_msg_if.src    rsp_out,
+           hk_err_if.src    err,
     output logic            alloc_valid,
     output tid_t            alloc_tid
 );
@@ -27,7 +29,6 @@ module hk_tracker
     PH_INSTALL = 3'd5
   } phase_e;
 
-  typedef logic [TID_W:0] trk_cnt_t;
 
   function automatic way_mask_t way_bit(way_t w);
     return way_mask_t'(1) << w;
@@ -55,6 +56,7 @@ module hk_tracker
   tid_mask_t        walk_q;
   tid_mask_t        pass_q;
   stash_req_t       stash_q    [NUM_TRK];
+  qos_t             qos_q      [NUM_TRK];
   tid_t             aux_q      [NUM_TRK];
   ack_cnt_t         ack_q      [NUM_TRK];
   tid_mask_t        ack_zero_q;
@@ -522,6 +524,7 @@ module hk_tracker
         atom_q[i]   <= req.hdr.atom_op;
         word_q[i]   <= req.hdr.addr[5:3];
         stash_q[i]  <= new_stash;
+        qos_q[i]    <= io_take ? io.req_qos : req.hdr.qos;
       end else if (rec_cand[i]) begin
         line_q[i]   <= cam_line;
         opcode_q[i] <= OP_NONE;
@@ -530,6 +533,7 @@ module hk_tracker
         atom_q[i]   <= ATOM_ADD;
         word_q[i]   <= '0;
         stash_q[i]  <= '0;
+        qos_q[i]    <= qos.mem_qos;
         aux_q[i]    <= trk.cl_tid;
       end
 
@@ -749,6 +753,20 @@ module hk_tracker
   assign trk.ent_atom_op = atom_q;
   assign trk.ent_word    = word_q;
   assign trk.ent_stash   = stash_q;
+  assign trk.ent_qos     = qos_q;
+
+  // ---- QoS partition (placeholder until the class partition lands) ---------
+  assign err.valid       = 1'b0;
+  assign err.rec         = '0;
+  assign qos.retry_valid = 1'b0;
+  assign qos.retry_cls   = '0;
+  always_comb for (int c = 0; c < NUM_CLS; c++) qos.held[c] = '0;
+  always_comb for (int c = 0; c < NUM_CLS; c++) io.cls_ok[c] = 1'b1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_qos;
+  assign unused_qos = ^{qos.map, qos.reserve[0], qos.limit[0], io.req_cls, req.hdr.cls};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---- Retry and credit grants ----------------------------------------------
   hk_retry u_retry (

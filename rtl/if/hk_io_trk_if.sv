@@ -8,6 +8,9 @@
 // returns the tracker of an I/O read once its R data has left; it is never
 // given before that tracker's release. req_stash is the stash request of a
 // write, already cleared when stashing is disabled or the burst is refused.
+// req_qos is the operation's AxQOS and req_cls its class through the map.
+// cls_ok (registered) says an I/O operation of each class may take a shared
+// general tracker, so the I/O unit offers one of a class that can proceed.
 interface hk_io_trk_if;
   import hk_pkg::*;
 
@@ -16,6 +19,9 @@ interface hk_io_trk_if;
   opcode_e    req_opcode;
   io_slot_t   req_slot;
   stash_req_t req_stash;
+  qos_t       req_qos;
+  cls_t       req_cls;
+  logic       cls_ok     [NUM_CLS];
   logic       admit;
   tid_t       tid;
   logic       free_valid;
@@ -27,6 +33,9 @@ interface hk_io_trk_if;
       output req_opcode,
       output req_slot,
       output req_stash,
+      output req_qos,
+      output req_cls,
+      input cls_ok,
       input admit,
       input tid,
       output free_valid,
@@ -38,6 +47,9 @@ interface hk_io_trk_if;
       input req_opcode,
       input req_slot,
       input req_stash,
+      input req_qos,
+      input req_cls,
+      output cls_ok,
       output admit,
       output tid,
       input free_valid,
@@ -49,6 +61,9 @@ interface hk_io_trk_if;
       input req_opcode,
       input req_slot,
       input req_stash,
+      input req_qos,
+      input req_cls,
+      input cls_ok,
       input admit,
       input tid,
       input free_valid,

@@ -3,7 +3,8 @@
 // ============================================================================
 
 // Entry view (tracker to race and hk_snoop): the request fields of every
-// tracker entry, and the stash request of an I/O write. hk_mem reads the lines of trackers with a queued read.
+// tracker entry, the stash request of an I/O write and the QoS value that its
+// memory accesses carry. hk_mem reads the lines of trackers with a queued read.
 // Operations (race to tracker), each at most one per cycle unless noted.
 // hold, park, replay and install arrive a cycle after the P5 decision:
 //   hold     record that tid holds way hold_way of set hold_set
@@ -43,6 +44,7 @@ interface hk_trk_if;
   atom_op_e         ent_atom_op    [NUM_TRK];
   logic       [2:0] ent_word       [NUM_TRK];
   stash_req_t       ent_stash      [NUM_TRK];
+  qos_t             ent_qos        [NUM_TRK];
 
   // Way holds
   logic             hold_valid;
@@ -109,6 +111,7 @@ interface hk_trk_if;
       output ent_atom_op,
       output ent_word,
       output ent_stash,
+      output ent_qos,
       input hold_valid,
       input hold_tid,
       input hold_set,
@@ -197,5 +200,5 @@ interface hk_trk_if;
       input ack_zero
   );
   modport snp(input ent_line, input ent_src, input ent_txn);
-  modport mem(input ent_line);
+  modport mem(input ent_line, input ent_qos);
 endinterface

@@ -61,6 +61,8 @@ module tb_gl_reset;
     io_awcache      = '0;
     io_awprot       = '0;
     io_awuser       = '0;
+    io_awqos        = '0;
+    io_arqos        = '0;
     io_wvalid       = 1'b0;
     io_wdata        = '0;
     io_wstrb        = '0;

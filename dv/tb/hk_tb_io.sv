@@ -22,6 +22,7 @@ module hk_tb_io
     output logic                 awlock,
     output logic  [         3:0] awcache,
     output logic  [         2:0] awprot,
+    output qos_t                 awqos,
     output stash_req_t           awuser,
     output logic                 wvalid,
     input  logic                 wready,
@@ -44,6 +45,7 @@ module hk_tb_io
     output logic                 arlock,
     output logic  [         3:0] arcache,
     output logic  [         2:0] arprot,
+    output qos_t                 arqos,
     input  logic                 rvalid,
     output logic                 rready,
     input  logic  [    ID_W-1:0] rid,
@@ -446,6 +448,7 @@ module hk_tb_io
       awlock  <= 1'b0;
       awcache <= '0;
       awprot  <= '0;
+      awqos   <= '0;
       awuser  <= '0;
       wdata   <= '0;
       wstrb   <= '0;
@@ -458,6 +461,7 @@ module hk_tb_io
       arlock  <= 1'b0;
       arcache <= '0;
       arprot  <= '0;
+      arqos   <= '0;
     end else begin
       // ---- Handshakes of the cycle that ended ----
       if (arvalid && arready) begin

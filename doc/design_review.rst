@@ -230,3 +230,51 @@ below were shown, and each fix is in the plan and in the specification.
         commit rule said that every transaction writes              of a transaction
         its entry once, which a declined stash breaks
    ===  ==============================================  ==========  =================================================  ==============================
+
+Review of QoS tracker partitioning
+==================================
+
+The requirements and the plan, with the partition of the general trackers by
+QoS class added to it, were reviewed independently. Several classes were worked
+against Retry and CreditGrant, I/O operations, recalls, register writes in
+mid-traffic and faulty credited requests. The allocation decision, the 7-cycle
+latency and the flow control after reset were found unchanged. The five faults
+below were shown, and each fix is in the plan and in section 10.2 of the
+specification.
+
+.. table:: Review of QoS tracker partitioning
+
+   ===  ==============================================  ==========  =================================================  ==============================
+   No.  Failing case                                    Severity    Fix                                                Covered by
+   ===  ==============================================  ==========  =================================================  ==============================
+   29   A class is held at its limit with 40 requests   Deadlock    A CreditGrant is sent in every cycle in which      top/qos_limit_raise,
+        queued, and its limit is raised while 50                    some queue head may take a free tracker that is    top64/qos_limit_raise,
+        general trackers are free. Grants were sent                 not promised, whether a release, a register write  top/qos_reserve_lower,
+        only when a tracker was released, so none                   or a grant given up by an error made it usable     top64/qos_reserve_lower
+        follows, and every new request of the class is
+        retried behind the owed grants
+   30   Reserves of 28 and 28 pass a check of their     Starvation  A limit of 0 and reserves that sum to more than    top/qos_reserve_full,
+        sum against 56. With those two classes idle     and I/O     52 are refused, so at least 4 general trackers     top64/qos_reserve_full,
+        every free tracker is kept, so class 0, which   hang        lie outside every reserve, and shared trackers go  top/qos_regs, top64/qos_regs
+        has no reserve and takes every unmapped value               to the queue heads of all classes in age order
+        and the I/O traffic, is retried for good and
+        the I/O slots fill. A limit of 0 strands
+        requests whose class is already fixed
+   31   I/O reads and agent requests share a class      Bound       The reserve is kept for agent requests only. I/O   top/qos_io_reserve,
+        with a reserve of 4 and a limit of 8. Eight     missed      operations take only shared trackers, and only     top64/qos_io_reserve,
+        I/O reads take the class's trackers and the                 while the class's held and kept trackers together  top/qos_io_classes,
+        master stalls R, so every agent request of the              are below its limit                                top64/qos_io_classes
+        class is retried while the stall lasts
+   32   A check of credited requests that reads "no     Deadlock    Unspent grants are counted per agent and class. A  top/qos_credit,
+        grant owed" as "no grant still queued" makes                credited request of a class in which its agent     top64/qos_credit
+        every resend a protocol error, and the tracker              has none is a protocol error, and it gives up the
+        promised to it is never released. A resend in               agent's unspent grant of the lowest other class,
+        the wrong class also lost the grant its agent               if there is one, so that grant's tracker is free
+        held                                                        again
+   33   Lowering a limit below the class's held count   Assertion   Held plus kept grows only while it is below the    top/qos_random_regs,
+        breaks an invariant that held never exceeds     failure,    limit, and stands above it only after the limit    top64/qos_random_regs,
+        the limit in a legal run, and raising reserves  undefined   is lowered. Shared is the free trackers that are   formal tracker tasks part_*
+        while most trackers are held makes the shared   count       not promised less the kept ones, or 0. Kept        (make formal)
+        count negative                                              trackers go to the classes short of their reserve
+                                                                    in the age order of their queue heads
+   ===  ==============================================  ==========  =================================================  ==============================

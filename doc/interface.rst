@@ -21,7 +21,9 @@ is ordered by this block. The block keeps an inclusive snoop filter of 2,048
 sets by 12 ways for the lines of its slice, serializes the requests to each line
 in 64 transaction trackers, sends snoops to the caching agents, and reads and
 writes memory through a 256-bit AXI4 master. An I/O-coherent AXI4 slave and an
-APB maintenance port are part of the interface.
+APB maintenance port are part of the interface. The general trackers are
+shared by four QoS classes, each with a reserve and a limit that software
+sets.
 
 Two variants are built from one RTL. FM32 serves 32 agents with a full-map
 sharer vector. LP64 serves 64 agents with four sharer pointers that overflow to
@@ -129,8 +131,8 @@ The table below lists the global ports.
    irq           out    1       Error interrupt, a level (section 16)
    ============  =====  ======  ================================================
 
-The table below lists the link ports. ``HDR_W`` is 99 bits in FM32 and 102 bits
-in LP64 (section 4.2).
+The table below lists the link ports. ``HDR_W`` is 105 bits in FM32 and 108
+bits in LP64 (section 4.2).
 
 .. table:: Link ports
 
@@ -168,6 +170,7 @@ the prefix ``mem_``. The table below lists them and the values the block drives.
    mem_awlock                out     1      0
    mem_awcache               out     4      0010
    mem_awprot                out     3      000
+   mem_awqos                 out     4      QoS value of the write (section 11)
    mem_wvalid, wready        out/in  1      Write data handshake
    mem_wdata                 out     256    Beat 0 then beat 1
    mem_wstrb                 out     32     All ones
@@ -185,6 +188,7 @@ the prefix ``mem_``. The table below lists them and the values the block drives.
    mem_arlock                out     1      0
    mem_arcache               out     4      0010
    mem_arprot                out     3      000
+   mem_arqos                 out     4      QoS value of the read (section 11)
    mem_rvalid, rready        in/out  1      Read data handshake
    mem_rid                   in      5      Read ID
    mem_rdata                 in      256    Beat 0 then beat 1
@@ -211,6 +215,7 @@ Section 15 gives its rules.
    io_awburst                in      2          FIXED, INCR or WRAP
    io_awlock                 in      1          1 marks an exclusive access (section 15.1)
    io_awcache, io_awprot     in      4, 3       Ignored
+   io_awqos                  in      4          QoS value of the write (section 10.2)
    io_awuser                 in      1 + agent  Stash request and target agent (section 17.1)
    io_wvalid, wready         in/out  1          Write data handshake
    io_wdata                  in      256        Data on the byte lanes of each transfer
@@ -227,6 +232,7 @@ Section 15 gives its rules.
    io_arburst                in      2          FIXED, INCR or WRAP
    io_arlock                 in      1          1 marks an exclusive access
    io_arcache, io_arprot     in      4, 3       Ignored
+   io_arqos                  in      4          QoS value of the read (section 10.2)
    io_rvalid, rready         out/in  1          Read data handshake
    io_rid                    out     IO_ID_W    ID of the read
    io_rdata                  out     256        Half-line that holds the transfer
@@ -288,16 +294,18 @@ use is zero.
    ========  =====  ============  ============  =================================================
    Field     Width  FM32 bits     LP64 bits     Meaning
    ========  =====  ============  ============  =================================================
-   opcode    5      98:94         101:97        Message (section 5)
-   src       agent  93:89         96:91         Sending agent, on flits sent by agents
-   dst       agent  88:84         90:85         Receiving agent, on flits sent to agents
-   txn       8      83:76         84:77         Requester's transaction identifier
-   htid      6      75:70         76:71         Home tracker index
-   addr      48     69:22         70:23         Physical address
-   fwd_id    agent  21:17         22:17         Requester, on forwarding snoops
-   fwd_txn   8      16:9          16:9          Requester's txn, on forwarding snoops
-   state     2      8:7           8:7           Cache state: 0 I, 1 S, 2 E, 3 M
-   atom_op   3      6:4           6:4           Atomic operation (section 12)
+   opcode    5      104:100       107:103       Message (section 5)
+   src       agent  99:95         102:97        Sending agent, on flits sent by agents
+   dst       agent  94:90         96:91         Receiving agent, on flits sent to agents
+   txn       8      89:82         90:83         Requester's transaction identifier
+   htid      6      81:76         82:77         Home tracker index
+   addr      48     75:28         76:29         Physical address
+   fwd_id    agent  27:23         28:23         Requester, on forwarding snoops
+   fwd_txn   8      22:15         22:15         Requester's txn, on forwarding snoops
+   state     2      14:13         14:13         Cache state: 0 I, 1 S, 2 E, 3 M
+   atom_op   3      12:10         12:10         Atomic operation (section 12)
+   qos       4      9:6           9:6           QoS value of a request (section 10.2)
+   cls       2      5:4           5:4           QoS class (section 10.2)
    beat      1      3             3             Data beat index
    poison    1      2             2             Data is poisoned
    credit    1      1             1             Request is sent with a credit grant
@@ -323,15 +331,15 @@ fields it uses besides ``opcode``.
 
 .. table:: Messages
 
-   ======  ================  =====  ===============  =============================================
+   ======  ================  =====  ===============  ==================================================
    Code    Message           Chan   Direction        Fields used
-   ======  ================  =====  ===============  =============================================
-   0x01    ReadShared        REQ    agent to home    src, txn, addr, credit
-   0x02    ReadUnique        REQ    agent to home    src, txn, addr, credit
-   0x03    CleanUnique       REQ    agent to home    src, txn, addr, credit
-   0x04    WriteBack         REQ    agent to home    src, txn, addr, credit
-   0x05    Evict             REQ    agent to home    src, txn, addr, credit
-   0x06    Atomic            REQ    agent to home    src, txn, addr, atom_op, credit; data
+   ======  ================  =====  ===============  ==================================================
+   0x01    ReadShared        REQ    agent to home    src, txn, addr, qos, credit, cls
+   0x02    ReadUnique        REQ    agent to home    src, txn, addr, qos, credit, cls
+   0x03    CleanUnique       REQ    agent to home    src, txn, addr, qos, credit, cls
+   0x04    WriteBack         REQ    agent to home    src, txn, addr, qos, credit, cls
+   0x05    Evict             REQ    agent to home    src, txn, addr, qos, credit, cls
+   0x06    Atomic            REQ    agent to home    src, txn, addr, atom_op, qos, credit, cls; data
    0x08    SnpResp           RSP    agent to home    src, htid, addr, state
    0x09    FwdAck            RSP    agent to home    src, htid, addr
    0x0a    CompAck           RSP    agent to home    src, txn, htid, addr
@@ -341,8 +349,8 @@ fields it uses besides ``opcode``.
    0x0e    WriteData         DAT    agent to home    src, txn, htid, addr, state, beat, poison; data
    0x10    Comp              RSP    home to agent    dst, txn, htid, addr, err
    0x11    CompDBID          RSP    home to agent    dst, txn, htid, addr
-   0x12    Retry             RSP    home to agent    dst, txn, addr
-   0x13    CreditGrant       RSP    home to agent    dst
+   0x12    Retry             RSP    home to agent    dst, txn, addr, cls
+   0x13    CreditGrant       RSP    home to agent    dst, cls
    0x14    SnpInv            SNP    home to agent    dst, htid, addr
    0x15    SnpFwdShared      SNP    home to agent    dst, htid, addr, fwd_id, fwd_txn
    0x16    SnpFwdUnique      SNP    home to agent    dst, htid, addr, fwd_id, fwd_txn
@@ -352,7 +360,12 @@ fields it uses besides ``opcode``.
    0x1a    StashData         DAT    home to agent    dst, htid, addr, state, beat; data
    0x1c    FwdData           DAT    agent to agent   src, dst, txn, htid, addr, state, beat, poison;
                                                      data
-   ======  ================  =====  ===============  =============================================
+   ======  ================  =====  ===============  ==================================================
+
+A request carries its QoS value in ``qos``, and in ``cls`` the class of the
+credit grant it spends when ``credit`` is set. The ``cls`` of a request sent
+without a credit is ignored, and agents send it as 0. Retry carries the class
+of the retried request and CreditGrant the class of its grant (section 10.2).
 
 Any other code on a channel is a protocol error (section 13). FwdData travels
 from the owner to the requester through the mesh and is never seen by the home.
@@ -526,11 +539,13 @@ The protocol relies on the rules below, which every agent must keep.
    CleanUnique, and after FwdData, but not after a Comp with ``err`` set.
 6. CompData with state I is poisoned and must not be cached. The agent uses it
    once and sends CompAck.
-7. Retry carries the txn of the retried request. An agent counts its unspent
-   CreditGrants from each home and spends each one, as soon as it has a request
+7. Retry carries the txn and the class of the retried request, and
+   CreditGrant a class. An agent counts its unspent CreditGrants per home and
+   class, and spends each one, as soon as it has a request of that class
    retried by that home, on the oldest such request in the order the Retries
-   arrived, resending it with ``credit`` set. A CreditGrant can arrive before
-   the Retry it answers.
+   arrived. It resends that request with ``credit`` set, the grant's class in
+   ``cls`` and the request's own ``qos``. A CreditGrant can arrive before the
+   Retry it answers.
 8. Every data message an agent sends carries the poison of the line it holds,
    and an agent keeps the poison of every line it receives.
 9. An agent sinks both beats of every StashData, in any state, and answers
@@ -689,16 +704,25 @@ which a recall holds the port (section 10.1). Of the 64 trackers, 56 are
 general and 8 are reserved for recalls. A recall takes a reserved tracker, or
 a free general tracker under the rules of section 10.1.
 
+The general trackers are divided among four QoS classes by the partition of
+section 10.2, which decides when a request is allocated or retried, when a
+credit grant is sent, and when an I/O operation or a recall may take a general
+tracker. After reset every QoS value maps to class 0, which has no reserve and
+may hold all 56 general trackers, and the partition reduces to the flow control
+of one class given in the paragraphs below.
+
 The home sends Retry to a request without a credit when no general tracker is
-free for it or when any credit grant is owed. Each Retry adds one entry to a
+free for it or when any credit grant is owed. Each Retry adds one entry to the
 grant queue, which is therefore at most 256 entries deep in FM32 and 512 in
 LP64 (rule 1 of section 8). Each general tracker that becomes free while the
-queue is not empty is reserved for the agent at the queue's head, which is
+queue is not empty is promised to the agent at the queue's head, which is
 removed from the queue and sent CreditGrant. A request with ``credit`` set
-always takes a reserved tracker.
+takes the tracker promised to it, so it is never retried, and a request is
+retried at most once. A request with ``credit`` set whose agent holds no
+unspent grant is a protocol error (section 10.2.4).
 
 I/O operations also take general trackers, but they are never retried. An
-I/O operation that finds no free general tracker beyond the reserved ones, or
+I/O operation that finds no free general tracker beyond the promised ones, or
 finds the grant queue not empty when it is not its turn, waits in the I/O
 unit and asks again. While the grant queue is not empty and an I/O operation
 is waiting, freed general trackers go alternately to the head of the grant
@@ -706,13 +730,23 @@ queue and to the I/O unit, so that neither side starves the other. Between two
 I/O allocations there is therefore at most one grant, and between two grants
 at most one I/O allocation.
 
-A request therefore waits, after its first Retry, only for the grants queued
-ahead of it and for at most one I/O allocation per grant, and at most one
-request per other agent on its line can be among those grants. With 32 agents
+A request therefore waits, after its Retry, for the grants queued ahead of it,
+for at most one I/O allocation per grant, and for requests granted after it
+whose resends reach the home before its own. At most one request of each other
+agent on its line can be among those or already hold a tracker, because an
+agent has at most one request outstanding per line. With 32 agents
 and no I/O operation on its line, no request waits behind more than 31 other
 completions on its line. With 64 agents the bound is 63. I/O operations on the
 same line can add up to 16 completions to either bound, because at most 16 are
 outstanding.
+
+Both bounds assume that no other request to the line is allocated without a
+credit between the request's CreditGrant and the allocation of its resend.
+That holds while the general trackers stay full, as in the fairness
+measurement of section 18, or while the grant queue is not empty.
+Otherwise an agent whose earlier request on the line completes in that
+interval can send another one, which is allocated ahead of the resend and adds
+one completion, or more when the resend is delayed long enough for several.
 
 Recall queue
 ------------
@@ -783,11 +817,11 @@ A pass of an operation without a ticket is given a recall tracker when, in its
 decision cycle, every held ticket holds a tracker, not counting a ticket whose
 miss is parked in that cycle and in the cycle before, and a tracker is free for
 it. It takes a reserved tracker if the spare count is above zero, or else a
-free general tracker if no credit grant is owed and a general tracker is free
-(section 10). A pending request pulse owns the allocation port for one cycle,
-so a pass without a ticket is refused for want of a recall tracker in the cycle
-after a recall and a request were allocated together. In every other case it is
-refused for want of a recall tracker.
+shared general tracker in a cycle in which the partition lets a recall take
+one (section 10.2.5). A pending request pulse owns the allocation port for one
+cycle, so a pass without a ticket is refused for want of a recall tracker in
+the cycle after a recall and a request were allocated together. In every other
+case it is refused for want of a recall tracker.
 
 The queue forms these conditions from registers a cycle after the decisions
 that change them, to keep the decision stage short. Two cases follow from this,
@@ -858,6 +892,286 @@ happens within A of the gift, and a recall that the tracker starts is released
 within L of that. A tracker given to the walk is used or freed within one walk
 pass, and a recall that it starts is released within A + L.
 
+QoS partition
+-------------
+
+The partition keeps one kind of traffic, such as a prefetch stream or a busy
+I/O master, from holding every general tracker and so stretching the wait of
+the requests that matter. Each class c has a reserve R(c), general trackers
+kept for its agent requests, and a limit L(c) on the general trackers it
+holds. Software sets both in QOS_PARTc (section 16.2). The partition decides
+only which request, I/O operation or recall takes a free general tracker, and
+when Retry and CreditGrant are sent. Wait lists, the filter pipeline, snoops
+and the 8 reserved recall trackers are not affected.
+
+Classes
+~~~~~~~
+
+There are four classes, 0 to 3, and QOS_MAP gives each of the 16 QoS values
+one of them. An agent request carries its QoS value in ``qos``. A request sent
+without a credit is of the class that the map gives its value when the request
+enters the head of the inbound request buffer. A request accepted at the
+inbound port after the last cycle of the access of a QOS_MAP write therefore
+takes the new map, and one accepted earlier takes the old map or the new one.
+A request sent with a credit is of the class in its ``cls``, which the home
+uses instead of the map. An I/O operation is of the class that the map gives
+its AWQOS or ARQOS at its address handshake. A handshake at the edge that ends
+a QOS_MAP write uses the map from before that write.
+
+A transaction's class never changes. Retry carries the class of the retried
+request, CreditGrant the class of the queue it is sent from, and the agent
+resends the request with that class in ``cls`` (rule 7 of section 8).
+
+Counts
+~~~~~~
+
+A general tracker is *promised* to class c from the cycle in which the home
+queues a CreditGrant of class c until a request with ``credit`` set spends
+that grant or an error gives it up (section 10.2.4). The partition decides
+from the counts in the table below, each as registered at the start of the
+cycle.
+
+.. table:: Partition counts
+
+   ========  ==================================================================
+   Count     Definition
+   ========  ==================================================================
+   G         Free general trackers, of the 56. A promised tracker is free. The
+             tracker of an I/O read is busy until the I/O unit frees it after
+             the last R beat
+   P(c)      Trackers promised to class c. P is the sum over the classes
+   F         G - P, the free trackers that are not promised
+   Ha(c)     General trackers held by agent requests of class c, promised
+             trackers included
+   Hio(c)    General trackers held by I/O operations of class c
+   held(c)   Ha(c) + Hio(c), which QOS_HELD shows
+   kept(c)   R(c) - Ha(c), or 0 when that is negative. K is the sum over the
+             classes
+   shared    F - K, or 0 when that is negative
+   U(a, c)   CreditGrants of class c sent to agent a and not yet spent
+   ========  ==================================================================
+
+A general tracker held by a recall belongs to no class. It lowers G, and with
+it F and shared, and no other count.
+
+Class c *may take a kept tracker* (kept_ok) when kept(c) and F are both above
+0, and it *may take a shared tracker* (shared_ok) when shared is above 0 and
+held(c) + kept(c) is below L(c). An agent request of class c may take a general
+tracker when either holds, and an I/O operation of class c only when shared_ok
+holds.
+
+An agent request that takes a tracker while kept(c) is above 0 lowers kept(c)
+by one, so held(c) + kept(c) stays the same. The sum grows only when an agent
+request takes a tracker with kept(c) at 0 or an I/O operation takes one. Both
+need shared_ok, so the sum grows only while it is below L(c) and never grows
+past it. I/O operations never use a reserve, and a master that stalls R cannot
+hold the trackers kept for agent requests. Unless a reserve has just been
+raised (section 10.2.6), F is never below K, so a class with kept(c) above 0
+can always take a kept tracker.
+
+Grants
+~~~~~~
+
+There is one grant queue per class. Each Retry adds an entry to the queue of
+its class, so each queue is in the order of its Retries, and the queues
+together hold at most 256 entries in FM32 and 512 in LP64 (rule 1 of section
+8). The *age* of a queue head is the order of its Retry among the Retries of
+all classes. Class c is *eligible* in a cycle when its queue is not empty and
+kept_ok or shared_ok holds for it.
+
+In every cycle in which some class is eligible and the queue of Retry and
+CreditGrant messages has room, the home queues one CreditGrant for the
+outbound link, unless the I/O unit has the turn and an I/O operation waits
+(section 10.2.5). The grant goes to the agent of the oldest head among the
+eligible classes and carries that class in ``cls``. The head leaves its queue
+and a tracker is promised to the class, so P(c), Ha(c) and U(a, c) rise by
+one. This holds whatever made the class eligible: a released tracker, a
+register write, or a grant given up by an error. A class that is at its limit
+or has nothing queued therefore holds back no other class.
+For each agent and class, the k-th CreditGrant answers the k-th Retry.
+
+Requests
+~~~~~~~~
+
+A request of class c sent without a credit is allocated a tracker when queue c
+is empty, kept_ok or shared_ok holds for class c, and no class is eligible in
+that cycle. Otherwise it is sent Retry with c in ``cls``, which adds an entry
+to queue c and one to QOS_RETRYc.COUNT. A request with a bad opcode or wrong
+slice bits is answered with an error and neither allocated nor retried (section
+13).
+
+A request of class c sent by agent a with ``credit`` set spends a grant. When
+U(a, c) is above 0, the request takes the tracker promised to class c, which
+lowers U(a, c) and P(c) by one and leaves Ha(c) as it was. If the request has a
+bad opcode or wrong slice bits it is answered with an error (section 13), and
+its grant is spent all the same. U(a, c), P(c) and Ha(c) then fall by one, and
+the promised tracker is free again.
+
+When U(a, c) is 0, the request is a protocol error (CREDIT, section 13). It
+takes no tracker and is answered with Comp with ``err`` set, which carries
+``dst``, ``txn`` and ``addr`` and a ``cls`` of 0. If agent a holds an unspent
+grant of another class, the grant of the lowest such class d is given up.
+U(a, d), P(d) and Ha(d) fall by one and the tracker promised to it is free
+again, so that a grant that the agent has used in the wrong class leaves no
+tracker promised. A request with a bad opcode or wrong slice bits and no
+unspent grant of its class is reported as both errors and answered with one
+Comp.
+
+I/O operations and recalls
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An I/O operation of class c takes only a shared tracker. It *waits* in a cycle
+in which the I/O unit offers it for a tracker and shared_ok holds for class c,
+and it is allocated in such a cycle when it has the request port (section
+15.6) and either no class is eligible or the I/O unit has the turn. The turn
+passes to the I/O unit with each CreditGrant queued while an I/O operation
+waits, and back with each I/O allocation. No CreditGrant is queued while the
+I/O unit has the turn and an I/O operation waits. While grants are owed and I/O
+operations wait, freed trackers therefore go to the grant queues and to the
+I/O unit in turn, as in the one-class case.
+
+I/O operations are never retried. One whose class may not take a tracker
+stays in the I/O unit and does not hold back operations of other classes,
+within the order rules of section 15.5. The I/O unit still holds at most 16
+general trackers (section 15.6). A stashing write is an I/O write of its
+class.
+
+A recall that takes a general tracker under the rules of section 10.1 takes a
+shared one. It may do so only in a cycle in which no class is eligible and
+shared exceeds the number of trackers that an agent request or I/O operation
+takes in the same cycle.
+
+Register writes
+~~~~~~~~~~~~~~~
+
+A write of QOS_PARTc is refused with PSLVERR and changes nothing when its
+LIMIT is 0, its RESERVE exceeds its LIMIT, its LIMIT exceeds 56, or the
+reserves of the four classes, with the new one in place of the old, would sum
+to more than 52. Every other write of the partition's registers is accepted.
+R(c) therefore never exceeds L(c), and at least 4 general trackers lie outside
+every reserve, so every class can reach one.
+
+An accepted write changes its register at the clock edge that ends its access
+(section 16.1). The partition uses the new map, reserves and limits for its
+decisions from the second cycle after that edge, and in the first cycle after
+it may use the old values or the new ones. The classes of requests and I/O
+operations follow the map as section 10.2.1 gives. Grants already sent stand.
+
+A lowered limit takes nothing back. The sum held(c) + kept(c) may stay above
+the new L(c). The class then takes no shared tracker until the sum is below
+the limit again, and it drains as its trackers are released. A lowered
+reserve turns trackers kept for the class into shared ones. A raised reserve
+can make K exceed F. No tracker is shared then, and every class with kept(c)
+above 0 may take a free one, so trackers go, as they become free, to the
+classes short of their reserve in the age order of their queue heads, until F
+is again at least K. A class that a write makes eligible receives grants under
+the rule of section 10.2.3 by the second cycle after the edge that ends the
+write's access.
+
+QOS_RETRYc.COUNT counts the Retries of class c and stops at FFFF. A Retry is
+counted in the cycle after the home decides it. A write of QOS_CTRL with CLEAR
+set clears the four counts at the edge that ends its access, so a Retry
+counted in the last cycle of that access is lost. Every write of QOS_CTRL
+loads MEM_QOS from its bits 3:0, so software that sets CLEAR writes MEM_QOS
+with the value it wants. Section 11 gives the use of MEM_QOS.
+
+Reset
+~~~~~
+
+A reset sets every class of QOS_MAP to 0, every reserve to 0, every limit to
+56 and MEM_QOS to 0, empties the grant queues and clears every count of this
+section, U(a, c) and QOS_RETRYc included. Every request and I/O operation is
+then of class 0, kept(c) and K are 0, shared equals F, and shared_ok holds for
+class 0 whenever F is above 0. The rules of this section are then exactly the
+flow control of one class given at the start of section 10.
+
+Wait bounds
+~~~~~~~~~~~
+
+The wait W of a retried request runs from the cycle in which the home decides
+its Retry to the cycle in which it queues the CreditGrant that answers that
+Retry. The agent's time to resend is not part of it. The two bounds in
+cycles below assume that no write of QOS_PARTc takes effect during the wait,
+and that F is not below K when it starts. They use the quantities in the table
+below, which a test can measure.
+
+.. table:: Quantities of the wait bounds
+
+   ======  ====================================================================
+   Name    Definition
+   ======  ====================================================================
+   n       Position of the Retry in the queue of its class when it is added: 1
+           plus the entries ahead of it
+   m       Entries in the queues of the other classes at that time, all older
+           than it
+   T(c)    The longest time for which a general tracker is held for an agent
+           request of class c, from the cycle in which it is promised or
+           allocated to the cycle after its release. It includes the agent's
+           time from CreditGrant to resend with the mesh's delays, the wait in
+           the line's wait list and the transaction
+   Tmax    The same for every general tracker: agent requests of every class,
+           I/O operations (a read until the cycle after the I/O unit frees its
+           tracker) and recalls
+   J       Cycles of the wait in which no CreditGrant is queued because the I/O
+           unit has the turn. J is 0 without I/O traffic. A run of such
+           cycles lasts at most 16 cycles plus those in which a recall holds
+           the request port (section 15.6)
+   S       Cycles of the wait in which the queue of Retry and CreditGrant
+           messages has no room
+   N       56 - (R(0) + R(1) + R(2) + R(3)), the general trackers outside every
+           reserve, at least 4
+   ======  ====================================================================
+
+For a class c with a reserve of at least 1, the wait is bounded by
+
+  W <= ceil(n / R(c)) x T(c) + m + J + S cycles.
+
+While the Retry waits in queue c, no agent request of class c is allocated
+without a grant, because such a request is retried. Take the k-th grant of
+class c in the wait. T(c) after the later of the start of the wait and the
+(k - R(c))-th such grant, class c holds trackers only for the grants between
+the two, at most R(c) - 1 of them, so kept(c) is at least 1. With F not below
+K, the class is then eligible in every cycle until its k-th grant, and in each
+of those cycles the grant goes to class c unless it goes to an older head of
+another class (at most m in the wait), the I/O unit has the turn (J) or the
+queue has no room (S). The n-th grant answers the Retry. The bound does not
+depend on how long I/O operations, recalls or other classes hold their
+trackers. T(c) does include waits in wait lists, where a request of class c
+can wait for transactions of other classes on its line.
+
+For a class c with no reserve and a limit L(c) of at least N, the wait is
+bounded by
+
+  W <= ceil((n + m + J + S) / N) x (Tmax + N) cycles.
+
+The N general trackers outside every reserve are, at every moment, shared,
+held by agent requests beyond the reserve of their class, or held by I/O
+operations and recalls. Class c holds only such trackers, so with L(c) at least
+N it is eligible in every cycle in which shared is above 0. In such a cycle at
+most one shared tracker is taken, because no recall and no request without a
+credit is allocated while a class is eligible. Every tracker held at the start
+of a window of Tmax + N cycles is free again within Tmax of it, so the window
+holds at least N cycles in which class c is eligible, unless the Retry is
+answered first. Each of those cycles sends a grant to one of the n - 1 + m
+older entries or to the Retry's own, or counts in J or in S. This bound rests
+on the age order of the queue heads and on the lifetime of every general
+tracker, so an I/O master that stalls R lengthens it through Tmax. A limit
+below N can stop the class while its own trackers drain, which the bound does
+not cover.
+
+Within a class, the completion bound of the one-class case holds for a line
+that only requests of that class use. No request to such a line waits, after
+its Retry, behind more than 31 other completions on the line in FM32 or 63 in
+LP64, plus up to 16 of I/O operations, under the assumption given in section
+10 about the interval from its CreditGrant to its resend. Requests of other
+classes to the line are not ordered by its grant queue, and they add
+completions whenever their class may take a tracker and the request's class
+is not eligible.
+
+A Retry and its CreditGrant leave through one queue, so measured at the
+outbound port the wait can exceed W by at most the cycles the CreditGrant
+spends in that queue.
+
 Memory port
 ===========
 
@@ -871,6 +1185,15 @@ never overwrites dirty data that an agent has sent for the same transaction.
 The write buffer holds 16 lines until their write responses. Memory bursts are
 two beats. Up to 32 reads and 16 writes are outstanding, each on its own ID,
 and reads and writes with different IDs may complete in any order.
+
+Every read and write carries in ARQOS or AWQOS the QoS value of the tracker
+whose access it is. That is the ``qos`` of an agent request (a resend with a
+credit carries its own), the AWQOS or ARQOS of an I/O operation, or, for a
+recall tracker, the value of QOS_CTRL.MEM_QOS in the cycle in which the tracker
+was allocated. Victim recalls, claims and walk recalls take that value,
+whether their tracker is a reserved or a general one. Each write buffer entry
+keeps the value of the write it holds until the write is issued. The block
+makes no other use of the value.
 
 Each beat carries a poison bit in RUSER and WUSER. A line read with an error
 response or a poisoned beat is poisoned, and CompData and AtomicResult carry
@@ -933,7 +1256,12 @@ maintenance unit, which counts it and can raise the interrupt (section 16).
    +--------------------------------------------+-----------------------------------------------------------------+
    | Memory write error response                | Logged only                                                     |
    +--------------------------------------------+-----------------------------------------------------------------+
-   | Bad request opcode or wrong slice bits     | Comp with err set, no tracker, no state change                  |
+   | Bad request opcode or wrong slice bits     | Comp with err set, no tracker, no state change. A request       |
+   |                                            | with credit set spends its grant (section 10.2.4)               |
+   +--------------------------------------------+-----------------------------------------------------------------+
+   | Request with credit set whose agent holds  | Comp with err set and cls 0, no tracker, no state change. The   |
+   | no unspent grant of its class              | agent's unspent grant of the lowest other class, if it has one, |
+   |                                            | is given up and its tracker is free again (section 10.2.4)      |
    +--------------------------------------------+-----------------------------------------------------------------+
    | ReadShared, ReadUnique or CleanUnique      | Comp with err set, no state change, no CompAck expected         |
    | from the recorded E owner                  |                                                                 |
@@ -1096,7 +1424,9 @@ writes the whole line to memory, and it can also place the line in one
 agent's cache (section 17). I/O operations use the general trackers and
 the per-line wait lists of agent requests, so they are ordered with agent
 requests on each line (section 9.1). Up to 16 operations, reads and writes
-together, are outstanding at once.
+together, are outstanding at once. Each operation has a QoS class, which the
+map gives its AWQOS or ARQOS at its address handshake, and it takes only a
+shared general tracker of the partition (section 10.2).
 
 Accepted bursts
 ---------------
@@ -1218,10 +1548,17 @@ before it. The orders below hold between I/O operations.
   is visible. B responses for one ID leave in AW order. Stashing and ordinary
   writes follow the same rule, so a stash never delays a later write with its
   ID. Writes with different IDs proceed in parallel and are unordered.
-* Reads enter the trackers in the order AR accepted them, whatever their IDs,
-  so two reads of one line are committed in AR order. A write enters once its
-  last W beat is in and the rule above allows, and writes with different IDs
-  may enter in any order.
+* A read enters the trackers only after every earlier read with its ID has
+  entered. Among the reads that may enter and whose class may take a tracker,
+  the one accepted first on AR enters first. A read whose class may not take
+  a tracker waits and lets other reads pass. While every read is of one class,
+  as after reset, reads therefore enter in AR order whatever their IDs, and
+  two reads of one line are committed in AR order. Otherwise two reads of one
+  line are committed in AR order when they have one ID, and in either order
+  when their IDs differ.
+* A write enters once its last W beat is in, the same-ID rule above allows
+  and its class may take a tracker. Writes with different IDs may enter in any
+  order.
 * Reads and writes are unordered with each other, even with one ID. A read
   accepted after the B of a write to its line returns that write's data or a
   later value.
@@ -1290,7 +1627,7 @@ write also waits for the target's StashAck, which rule 9 of section 8 requires.
 An I/O operation enters the trackers through the request port that agent
 requests use. It takes the port in a cycle in which no agent request is
 presented, and in at least one cycle of every 16 while it is ready and a
-tracker is available to it (section 10), not counting the cycles in which a
+tracker is available to it (section 10.2.5), not counting the cycles in which a
 recall holds the port (section 10.1). Its lookup then competes for the filter
 pipeline as a request does.
 
@@ -1337,6 +1674,7 @@ of access.
    Write to an unmapped address                     1        None
    Write to WALK_CMD while WALK_STATUS.BUSY is set  1        None
    Write to WALK_CMD with both RANGE and SWEEP set  1        None
+   Write to QOS_PARTc that section 10.2.6 refuses   1        None
    ===============================================  =======  ===========================
 
 Every access takes exactly one wait state, whatever its response, except one
@@ -1347,9 +1685,9 @@ are driven from registers loaded at the end of the first access cycle, so
 outside reset they depend on no input in the cycle in which they are driven. A
 read returns the value that the register held in the first cycle of its access
 phase. The response of a write, including the refusal of a WALK_CMD write while
-BUSY is set, is decided in the first cycle of its access phase, and the write
-takes effect at the clock edge that ends the access, so the next access sees
-it.
+BUSY is set and the refusal of a QOS_PARTc write, is decided in the first cycle
+of its access phase, and the write takes effect at the clock edge that ends the
+access, so the next access sees it.
 
 An address is unmapped when it is not in the register table or when
 ``apb_paddr[1:0]`` is not zero. Reads have no side effect. Bits that the table
@@ -1369,7 +1707,7 @@ only, reads as 0). Reset values are given in hexadecimal.
    Address  Register           Field       Bits   Access  Reset         Meaning
    =======  =================  ==========  =====  ======  ============  =============================================
    0x000    HK_ID              MAGIC       31:16  RO      484E          Block identifier
-   0x000    HK_ID              VERSION     15:8   RO      02            Register map version
+   0x000    HK_ID              VERSION     15:8   RO      03            Register map version
    0x000    HK_ID              VARIANT     0      RO      0 or 1        0 for FM32, 1 for LP64
    0x004    HK_CONFIG          LOG_DEPTH   31:28  RO      8             Records the error log holds
    0x004    HK_CONFIG          RECALL_TRK  27:24  RO      8             Reserved recall trackers
@@ -1430,6 +1768,15 @@ only, reads as 0). Reset values are given in hexadecimal.
    0x0AC    ERR_HEAD_CODE      SYNDROME    7:0    RO      0             SECDED syndrome
    0x0C0    ERR_COUNT0 to 6    COUNT       15:0   RO      0             Reports of class c at 0x0C0 + 4c,
                                                                         saturating at FFFF
+   0x100    QOS_MAP            CLASSv      31:0   RW      0             Class of QoS value v in bits 2v+1:2v
+   0x110    QOS_PART0 to 3     LIMIT       21:16  RW      38            Limit L(c) of class c at 0x110 + 4c,
+                                                                        1 to 56
+   0x110    QOS_PART0 to 3     RESERVE     5:0    RW      0             Reserve R(c) of class c, at most LIMIT
+   0x120    QOS_HELD           HELDc       29:0   RO      0             held(c) in bits 8c+5:8c, the other bits 0
+   0x124    QOS_CTRL           CLEAR       8      WO      0             Write 1 to clear the four Retry counts
+   0x124    QOS_CTRL           MEM_QOS     3:0    RW      0             ARQOS and AWQOS of recall trackers
+   0x130    QOS_RETRY0 to 3    COUNT       15:0   RO      0             Retries of class c at 0x130 + 4c,
+                                                                        saturating at FFFF
    =======  =================  ==========  =====  ======  ============  =============================================
 
 The head record fields read as 0 while the queue is empty.
@@ -1472,6 +1819,8 @@ The table below gives the DETAIL codes of class PROTO.
    3       STRAY       A response or data message that no tracker expects
    4       SENDER      A response or data message from an agent that the tracker
                        it names does not expect it from
+   5       CREDIT      A request with ``credit`` set whose agent holds no unspent
+                       grant of its class (section 10.2.4)
    ======  ==========  =============================================================
 
 A filter pass reports at most one CORR and one UNCORR record, for the lowest
@@ -1483,10 +1832,10 @@ ERR_STATUS, whether or not the record is queued. The records enter a queue of
 8 in the order the log receives them. Each source of reports has one holding
 register. In every cycle the occupied holding register of the first source in
 the order filter corrections, filter fences, memory, ingress, protocol
-decisions, walk moves its record
-to the queue, or drops it when the queue is full. A report that finds its
-holding register still occupied is dropped too, and every dropped record adds
-one to ERR_QUEUE.OVERFLOW.
+decisions, walk and credited requests moves its record to the queue, or drops
+it when the queue is full. A report that finds its holding register still
+occupied is dropped too, and every dropped record adds one to
+ERR_QUEUE.OVERFLOW.
 
 Software reads the head record through ERR_HEAD_INFO, ERR_HEAD_ADDR_LO,
 ERR_HEAD_ADDR_HI and ERR_HEAD_CODE, and then writes ERR_POP to remove it. A
@@ -1668,7 +2017,9 @@ Reset
 A reset returns every maintenance register to its reset value at edge 2 of
 its assertion (section 2), empties the error log and its holding registers,
 clears the counters and the sticky status, stops the scrub and abandons a walk
-in progress without setting DONE. FENCE_SEQ returns to 0, and the filter
+in progress without setting DONE. The registers of the QoS partition return to
+the values that section 10.2 gives, which are those of a block with one
+class. FENCE_SEQ returns to 0, and the filter
 initialization (section 2) erases every fence entry. A walk command written
 during the initialization is accepted, and its passes, like scrub passes, start
 when the initialization ends.
@@ -1870,6 +2221,13 @@ tracker, in the pass that moves the entry into the tracker. A stashing write
 commits its E entry with its own tracker at its lookup, and a release pass
 commits the line with an entry of state I and the same tracker. Scrub passes,
 corrections, fences and fence clears commit nothing.
+
+The partition of section 10.2 runs over an interface ``hk_qos_if`` between the
+maintenance unit and the trackers, whose view ``mon`` a bound monitor can
+watch. It shows the map, reserves, limits and MEM_QOS as the registers hold
+them, ``held`` of each class as registered at the start of the cycle, and a
+pulse of ``retry_valid`` with the class in ``retry_cls`` in the cycle after the
+home decides each Retry.
 
 The filter's error injection works on the RAM model's rows. Set *s* is kept in
 bank ``s[2:0]``, row ``s[10:3]``, and way *w* in way group ``w / 3`` of that

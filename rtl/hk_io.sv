@@ -81,6 +81,7 @@ module hk_io
 
   // ---- Slot state -------------------------------------------------------------
   // ahead[s]: older slots of the same direction and ID, cleared as they free.
+  // rd_older[s]: older reads of any ID, cleared as they free.
   // A refused burst (burst.bad) never takes a tracker and counts as released.
   // A write is visible at its release, or earlier at vis when it stashes, and
   // a stashing write keeps its slot after B until its tracker is released.
@@ -102,6 +103,9 @@ module hk_io
   io_mask_t  visible;
   io_mask_t  stashing;
   agent_t    slot_target[IO_SLOTS];
+  qos_t      slot_qos   [IO_SLOTS];
+  cls_t      slot_cls   [IO_SLOTS];
+  io_mask_t  rd_older   [IO_SLOTS];
   io_mask_t  r_started;
   io_mask_t  r_done;
   io_mask_t  b_started;
@@ -137,7 +141,6 @@ module hk_io
   logic                    aw_offer_next;
   logic                    ar_fire;
   logic                    aw_fire;
-  io_slot_t                ar_slot;
   io_slot_t                aw_slot;
   io_burst_t               ar_burst;
   io_burst_t               aw_burst;
@@ -158,7 +161,6 @@ module hk_io
     for (int i = 0; i < IO_SLOTS; i++) if (free_m[i]) aw_m = io_mask_t'(1) << i;
   end
 
-  assign ar_slot = slot_index(ar_m);
   assign aw_slot = slot_index(aw_m);
   assign arready = init_done && ar_offer;
   assign awready = init_done && aw_offer;
@@ -225,6 +227,14 @@ module hk_io
     aw_burst.burst = awburst;
     aw_burst.bad   = !io_burst_ok(awaddr, awlen, awsize, awburst, slice_id);
   end
+
+  // ---- Class -----------------------------------------------------------------------
+  // Fixed by the map at the address handshake
+  cls_t ar_cls;
+  cls_t aw_cls;
+
+  assign ar_cls = qos.map[arqos];
+  assign aw_cls = qos.map[awqos];
 
   // ---- Stash request --------------------------------------------------------------
   // The enable is sampled with the AW handshake. A request that cannot stash
@@ -293,40 +303,73 @@ module hk_io
   assign race.merged_poison = merged_poison;
 
   // ---- Tracker requests -----------------------------------------------------------------
-  // Reads ask in AR order, from a queue. A write asks once its data is in and
-  // every older write with its ID is visible. The two take turns.
-  io_slot_t                 rdq_slot        [IO_SLOTS];
-  io_slot_t                 rdq_wr;
-  io_slot_t                 rdq_rd;
-  logic       [IO_SLOT_W:0] rdq_count;
-  logic                     rdq_any;
-  logic                     rdq_push;
-  logic                     rdq_pop;
-  io_mask_t                 wr_cand;
-  io_mask_t                 wr_grant;
-  io_slot_t                 wr_pick;
-  logic                     wr_any;
-  logic                     turn_wr;
-  logic                     take_read;
-  io_slot_t                 req_pick;
-  logic                     req_any;
-  logic                     req_load;
-  logic                     req_valid;
-  io_slot_t                 req_slot;
-  line_t                    req_line;
-  opcode_e                  req_opcode;
-  stash_req_t               req_stash;
+  // An operation is offered only while the trackers allow its class, so one
+  // that has to wait stays in its slot and lets the others pass. Reads ask
+  // oldest first, and a read also waits until every older read with its ID
+  // has its tracker, because its R beats wait for theirs. A write asks once
+  // its data is in and every older write with its ID is visible. Reads and
+  // writes take turns.
+  typedef logic [(1 << CLS_W)-1:0] cls_mask_t;
+
+  cls_mask_t  cls_ok_m;
+  io_mask_t   slot_go;
+  logic       req_stall;
+  io_mask_t   stall_m;
+  io_mask_t   asked_now;
+  io_mask_t   rd_cand;
+  io_mask_t   rd_first;
+  io_slot_t   rd_pick;
+  logic       rd_any;
+  io_mask_t   wr_cand;
+  io_mask_t   wr_grant;
+  io_slot_t   wr_pick;
+  logic       wr_any;
+  logic       turn_wr;
+  logic       take_read;
+  io_slot_t   req_pick;
+  logic       req_any;
+  logic       req_load;
+  logic       req_valid;
+  io_slot_t   req_slot;
+  line_t      req_line;
+  opcode_e    req_opcode;
+  stash_req_t req_stash;
+  qos_t       req_qos;
+  cls_t       req_cls;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  io_mask_t                 wr_grant_unused;
+  io_mask_t   wr_grant_unused;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Classes that may take a tracker, padded so that every class value indexes
+  always_comb begin
+    cls_ok_m = '0;
+    for (int c = 0; c < NUM_CLS; c++) cls_ok_m[c] = trk.cls_ok[c];
+  end
+
+  always_comb begin
+    for (int i = 0; i < IO_SLOTS; i++) slot_go[i] = cls_ok_m[slot_cls[i]];
+  end
+
+  // An offer whose class is no longer allowed is withdrawn, and another
+  // operation may be loaded in the same cycle. The withdrawn slot asks again
+  // later, and until then it holds back only the younger reads of its ID.
+  assign req_stall = req_valid && !cls_ok_m[req_cls];
+  assign stall_m   = slot_bit(req_stall, req_slot);
+  assign asked_now = asked & ~stall_m;
 
   always_comb begin
     for (int i = 0; i < IO_SLOTS; i++) begin
-      wr_cand[i] = slot_v[i] && slot_wr[i] && !asked[i] && data_in[i]
+      rd_cand[i] = slot_v[i] && !slot_wr[i] && !asked_now[i] && slot_go[i]
+          && (ahead[i] & ~asked_now) == '0;
+      wr_cand[i] = slot_v[i] && slot_wr[i] && !asked_now[i] && data_in[i] && slot_go[i]
           && (ahead[i] & ~visible) == '0;
     end
+    for (int i = 0; i < IO_SLOTS; i++) rd_first[i] = rd_cand[i] && (rd_older[i] & rd_cand) == '0;
   end
+
+  assign rd_pick = slot_index(rd_first);
+  assign rd_any  = rd_cand != '0;
 
   hk_race_pick #(
       .WIDTH(IO_SLOTS),
@@ -342,30 +385,14 @@ module hk_io
   );
 
   assign wr_grant_unused = wr_grant;
-  assign rdq_any         = rdq_count != '0;
-  assign rdq_push        = ar_fire && !ar_burst.bad;
-  assign take_read       = rdq_any && (!wr_any || !turn_wr);
-  assign req_any         = rdq_any || wr_any;
-  assign req_pick        = take_read ? rdq_slot[rdq_rd] : wr_pick;
-  assign req_load        = req_any && (!req_valid || trk.admit);
-  assign rdq_pop         = req_load && take_read;
+  assign take_read       = rd_any && (!wr_any || !turn_wr);
+  assign req_any         = rd_any || wr_any;
+  assign req_pick        = take_read ? rd_pick : wr_pick;
+  assign req_load        = req_any && (!req_valid || trk.admit || req_stall);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdq_wr    <= '0;
-      rdq_rd    <= '0;
-      rdq_count <= '0;
-      turn_wr   <= 1'b0;
-    end else begin
-      if (rdq_push) rdq_wr <= rdq_wr + 1'b1;
-      if (rdq_pop) rdq_rd <= rdq_rd + 1'b1;
-      rdq_count <= rdq_count + (IO_SLOT_W + 1)'(rdq_push) - (IO_SLOT_W + 1)'(rdq_pop);
-      if (req_load && rdq_any && wr_any) turn_wr <= take_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rdq_push) rdq_slot[rdq_wr] <= ar_slot;
+    if (!rst_n) turn_wr <= 1'b0;
+    else if (req_load && rd_any && wr_any) turn_wr <= take_read;
   end
 
   always_ff @(posedge clk) begin
@@ -373,7 +400,7 @@ module hk_io
       req_valid <= 1'b0;
     end else if (req_load) begin
       req_valid <= 1'b1;
-    end else if (trk.admit) begin
+    end else if (trk.admit || req_stall) begin
       req_valid <= 1'b0;
     end
   end
@@ -385,21 +412,18 @@ module hk_io
       req_opcode <= !slot_wr[req_pick] ? OP_IO_READ : full[req_pick] ? OP_IO_FULL : OP_IO_PART;
       req_stash.valid <= slot_wr[req_pick] && stashing[req_pick];
       req_stash.target <= slot_target[req_pick];
+      req_qos <= slot_qos[req_pick];
+      req_cls <= slot_cls[req_pick];
     end
   end
 
-  assign trk.req_valid  = req_valid;
+  assign trk.req_valid  = req_valid && !req_stall;
   assign trk.req_line   = req_line;
   assign trk.req_opcode = req_opcode;
   assign trk.req_slot   = req_slot;
   assign trk.req_stash  = req_stash;
-  assign trk.req_qos    = '0;
-  assign trk.req_cls    = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_qos;
-  assign unused_qos = ^{awqos, arqos, qos.map, trk.cls_ok[0]};
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign trk.req_qos    = req_qos;
+  assign trk.req_cls    = req_cls;
 
   // ---- Tracker events ---------------------------------------------------------------------
   // Events name trackers, so each is matched against the slots that hold one.
@@ -416,8 +440,7 @@ module hk_io
       merged_m[i] = live && merged_valid && slot_tid[i] == merged_tid;
       rel_m[i]    = live && ((race.rel_valid[0] && slot_tid[i] == race.rel_tid[0])
                           || (race.rel_valid[1] && slot_tid[i] == race.rel_tid[1]));
-      vis_m[i]    = live && slot_wr[i] && ((race.vis_valid[0] && slot_tid[i] == race.vis_tid[0])
-                          || (race.vis_valid[1] && slot_tid[i] == race.vis_tid[1]));
+      vis_m[i] = live && slot_wr[i] && race.vis_valid && slot_tid[i] == race.vis_tid;
     end
   end
 
@@ -595,6 +618,7 @@ module hk_io
       b_started <= '0;
       b_done    <= '0;
       for (int i = 0; i < IO_SLOTS; i++) ahead[i] <= '0;
+      for (int i = 0; i < IO_SLOTS; i++) rd_older[i] <= '0;
     end else begin
       for (int i = 0; i < IO_SLOTS; i++) begin
         if (ar_new[i] || aw_new[i]) begin
@@ -620,6 +644,7 @@ module hk_io
             data_in[i] <= 1'b1;
             full[i]    <= in_full;
           end
+          if (stall_m[i]) asked[i] <= 1'b0;
           if (req_load && req_pick == io_slot_t'(i)) asked[i] <= 1'b1;
           if (admit_m[i]) placed[i] <= 1'b1;
           if (ev_m[i]) begin
@@ -647,6 +672,17 @@ module hk_io
         end else begin
           ahead[i] <= ahead[i] & ~free_now;
         end
+
+        // Age among reads
+        if (ar_new[i]) begin
+          for (int j = 0; j < IO_SLOTS; j++) begin
+            rd_older[i][j] <= slot_v[j] && !free_now[j] && !slot_wr[j];
+          end
+        end else if (aw_new[i]) begin
+          rd_older[i] <= '0;
+        end else begin
+          rd_older[i] <= rd_older[i] & ~free_now;
+        end
       end
     end
   end
@@ -657,11 +693,15 @@ module hk_io
         slot_id[i]    <= arid;
         slot_line[i]  <= addr_line(araddr);
         slot_burst[i] <= ar_burst;
+        slot_qos[i]   <= arqos;
+        slot_cls[i]   <= ar_cls;
       end else if (aw_new[i]) begin
         slot_id[i]    <= awid;
         slot_line[i]  <= addr_line(awaddr);
         slot_burst[i] <= aw_burst;
         slot_target[i] <= awuser.target;
+        slot_qos[i]   <= awqos;
+        slot_cls[i]   <= aw_cls;
       end
       if (admit_m[i]) slot_tid[i] <= trk.tid;
     end

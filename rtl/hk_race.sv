@@ -587,15 +587,11 @@ module hk_race
       .io_ev_valid     (io.ev_valid),
       .io_ev_tid       (io.ev_tid),
       .io_ev_fail      (io.ev_fail),
-      .vis_valid       (io.vis_valid[0]),
-      .vis_tid         (io.vis_tid[0]),
+      .vis_valid       (io.vis_valid),
+      .vis_tid         (io.vis_tid),
       .pass_valid      (trk.rel_pass_valid),
       .pass_tid        (trk.rel_pass_tid)
   );
-
-  // One visibility port is enough, since at most one pulse leaves a cycle
-  assign io.vis_valid[1]    = 1'b0;
-  assign io.vis_tid[1]      = '0;
 
   assign rsp_out.valid      = rsp_valid;
   assign rsp_out.data       = '0;

@@ -81,7 +81,17 @@ module hk_io_chk
     input logic    trk_free_valid,
     input tid_t    trk_free_tid,
     input logic    rel_valid     [2],
-    input tid_t    rel_tid       [2]
+    input tid_t    rel_tid       [2],
+
+    // ---- Classes ------------------------------------------------------------------
+    input qos_t     awqos,
+    input qos_t     arqos,
+    input qos_map_t qos_map,
+    input logic     trk_req_valid,
+    input io_slot_t trk_req_slot,
+    input qos_t     trk_req_qos,
+    input cls_t     trk_req_cls,
+    input logic     cls_ok       [NUM_CLS]
 );
 
   // ---- Master handshakes ---------------------------------------------------------
@@ -501,5 +511,166 @@ module hk_io_chk
 
   c_stash_drop_io :
   cover property (@(posedge clk) disable iff (!rst_n) drop_io);
+
+  // ---- Classes --------------------------------------------------------------------------
+  // The class is taken from the map in the handshake cycle and kept per slot
+  // here, apart from the design's own copy.
+  typedef logic [(1 << CLS_W)-1:0] cls_mask_t;
+
+  qos_t      exp_qos [IO_SLOTS];
+  cls_t      exp_cls [IO_SLOTS];
+  cls_mask_t ok_m;
+  cls_mask_t ok_q;
+  logic      ok_held;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < IO_SLOTS; i++) begin
+      if (arvalid && arready && ar_m[i]) begin
+        exp_qos[i] <= arqos;
+        exp_cls[i] <= qos_map[arqos];
+      end
+      if (awvalid && awready && aw_m[i]) begin
+        exp_qos[i] <= awqos;
+        exp_cls[i] <= qos_map[awqos];
+      end
+    end
+  end
+
+  always_comb begin
+    ok_m = '0;
+    for (int c = 0; c < NUM_CLS; c++) ok_m[c] = cls_ok[c];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ok_q <= '0;
+    else ok_q <= ok_m;
+  end
+
+  assign ok_held = ok_m == ok_q;
+
+  a_req_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_req_valid |-> trk_req_cls == exp_cls[trk_req_slot])
+  else
+    $error(
+        "hk_io: slot %0d offered in class %0d, mapped to %0d at its handshake",
+        trk_req_slot,
+        trk_req_cls,
+        exp_cls[trk_req_slot]
+    );
+
+  a_req_qos :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_req_valid |-> trk_req_qos == exp_qos[trk_req_slot])
+  else $error("hk_io: slot %0d offered with QoS %0d", trk_req_slot, trk_req_qos);
+
+  a_req_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_req_valid |-> ok_m[trk_req_cls])
+  else
+    $error(
+        "hk_io: slot %0d offered in class %0d, which may not proceed", trk_req_slot, trk_req_cls
+    );
+
+  // ---- Choice among classes -------------------------------------------------------------
+  // An operation is ready when its class is allowed, it has no tracker yet
+  // and the same-ID rules let it ask: a read once every older read with its ID
+  // has its tracker, a write once its data is in and every older write with
+  // its ID is visible. The offered operation counts as having its tracker in
+  // the cycle of its admit.
+  io_mask_t entered;
+  io_mask_t rd_ready;
+  io_mask_t wr_ready;
+  logic     any_ready;
+  logic     rd_passed;
+  logic     rd_id_early;
+
+  always_comb begin
+    for (int i = 0; i < IO_SLOTS; i++) begin
+      entered[i] = placed[i] || (trk_admit && trk_req_slot == io_slot_t'(i));
+    end
+    for (int i = 0; i < IO_SLOTS; i++) begin
+      logic rd_open;
+      logic wr_open;
+      rd_open = 1'b0;
+      wr_open = 1'b0;
+      for (int j = 0; j < IO_SLOTS; j++) begin
+        if (slot_v[j] && !slot_wr[j] && !bad_m[j] && !entered[j] && slot_id[j] == slot_id[i]
+            && older(
+                stamp[j], stamp[i]
+            ))
+          rd_open = 1'b1;
+        if (slot_v[j] && slot_wr[j] && !visible[j] && slot_id[j] == slot_id[i] && older(
+                stamp[j], stamp[i]
+            ))
+          wr_open = 1'b1;
+      end
+      rd_ready[i] = slot_v[i] && !slot_wr[i] && !bad_m[i] && !entered[i] && ok_m[exp_cls[i]]
+          && !rd_open;
+      wr_ready[i] = slot_v[i] && slot_wr[i] && !bad_m[i] && !entered[i] && data_in[i]
+          && ok_m[exp_cls[i]] && !wr_open;
+    end
+    any_ready   = (rd_ready | wr_ready) != '0;
+    rd_passed   = 1'b0;
+    rd_id_early = 1'b0;
+    for (int j = 0; j < IO_SLOTS; j++) begin
+      if (req_load && !slot_wr[req_pick] && rd_ready[j] && older(stamp[j], stamp[req_pick]))
+        rd_passed = 1'b1;
+      if (req_load && !slot_wr[req_pick] && slot_v[j] && !slot_wr[j] && !bad_m[j] && !entered[j]
+          && slot_id[j] == slot_id[req_pick] && older(
+              stamp[j], stamp[req_pick]
+          ))
+        rd_id_early = 1'b1;
+    end
+  end
+
+  a_pick_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) req_load |-> ok_m[exp_cls[req_pick]])
+  else
+    $error(
+        "hk_io: slot %0d picked in class %0d, which may not proceed", req_pick, exp_cls[req_pick]
+    );
+
+  a_read_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_passed)
+  else $error("hk_io: read of slot %0d picked ahead of an older read that may proceed", req_pick);
+
+  a_read_id_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_id_early)
+  else $error("hk_io: read of slot %0d asks before an older read with its ID", req_pick);
+
+  // No class holds back another. With the port free and an operation ready,
+  // an operation is offered in the next cycle unless the allowed classes
+  // changed.
+  a_class_not_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      any_ready && !trk_req_valid |=> trk_req_valid || !ok_held)
+  else $error("hk_io: an operation of an allowed class was left waiting with the port free");
+
+  // A blocked class's operation is passed by another class's
+  logic class_passed;
+
+  always_comb begin
+    class_passed = 1'b0;
+    for (int j = 0; j < IO_SLOTS; j++) begin
+      if (req_load && slot_v[j] && !bad_m[j] && !entered[j] && !ok_m[exp_cls[j]] && older(
+              stamp[j], stamp[req_pick]
+          ))
+        class_passed = 1'b1;
+    end
+  end
+
+  c_class_passed :
+  cover property (@(posedge clk) disable iff (!rst_n) class_passed);
+
+  // An offer taken back when its class stops being allowed
+  logic offer_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) offer_q <= 1'b0;
+    else offer_q <= trk_req_valid && !trk_admit;
+  end
+
+  c_offer_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) offer_q && !trk_req_valid);
 
 endmodule

@@ -1582,6 +1582,13 @@ both the B handshake and the arrival of the StashAck (or the release pass's
 commit) are past. AWREADY and ARREADY are low while every slot is in use.
 Section 2 gives their values during reset and filter initialization.
 
+The slots are shared by every class. Operations that wait because their class
+may not take a tracker keep their slots, so 16 of them hold AWREADY and
+ARREADY low for every class until their class may proceed. The same-ID rules
+above hold across classes, so an operation waits behind an older operation
+with its ID whose class may not proceed. A master that must keep its classes
+apart gives each class IDs of its own.
+
 Outside reset, ARREADY and AWREADY in a cycle depend only on the number of slots
 free in that cycle and on the address channels in the cycle before, never on
 ARVALID or AWVALID in the same cycle. A channel *waits* in a cycle when its

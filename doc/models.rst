@@ -14,9 +14,11 @@ checked with rumur. ``model/hk_protocol.m`` models the protocol at message
 level, with the home, the agents and the network. ``model/hk_pipe.m`` models the
 directory pipeline cycle by cycle, with the filter row, the trackers and their
 wait lists. Both models carry the stashing I/O write, whose declined stash
-writes its entry a second time. Both check ownership, data, order and deadlock at the
-smallest sizes at which requests collide. Their method follows the Murphi
-assignment *Homework 1: Design a cache coherence protocol*, sections
+writes its entry a second time, and the protocol model carries the QoS
+classes and the partition of the general trackers. Both check ownership,
+data, order and deadlock at the smallest sizes at which requests collide.
+Their method follows the Murphi assignment *Homework 1: Design a cache
+coherence protocol*, sections
 "Specification" and "The assignment". Invariants are checked in every reachable
 state, with messages still in flight, and not only when the network is empty.
 
@@ -49,13 +51,15 @@ in the table below.
        for CompAck, FwdAck and WriteData still due and for a response held
        until the acks are in
    * - Retry and grants
-     - One FIFO entry per Retry, trackers reserved per agent and CreditGrant
-       in flight as a count per agent
+     - One FIFO entry per Retry with its agent and class, the unspent grants
+       per agent and class, the promised and held trackers per class, a
+       reserve and a limit per class, and CreditGrant in flight as a count
+       per agent and class
    * - Agents
      - Per line the state (I, S, E or M), the data value and the outstanding
-       request. With WriteBack or Evict outstanding the state is the copy kept
-       only to answer snoops. Per agent the unspent grants and the retried
-       requests in the order their Retry arrived
+       request with its class. With WriteBack or Evict outstanding the state is
+       the copy kept only to answer snoops. Per agent the unspent grants of
+       each class and the retried requests in the order their Retry arrived
    * - Memory
      - One value per line, undefined while a dirty copy is newer
    * - I/O writer
@@ -123,7 +127,71 @@ including those without a copy, an ack is counted for each agent snooped, and a
 CleanUnique can meet an entry that records its requester only as a possible
 sharer.
 
-2.4 Properties
+2.4 QoS classes and the partition
+---------------------------------
+
+The constant ``NumClasses`` sets the number of classes. The earlier runs have
+one class with reserve 0 and limit 2, which is the flow control after reset,
+and the class runs have two. The model has no QoS values and no map register.
+An uncredited request takes either class when it is issued, which stands for
+the map entry of its QoS value under any map that software writes. Retry
+carries the request's class, CreditGrant is in flight as a count per agent
+and class, and a credited request carries the class of the grant it spends.
+The classes are a scalarset, because the partition is symmetric in them.
+
+The home keeps the counts of the specification as state, each changed in the
+step that changes what it counts. They are the general trackers in use, the
+trackers promised to each class (P), the unspent grants of each agent and
+class (U), and the general trackers held by each class's agent requests,
+promised ones included, and by its I/O writes. The grant queues are one FIFO
+of agent and class pairs in the order of their Retries. The head of class c
+is the oldest entry of class c, so the heads are ordered by age across
+classes. The reserve and limit of each class are state too, and kept,
+shared, kept_ok, shared_ok and eligible are computed from them and the counts
+as the specification defines them.
+
+An uncredited request of class c is allocated when queue c is empty, kept_ok
+or shared_ok holds for c and no class is eligible. Otherwise it is retried
+and joins the tail of the FIFO. A credited request takes its promised tracker
+(U and P less one, held unchanged). Every step that can make a head eligible
+(a release, a partition write, a promise freed by a wrong-class request)
+sends the grants it makes due in the same step, one at a time, each to the
+oldest head among the eligible classes, which is promised a tracker and
+removed, until no class is eligible. Agents count their unspent grants per
+class and spend each on their oldest retried request of that class, which is
+resent with credit and that class. A CreditGrant can still overtake its
+Retry.
+
+The I/O writer picks a class and takes a general tracker only while
+shared_ok holds for that class and no class is eligible. With
+``PartWrites`` at 1, software can rewrite the reserve and limit of either
+class at any step, to any pair that the register checks accept at this size.
+That is a limit of 1 or 2, a reserve no larger than the limit, and reserves
+that sum to at most 1, which is the sum limit of the reduced build (the
+general trackers less one). A refused write changes nothing and is not
+modelled.
+
+Three points of timing are not in the model. A grant is sent in the step that
+makes it due, so the Retry and CreditGrant queue never holds a grant back,
+and a request never meets a class that is owed a grant. The terms "queue c is
+empty" and "no class is eligible" of the allocation rule, and the I/O write's
+wait for an eligible class, therefore never decide anything in the model, and
+the invariant that no class is ever eligible between two steps checks the
+grants instead. The I/O unit's turn against the grant queues and its limit
+of 16 trackers are left out, because the writer issues one write. A partition
+write takes effect at once, so the cycle in which either value may be used is
+left to simulation.
+
+A credited request of a class in which its agent has no unspent grant is
+written in the model, behind the constant ``WrongClass``. The home answers it
+with an error Comp and spends the agent's unspent grant of the other class,
+whose tracker is free again. A faulty agent makes the request by spending a
+grant on a retried read of the other class. An agent with one request
+outstanding cannot hold a grant of one class and a retried request of
+another, so the fault needs two lines per agent, and no run of ``make
+model`` contains it (section 2.6).
+
+2.5 Properties
 --------------
 
 The table below lists the properties that every run checks.
@@ -147,15 +215,40 @@ The table below lists the properties that every run checks.
        equals it. StashData in flight carries it, and an accepted stash
        holds it. Memory, where defined, equals it
    * - Trackers
-     - General trackers in use plus reserved ones never exceed the number
-       built, and a credited request always finds its reservation
+     - General trackers in use plus promised ones never exceed the number
+       built, and a credited request from a correct agent always finds an
+       unspent grant of its class
+   * - Held counts
+     - The trackers held by each class's agent requests equal its promised
+       trackers plus its requests in the wait lists, and those held by its
+       I/O writes equal its writes in the wait lists
+   * - Held plus kept
+     - No allocation or grant raises held(c) + kept(c) past L(c), checked in
+       the step that takes the tracker. A partition write is not held to the
+       rule (row 18 of section 6). An invariant that held(c) + kept(c) never
+       exceeds L(c) applies only without partition writes, so it is checked
+       only in the runs with one class
+   * - Promised and unspent
+     - P(c) equals the sum over agents of U(a,c), and each U(a,c) equals the
+       grants of class c in flight to agent a, plus those it holds unspent,
+       plus its credited requests of class c in flight
+   * - Retried requests
+     - For each agent and class, the queue entries, plus the grants in
+       flight, plus the grants held unspent, equal the retried requests not
+       yet resent (a Retry in flight included), so no retried request is
+       forgotten or granted twice
+   * - No stuck head
+     - In no state is a class eligible. No request waits in a grant queue
+       while a free, unpromised tracker that its class may take stands
+       without a grant sent for it
    * - Deadlock
      - rumur's deadlock check (a state whose every rule leaves it unchanged).
        A quiescent state is not a deadlock because agents can always issue
    * - Completion
      - From every state, a state with no request outstanding and no
        transaction in progress can be reached (a rumur ``liveness``
-       property), so no request is stuck
+       property), so no request is stuck. A second ``liveness`` property asks
+       that a state with no tracker promised can be reached
    * - Reachability
      - Twenty-two ``cover`` properties and four inline covers name the races
        a run must reach, among them a stash accepted, a stash reaching a
@@ -167,9 +260,15 @@ The table below lists the properties that every run checks.
        of FwdData, CreditGrant ahead of its Retry, CleanUnique from an agent
        that lost its copy, a dirty victim, a victim recall with a request
        waiting behind it, a claimed way and coarse invalidation of an agent
-       without a copy
+       without a copy. The class runs add four ``cover`` properties and four
+       inline covers: Retries of both classes waiting, a class waiting at its
+       limit while a tracker is free, held plus kept above a lowered limit,
+       the I/O write held back by its class alone, a grant through a kept
+       tracker, a grant that passes over an older head of the other class, an
+       allocation while the other class waits, and grants restarted by a
+       partition write
 
-2.5 Sizes and what is left out
+2.6 Sizes and what is left out
 ------------------------------
 
 Three agents, two values and symmetry reduction over agents, lines and values
@@ -197,6 +296,24 @@ the target's own request, its drop, a claim or a victim recall can cross the
 stash. Retry cannot occur, because the write and one request fit the two
 general trackers.
 
+The class runs add two classes and partition writes at any step, and were cut
+the furthest. Every run named here was made on one core while other jobs loaded
+the machine far beyond its eight processors, so the processor time is given
+beside the elapsed time where it was measured. With one line, three requests
+outstanding, agents issuing ReadShared, Evict and WriteBack and one I/O write,
+the full-map run had passed 900,000 states after 248 s with 254,000 states
+still queued, and it did not finish within 900 s. Dropping WriteBack, or
+keeping it and allowing two requests outstanding, left runs that did not finish
+within 900 s either. Three requests without WriteBack and without the writer
+finished with 338,623 states in 430 s (179 s of processor time), past the
+limit. The class runs therefore have one line, two requests outstanding at the
+agents in total, agents that issue only ReadShared and Evict and never store,
+and one ordinary I/O write of either class. Two requests and the write fill the
+two general trackers, and a transaction holds its tracker until CompAck after
+its agent has finished, so Retry in both classes, grants through kept and
+shared trackers, a class waiting at its limit and the writer held back by its
+class are all reached, as the covers show.
+
 The model leaves out the following:
 
 - Collisions of requests from different agents on two lines at once, and a
@@ -213,6 +330,20 @@ The model leaves out the following:
 - Atomic operations other than one read-modify-write.
 - Group expansion of a partial coarse vector (agents outside every set group),
   because the single group covers every agent.
+- In the class runs, three requests at once, WriteBack, ReadUnique,
+  CleanUnique, Atomic, core stores, stashing writes and a second line, and so
+  requests of one agent in both classes at once, and a second I/O write.
+- QoS values, the map register and the cycle in which a map write may or may
+  not apply, the Retry counts and QOS_HELD, the memory port's QoS, recalls on
+  general trackers (the model's recall tracker is reserved), classes 2 and 3
+  and the reserves of a class the model cannot size (at two general trackers
+  only one class can have a reserve at a time).
+- A credited request of the wrong class, which only a faulty agent sends. It
+  is written in the model (constant ``WrongClass``) but needs two lines and
+  two requests outstanding at one agent, past the time limit, so it is left to
+  simulation. A run with two lines, two requests outstanding and the fault was
+  started and stopped during translation for want of time, so there is no
+  result for it.
 
 3 Pipeline model
 ================
@@ -408,6 +539,14 @@ The variants are listed in the table below.
      - Coarse
      - 2
      - One outstanding in total, one I/O write
+   * - protocol_fm_qos
+     - Full map
+     - 1
+     - Two outstanding in total, one I/O write, two classes
+   * - protocol_lp_qos
+     - Coarse
+     - 1
+     - Two outstanding in total, one I/O write, two classes
    * - pipe
      - None
      - 4 in one set of 2 ways
@@ -420,19 +559,66 @@ The variants are listed in the table below.
 5 Results
 =========
 
-Every check of ``make model`` passes. The reduced figures come from one
-complete ``make model`` run, made with rumur v2025.02.02 on one core per run,
-with symmetry reduction over agents, lines and values (ways, lines and
+Every check of ``make model`` passed in its last complete run, which was made
+before the classes were added. The reduced figures of the earlier variants come
+from one complete ``make model`` run, made with rumur v2025.02.02 on one core
+per run, with symmetry reduction over agents, lines and values (ways, lines and
 trackers for the pipeline). The times include the liveness check. Other jobs
 shared the processors during the run, so the times are longer than on an idle
-machine and vary between runs. An earlier run under heavier load found no
-error but exceeded the 300 s limit on protocol_fm_two and protocol_lp_two,
-which then passed with ``MODEL_TIMEOUT=1500`` in 270 s and 426 s.
+machine and vary between runs. An earlier run under heavier load found no error
+but exceeded the 300 s limit on protocol_fm_two and protocol_lp_two, which then
+passed with ``MODEL_TIMEOUT=1500`` in 270 s and 426 s.
 
 After the stash was added, ``make model`` was run once more in full, with two
 runs at a time beside other jobs, and every variant passed within the 300 s
 limit with every cover hit. The whole target took 27 minutes. The reduced
 figures below come from that run.
+
+The classes changed the model source of every protocol variant. At one class
+the partition reduces to the flow control of the earlier model, and the new
+fields are constant or idle. Two earlier variants were run again with the
+class source, built by ``make`` and run beside other jobs. protocol_fm_stash
+found no error and counted 258,480 states, 74 fewer than the figure below, in
+537 s elapsed and 110 s of processor time. protocol_fm_one found no error and
+counted 542,256 states, 177 more than the figure below, in 325 s elapsed and
+136 s of processor time, so it too ran past the 300 s limit in elapsed time.
+rumur reduces symmetry heuristically by default, and its counts can then
+depend on the layout of the state, which is the likely cause of the
+differences, but they were not traced. The other four earlier protocol
+variants were not run again, so their figures below are those of the earlier
+source. The pipeline model did not change. The whole ``make model`` target was
+not timed with the classes.
+
+The two class runs were built by ``make`` with the flags of section 4 and run
+side by side, one core each, with a limit of 900 s instead of 300 s, while
+other jobs kept the machine's load average near 100 on its eight processors.
+Each run got between a quarter and a third of a processor, so its elapsed
+time is given with its processor time. Both passed, and both ran past the
+300 s limit in elapsed time, so ``make model`` would fail them on the limit
+under that load. Their processor times are within 300 s, but no run on an
+idle machine was made to show the elapsed time there. protocol_lp_qos ended
+less than a second inside its 900 s limit. ``make model-full`` was not run for
+the class variants. The table below gives the figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 16 16 28
+
+   * - Variant
+     - States, reduced
+     - Elapsed
+     - Processor
+     - Result
+   * - protocol_fm_qos
+     - 271,386
+     - 548 s
+     - 156 s
+     - No error, every cover hit
+   * - protocol_lp_qos
+     - 391,084
+     - 900 s
+     - 221 s
+     - No error, every cover hit
 
 The unreduced figures come from ``make model-full``, which exceeds the
 five-minute budget. protocol_lp_two without reduction takes about fifty
@@ -683,3 +869,99 @@ stash on a miss is represented by an ordinary write to the same line, which
 behaves identically from the lookup on. StashData always carries state E
 and the target never receives it while another copy is usable, because the
 line stays busy from the lookup to the release.
+
+The partition was checked with the class runs as written, with no rule
+removed. An early run, with three requests outstanding, also held partition
+writes to the rule that held plus kept never grows past the limit (now the
+constant ``WriteCharge`` at 1) and failed after 157 states with the trace of
+row 18. protocol_fm_qos with ``WriteCharge`` at 1 fails after 127 states with
+the same trace. The rules of the partition as specified allow it,
+so it is not a fault of the model. It is put to the specification as an open
+decision, and ``make model`` checks the rule for allocations and grants only.
+Two rules of the partition were then removed in turn from copies of
+protocol_fm_qos, and each removal gave the counterexample of row 19 or 20
+within a second. The other rules (age order across classes, the grant
+spent in its own class by the agent, the wrong-class error) were not removed,
+for want of time. At one line every grant of an agent answers its single
+request, so a grant spent in the wrong class cannot arise in these runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 30 25
+
+   * - No.
+     - Counterexample
+     - Decision needed
+     - Directed test
+   * - 18
+     - Class 0 has reserve 0 and a limit above 1. A1's ReadShared of class 1
+       takes one general tracker and an I/O write of class 0 takes the
+       other as a shared tracker, so held(0) is 1. Software then writes
+       QOS_PART0 with reserve 1 and limit 1, which the register checks
+       accept. kept(0) becomes 1 and held(0) + kept(0) is 2, past the
+       limit of 1. When a tracker frees, a class-0 agent request may take
+       the kept tracker, and class 0 then holds two trackers against a
+       limit of 1
+     - Either the rule is stated over allocations and grants, and a raised
+       reserve may take a class past its limit while its I/O operations
+       hold trackers, as a lowered limit may, or kept(c) is capped at L(c)
+       less Hio(c) so that the limit always stands and the reserve yields
+       to the I/O operations already admitted. The model checks the first
+     - ``top/qos_reserve_raise_io``: class 1 at reserve 0 and limit 8, eight
+       I/O reads of class 1 held by a stalled R channel, then QOS_PART1
+       written with reserve 4 and limit 8, then class-1 agent requests.
+       Checks QOS_HELD1 and the partition assertions against the decision
+
+A weakness of the wrong-class rule was found by reasoning while the faulty
+agent was written, and no run shows it. The home can detect a wrong class
+only when the agent has no unspent grant of the class it names. Suppose agent
+A holds an unspent grant of class 1 that arrived ahead of its Retry, and a
+grant of class 0 is still in flight to it for a retried class-0 request. If A
+spends the class-1 grant on that class-0 request, the home counts the
+class-0 grant as spent and allocates. When the class-0 grant arrives, A holds
+it with no class-0 request retried, and the home still counts A's class-1
+grant as unspent. A tracker then stays promised to class 1 until A's next
+class-0 Retry, whose resend is taken as the wrong-class error and frees it,
+and A's retried class-1 request is never granted. The partition stays
+consistent, but a tracker is lost to the faulty agent for as long as it
+sends no class-0 request that is retried. The directed test
+``top/qos_wrong_class_hidden`` should make this order and check the counts, and
+the specification should say that the tracker is recovered only then.
+
+The class runs also settled the following points. A class held at its limit
+with requests queued blocks no other class, and a younger head of the other
+class is granted over it (the inline cover of a grant passing over an older
+head). A partition write that raises a limit or lowers a reserve sends the
+grants it makes due with no release, as row 29 of the design review (Review
+of QoS tracker partitioning) asks.
+Held plus kept stays above a lowered limit until the class drains, and no
+allocation or grant raises it further. The I/O write of a class at its limit
+waits while the other class still allocates.
+
+The table below gives the two removals, in the form of rows 1 to 17.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 30 25
+
+   * - No.
+     - Counterexample without the rule
+     - Rule
+     - Directed test
+   * - 19
+     - A1 and A2 send ReadShared of class 1. A1's is allocated, software
+       lowers the limit of class 1 to 1, and A2's is retried although a
+       tracker is free. Software raises the limit to 2 again. With grants
+       sent only on a release, A2's head waits with a free tracker that its
+       class may take and no grant sent, and the invariant that no class is
+       eligible fails
+     - Every step that makes a head eligible sends its grants, a partition
+       write included
+     - ``top/qos_limit_raise``, ``top/qos_reserve_lower`` (and their
+       ``top64`` versions)
+   * - 20
+     - Software writes reserve 1 and limit 1 for class 1. An I/O write of
+       class 1 then takes the kept tracker, and held(1) + kept(1) grows to
+       2, past the limit of 1
+     - I/O operations take only shared trackers
+     - ``top/qos_io_reserve``, ``top64/qos_io_reserve``

@@ -14,6 +14,16 @@
 -- bounds the writes of one run.
 -- SameIdOverlap at 1 lets the next write start as the previous one becomes
 -- visible. At 0 it starts only after that write has released its line.
+-- Stashes at 0 keeps the writer to ordinary writes, and WriteBacks at 0
+-- keeps agents from WriteBack.
+-- NumClasses sets the QoS classes. PartWrites at 1 lets software rewrite a
+-- reserve and a limit at any time, with the sum of the reserves kept below
+-- NumGen as the register checks keep it below the general trackers.
+-- WrongClass at 1 lets one agent, once, spend a grant on a retried request
+-- of another class, a protocol error the home must absorb.
+-- WriteCharge at 1 also asks that a partition write never raises held plus
+-- kept past the limit, which a raised reserve breaks while I/O writes of the
+-- class hold trackers.
 const
   NumAgents   : 3;
   NumLines    : 2;
@@ -29,6 +39,12 @@ const
   PlainWrites : 1;
   MaxWrites   : 1;
   SameIdOverlap : 0;
+  Stashes     : 1;
+  WriteBacks  : 1;
+  NumClasses  : 1;
+  PartWrites  : 0;
+  WriteCharge : 0;
+  WrongClass  : 0;
   MaxQueue    : NumGen + NumRecall;
   MaxFifo     : NumAgents * NumLines;
 
@@ -39,13 +55,18 @@ type
   Way     : 0 .. NumWays - 1;
   AckCnt  : 0 .. NumAgents;
   PerLine : 0 .. NumLines;
+  Cls     : scalarset(NumClasses);
+  TrkCnt  : 0 .. NumGen;
+  Reserve : 0 .. NumGen - 1;
+  Limit   : 1 .. NumGen;
 
   CState  : enum { CI, CS, CE, CM };
   DState  : enum { DI, DS, DE };
   Op      : enum { NoOp, ReadShared, ReadUnique, CleanUnique, WriteBack, Evict, Atomic,
                    IoWrite };
 
-  RspKind : enum { NoRsp, Comp, CompDBID, CompData, Retry, AtomicResult };
+  RspKind : enum { NoRsp, Comp, CompDBID, CompData, Retry, AtomicResult,
+                   ErrComp };
   SnpKind : enum { NoSnp, SnpInv, SnpFwdShared, SnpFwdUnique };
   AnsKind : enum { NoAns, SnpResp, SnpRespData, FwdAck, FwdAckData };
   Pending : enum { NoPend, PendCompData, PendComp, PendAtomic, PendWrite };
@@ -58,12 +79,15 @@ type
   ReqMsg : record
     op     : Op;
     credit : boolean;
+    cls    : Cls;
   end;
 
+  -- cls is carried by Retry only
   RspMsg : record
     kind : RspKind;
     st   : CState;
     val  : Value;
+    cls  : Cls;
   end;
 
   SnpMsg : record
@@ -101,11 +125,12 @@ type
     st  : CState;
     val : Value;
     req : Op;
+    cls : Cls;
   end;
 
   AgentState : record
     ln       : array [Line] of AgentLine;
-    grants   : PerLine;
+    grants   : array [Cls] of PerLine;
     retried  : array [0 .. NumLines - 1] of Line;
     nretried : PerLine;
   end;
@@ -129,6 +154,12 @@ type
     way    : Way;
     stash  : boolean;
     val    : Value;
+    cls    : Cls;
+  end;
+
+  Waiter : record
+    ag : Agent;
+    cl : Cls;
   end;
 
   Txn : record
@@ -156,20 +187,26 @@ type
     ln       : array [Line] of HomeLine;
     genUsed  : 0 .. NumGen;
     recUsed  : 0 .. NumRecall;
-    reserved : array [Agent] of PerLine;
-    fifo     : array [0 .. MaxFifo - 1] of Agent;
+    unspent  : array [Agent] of array [Cls] of PerLine;
+    promised : array [Cls] of TrkCnt;
+    heldReq  : array [Cls] of TrkCnt;
+    heldIo   : array [Cls] of TrkCnt;
+    reserve  : array [Cls] of Reserve;
+    limit    : array [Cls] of Limit;
+    fifo     : array [0 .. MaxFifo - 1] of Waiter;
     fn       : 0 .. MaxFifo;
   end;
 
 var
   net      : array [Agent] of array [Line] of Chan;
-  grantNet : array [Agent] of PerLine;
+  grantNet : array [Agent] of array [Cls] of PerLine;
   agent    : array [Agent] of AgentState;
   home     : HomeState;
   mem      : array [Line] of Value;
   ghost    : array [Line] of Value;
   ioBusy   : boolean;
   ioCount  : 0 .. MaxWrites;
+  faults   : 0 .. WrongClass;
 
 -- ---- Sends -------------------------------------------------------------------
 procedure SendReq(a: Agent; l: Line; op: Op; credit: boolean);
@@ -177,6 +214,7 @@ begin
   assert net[a][l].req.op = NoOp "request slot busy";
   net[a][l].req.op := op;
   net[a][l].req.credit := credit;
+  net[a][l].req.cls := agent[a].ln[l].cls;
 end;
 
 procedure SendRsp(a: Agent; l: Line; k: RspKind);
@@ -395,16 +433,135 @@ begin
   end;
 end;
 
--- ---- Trackers and grants ------------------------------------------------------
-function ReservedTotal(): 0 .. NumGen;
+-- ---- Partition ---------------------------------------------------------------
+-- The counts of the specification, as they stand between two steps. A grant
+-- promises a general tracker, which counts as held by its class until the
+-- credited request that spends it is released.
+function PromisedTotal(): TrkCnt;
 var
   n : 0 .. NumGen;
 begin
   n := 0;
-  for a: Agent do
-    n := n + home.reserved[a];
+  for c: Cls do
+    n := n + home.promised[c];
   end;
   return n;
+end;
+
+function FreeUnpromised(): TrkCnt;
+begin
+  return NumGen - home.genUsed - PromisedTotal();
+end;
+
+function Held(c: Cls): TrkCnt;
+begin
+  return home.heldReq[c] + home.heldIo[c];
+end;
+
+function Kept(c: Cls): TrkCnt;
+begin
+  if home.reserve[c] > home.heldReq[c] then
+    return home.reserve[c] - home.heldReq[c];
+  end;
+  return 0;
+end;
+
+function KeptTotal(): 0 .. NumClasses * NumGen;
+var
+  n : 0 .. NumClasses * NumGen;
+begin
+  n := 0;
+  for c: Cls do
+    n := n + Kept(c);
+  end;
+  return n;
+end;
+
+function SharedFree(): TrkCnt;
+begin
+  if FreeUnpromised() > KeptTotal() then
+    return FreeUnpromised() - KeptTotal();
+  end;
+  return 0;
+end;
+
+function Charged(c: Cls): 0 .. 2 * NumGen;
+begin
+  return Held(c) + Kept(c);
+end;
+
+function KeptOk(c: Cls): boolean;
+begin
+  return Kept(c) > 0 & FreeUnpromised() > 0;
+end;
+
+function SharedOk(c: Cls): boolean;
+begin
+  return SharedFree() > 0 & Charged(c) < home.limit[c];
+end;
+
+function QueueEmpty(c: Cls): boolean;
+begin
+  return forall i: 0 .. MaxFifo - 1 do
+    i >= home.fn | home.fifo[i].cl != c
+  end;
+end;
+
+function Eligible(c: Cls): boolean;
+begin
+  return !QueueEmpty(c) & (KeptOk(c) | SharedOk(c));
+end;
+
+function AnyEligible(): boolean;
+begin
+  return exists c: Cls do Eligible(c) end;
+end;
+
+-- held plus kept may stay above a lowered limit, but never grows past it
+procedure CheckCharge(c: Cls; before: 0 .. 2 * NumGen);
+begin
+  assert Charged(c) <= home.limit[c] | Charged(c) <= before
+    "held plus kept grew past the limit";
+end;
+
+-- Grants go to the oldest head among the eligible classes, one tracker
+-- each, until no head may take a free unpromised tracker.
+procedure SendGrants();
+var
+  pos   : 0 .. MaxFifo;
+  found : boolean;
+  a     : Agent;
+  c     : Cls;
+  was   : 0 .. 2 * NumGen;
+begin
+  while AnyEligible() do
+    found := false;
+    for i := 0 to MaxFifo - 1 do
+      if !found & i < home.fn then
+        if Eligible(home.fifo[i].cl) then
+          found := true;
+          pos := i;
+        end;
+      end;
+    end;
+    a := home.fifo[pos].ag;
+    c := home.fifo[pos].cl;
+    cover "class grant through a kept tracker" KeptOk(c);
+    cover "class grant passes over an older head" pos > 0;
+    for i := 0 to MaxFifo - 1 do
+      if i >= pos & i + 1 < home.fn then
+        home.fifo[i] := home.fifo[i + 1];
+      end;
+    end;
+    home.fn := home.fn - 1;
+    undefine home.fifo[home.fn];
+    was := Charged(c);
+    home.heldReq[c] := home.heldReq[c] + 1;
+    home.promised[c] := home.promised[c] + 1;
+    home.unspent[a][c] := home.unspent[a][c] + 1;
+    grantNet[a][c] := grantNet[a][c] + 1;
+    CheckCharge(c, was);
+  end;
 end;
 
 procedure IdleTxn(l: Line);
@@ -429,33 +586,26 @@ begin
   home.ln[l].txn.release  := false;
 end;
 
-procedure Enqueue(l: Line; a: Agent; op: Op);
+procedure Enqueue(l: Line; a: Agent; op: Op; c: Cls);
 begin
   assert home.ln[l].qn < MaxQueue "wait list overflow";
   home.ln[l].q[home.ln[l].qn].recall := false;
   home.ln[l].q[home.ln[l].qn].op := op;
   home.ln[l].q[home.ln[l].qn].req := a;
+  home.ln[l].q[home.ln[l].qn].cls := c;
   home.ln[l].qn := home.ln[l].qn + 1;
 end;
 
--- A freed general tracker goes to the oldest Retry, in FIFO order.
-procedure FreeGeneral();
-var
-  a : Agent;
+-- A freed general tracker leaves its class and may pass to a waiting head.
+procedure FreeGeneral(c: Cls; io: boolean);
 begin
   home.genUsed := home.genUsed - 1;
-  if home.fn > 0 then
-    a := home.fifo[0];
-    for i := 0 to MaxFifo - 1 do
-      if i + 1 < home.fn then
-        home.fifo[i] := home.fifo[i + 1];
-      end;
-    end;
-    home.fn := home.fn - 1;
-    undefine home.fifo[home.fn];
-    home.reserved[a] := home.reserved[a] + 1;
-    grantNet[a] := grantNet[a] + 1;
+  if io then
+    home.heldIo[c] := home.heldIo[c] - 1;
+  else
+    home.heldReq[c] := home.heldReq[c] - 1;
   end;
+  SendGrants();
 end;
 
 procedure Release(l: Line);
@@ -466,7 +616,7 @@ begin
   if home.ln[l].q[0].recall then
     home.recUsed := home.recUsed - 1;
   else
-    FreeGeneral();
+    FreeGeneral(home.ln[l].q[0].cls, home.ln[l].q[0].op = IoWrite);
   end;
   for i := 0 to MaxQueue - 1 do
     if i + 1 < home.ln[l].qn then
@@ -851,7 +1001,9 @@ begin
       net[a][l].stash.valid := false;
       net[a][l].sAck := NoStashAck;
     end;
-    grantNet[a] := 0;
+    for c: Cls do
+      grantNet[a][c] := 0;
+    end;
   end;
 
   undefine agent;
@@ -860,7 +1012,9 @@ begin
       agent[a].ln[l].st := CI;
       agent[a].ln[l].req := NoOp;
     end;
-    agent[a].grants := 0;
+    for c: Cls do
+      agent[a].grants[c] := 0;
+    end;
     agent[a].nretried := 0;
   end;
 
@@ -877,12 +1031,20 @@ begin
   end;
   home.genUsed := 0;
   home.recUsed := 0;
-  for a: Agent do
-    home.reserved[a] := 0;
+  for c: Cls do
+    for a: Agent do
+      home.unspent[a][c] := 0;
+    end;
+    home.promised[c] := 0;
+    home.heldReq[c] := 0;
+    home.heldIo[c] := 0;
+    home.reserve[c] := 0;
+    home.limit[c] := NumGen;
   end;
   home.fn := 0;
   ioBusy := false;
   ioCount := 0;
+  faults := 0;
 end;
 end;
 
@@ -899,7 +1061,7 @@ begin
   case Evict:
     return st = CS | st = CE;
   case WriteBack:
-    return st = CE | st = CM;
+    return (st = CE | st = CM) & WriteBacks > 0;
   case Atomic:
     return AllOps > 0;
   else
@@ -929,22 +1091,39 @@ begin
        & agent[a].ln[l].req != Evict;
 end;
 
--- Each unspent grant goes to the oldest retried request, resent with credit.
+-- Each unspent grant goes to the oldest retried request of its class, resent
+-- with credit.
 procedure SpendGrants(a: Agent);
 var
-  l : Line;
+  l     : Line;
+  c     : Cls;
+  pos   : 0 .. NumLines;
+  found : boolean;
 begin
-  while agent[a].grants > 0 & agent[a].nretried > 0 do
-    l := agent[a].retried[0];
+  found := true;
+  while found do
+    found := false;
     for i := 0 to NumLines - 1 do
-      if i + 1 < agent[a].nretried then
-        agent[a].retried[i] := agent[a].retried[i + 1];
+      if !found & i < agent[a].nretried then
+        if agent[a].grants[agent[a].ln[agent[a].retried[i]].cls] > 0 then
+          found := true;
+          pos := i;
+        end;
       end;
     end;
-    agent[a].nretried := agent[a].nretried - 1;
-    undefine agent[a].retried[agent[a].nretried];
-    agent[a].grants := agent[a].grants - 1;
-    SendReq(a, l, agent[a].ln[l].req, true);
+    if found then
+      l := agent[a].retried[pos];
+      c := agent[a].ln[l].cls;
+      for i := 0 to NumLines - 1 do
+        if i >= pos & i + 1 < agent[a].nretried then
+          agent[a].retried[i] := agent[a].retried[i + 1];
+        end;
+      end;
+      agent[a].nretried := agent[a].nretried - 1;
+      undefine agent[a].retried[agent[a].nretried];
+      agent[a].grants[c] := agent[a].grants[c] - 1;
+      SendReq(a, l, agent[a].ln[l].req, true);
+    end;
   end;
 end;
 
@@ -957,18 +1136,22 @@ begin
   agent[a].ln[l].st := st;
   agent[a].ln[l].val := v;
   agent[a].ln[l].req := NoOp;
+  undefine agent[a].ln[l].cls;
   SendCompAck(a, l);
 end;
 
 ruleset a: Agent; l: Line do
 
-  ruleset op: Op do
+  -- The class stands for the map entry of the request's QoS value, which
+  -- software can set to any class.
+  ruleset op: Op; c: Cls do
     rule "agent issues request"
       agent[a].ln[l].req = NoOp & op != NoOp & MayIssue(agent[a].ln[l].st, op)
       & Outstanding() < MaxRequests
     ==>
     begin
       agent[a].ln[l].req := op;
+      agent[a].ln[l].cls := c;
       SendReq(a, l, op, false);
     end;
   end;
@@ -1002,6 +1185,7 @@ ruleset a: Agent; l: Line do
       switch m.kind
       case Retry:
         assert s.req != NoOp "Retry without a request";
+        assert m.cls = s.cls "Retry names another class";
         assert agent[a].nretried < NumLines "retry list overflow";
         agent[a].retried[agent[a].nretried] := l;
         agent[a].nretried := agent[a].nretried + 1;
@@ -1015,10 +1199,12 @@ ruleset a: Agent; l: Line do
           s.st := CI;
           undefine s.val;
           s.req := NoOp;
+          undefine s.cls;
         elsif s.req = CleanUnique then
           assert s.st = CS "Comp for CleanUnique without a copy";
           s.st := CE;
           s.req := NoOp;
+          undefine s.cls;
           SendCompAck(a, l);
         else
           error "unexpected Comp";
@@ -1033,10 +1219,17 @@ ruleset a: Agent; l: Line do
         s.st := CI;
         undefine s.val;
         s.req := NoOp;
+        undefine s.cls;
 
       case AtomicResult:
         assert s.req = Atomic "unexpected AtomicResult";
         s.req := NoOp;
+        undefine s.cls;
+
+      case ErrComp:
+        assert faults > 0 "error response to a correct agent";
+        s.req := NoOp;
+        undefine s.cls;
       end;
     end;
   end;
@@ -1121,43 +1314,103 @@ ruleset a: Agent; l: Line do
 
 end;
 
-ruleset a: Agent do
+ruleset a: Agent; c: Cls do
   rule "agent receives CreditGrant"
-    grantNet[a] > 0
+    grantNet[a][c] > 0
   ==>
   begin
-    grantNet[a] := grantNet[a] - 1;
-    agent[a].grants := agent[a].grants + 1;
+    grantNet[a][c] := grantNet[a][c] - 1;
+    agent[a].grants[c] := agent[a].grants[c] + 1;
     SpendGrants(a);
   end;
 end;
 
+-- The faulty agent resends its oldest retried read with an unspent grant of
+-- the other class, and names the read's own class.
+ruleset a: Agent; d: Cls do
+  rule "agent resends in the wrong class"
+    faults < WrongClass & agent[a].grants[d] > 0 & agent[a].nretried > 0
+    & agent[a].ln[agent[a].retried[0]].cls != d
+    & agent[a].ln[agent[a].retried[0]].req != Evict
+    & agent[a].ln[agent[a].retried[0]].req != WriteBack
+  ==>
+  var
+    l : Line;
+  begin
+    faults := faults + 1;
+    l := agent[a].retried[0];
+    for i := 0 to NumLines - 1 do
+      if i + 1 < agent[a].nretried then
+        agent[a].retried[i] := agent[a].retried[i + 1];
+      end;
+    end;
+    agent[a].nretried := agent[a].nretried - 1;
+    undefine agent[a].retried[agent[a].nretried];
+    agent[a].grants[d] := agent[a].grants[d] - 1;
+    SendReq(a, l, agent[a].ln[l].req, true);
+  end;
+end;
+
 -- ---- Home rules ----------------------------------------------------------------
+-- A credited request of a class with no unspent grant spends a grant of the
+-- other class if its agent has one, and that tracker is free again. At two
+-- classes the other class is unique, so the choice is symmetric.
+procedure SpendOther(a: Agent; c: Cls);
+var
+  found : boolean;
+begin
+  found := false;
+  for d: Cls do
+    if !found & d != c & home.unspent[a][d] > 0 then
+      found := true;
+      home.unspent[a][d] := home.unspent[a][d] - 1;
+      home.promised[d] := home.promised[d] - 1;
+      home.heldReq[d] := home.heldReq[d] - 1;
+    end;
+  end;
+  cover "class wrong-class request frees a promised tracker" found;
+  SendGrants();
+end;
+
 ruleset a: Agent; l: Line do
 
   rule "home receives request"
     net[a][l].req.op != NoOp
   ==>
   var
-    m : ReqMsg;
+    m   : ReqMsg;
+    c   : Cls;
+    was : 0 .. 2 * NumGen;
   begin
     m := net[a][l].req;
+    c := m.cls;
     undefine net[a][l].req;
     net[a][l].req.op := NoOp;
-    if m.credit then
-      assert home.reserved[a] > 0 "credited request without a reserved tracker";
-      home.reserved[a] := home.reserved[a] - 1;
+    if m.credit & home.unspent[a][c] = 0 then
+      assert WrongClass > 0 "credited request without a grant of its class";
+      SpendOther(a, c);
+      SendRsp(a, l, ErrComp);
+    elsif m.credit then
+      home.unspent[a][c] := home.unspent[a][c] - 1;
+      home.promised[c] := home.promised[c] - 1;
       home.genUsed := home.genUsed + 1;
-      Enqueue(l, a, m.op);
+      Enqueue(l, a, m.op, c);
       Advance(l);
-    elsif home.genUsed + ReservedTotal() >= NumGen | home.fn > 0 then
-      SendRsp(a, l, Retry);
-      home.fifo[home.fn] := a;
-      home.fn := home.fn + 1;
+    elsif QueueEmpty(c) & (KeptOk(c) | SharedOk(c)) & !AnyEligible() then
+      cover "class allocated while the other class waits" home.fn > 0;
+      was := Charged(c);
+      home.genUsed := home.genUsed + 1;
+      home.heldReq[c] := home.heldReq[c] + 1;
+      CheckCharge(c, was);
+      Enqueue(l, a, m.op, c);
+      Advance(l);
     else
-      home.genUsed := home.genUsed + 1;
-      Enqueue(l, a, m.op);
-      Advance(l);
+      SendRsp(a, l, Retry);
+      net[a][l].rsp.cls := c;
+      assert home.fn < MaxFifo "grant queue overflow";
+      home.fifo[home.fn].ag := a;
+      home.fifo[home.fn].cl := c;
+      home.fn := home.fn + 1;
     end;
   end;
 
@@ -1252,44 +1505,51 @@ end;
 
 -- ---- I/O writer ----------------------------------------------------------------
 -- One AXI ID, so a write starts only after the previous one is visible. It
--- takes a general tracker that no grant has reserved.
-function WriterReady(): boolean;
+-- takes a shared general tracker of its class. Grants are sent in the step
+-- that makes them due, so the writer never meets a head that is owed one.
+function WriterReady(c: Cls): boolean;
 begin
-  return NumWriters > 0 & !ioBusy & home.genUsed + ReservedTotal() < NumGen
+  return NumWriters > 0 & !ioBusy & SharedOk(c) & !AnyEligible()
        & ioCount < MaxWrites;
 end;
 
 -- Every write changes the value, so a stale read cannot pass unseen.
-procedure StartWrite(l: Line);
+procedure StartWrite(l: Line; c: Cls);
+var
+  was : 0 .. 2 * NumGen;
 begin
+  was := Charged(c);
   home.genUsed := home.genUsed + 1;
+  home.heldIo[c] := home.heldIo[c] + 1;
+  CheckCharge(c, was);
   assert home.ln[l].qn < MaxQueue "wait list overflow";
   alias e: home.ln[l].q[home.ln[l].qn] do
     e.recall := false;
     e.op := IoWrite;
     e.val := Other(ghost[l]);
+    e.cls := c;
   end;
   home.ln[l].qn := home.ln[l].qn + 1;
   ioBusy := true;
   ioCount := ioCount + 1;
 end;
 
-ruleset l: Line do
+ruleset l: Line; c: Cls do
   rule "I/O write"
-    WriterReady() & PlainWrites > 0
+    WriterReady(c) & PlainWrites > 0
   ==>
   begin
-    StartWrite(l);
+    StartWrite(l, c);
     home.ln[l].q[home.ln[l].qn - 1].stash := false;
     Advance(l);
   end;
 
   ruleset a: Agent do
     rule "stashing I/O write"
-      WriterReady()
+      WriterReady(c) & Stashes > 0
     ==>
     begin
-      StartWrite(l);
+      StartWrite(l, c);
       home.ln[l].q[home.ln[l].qn - 1].stash := true;
       home.ln[l].q[home.ln[l].qn - 1].req := a;
       Advance(l);
@@ -1314,6 +1574,41 @@ ruleset l: Line do
     home.ln[l].txn.release := false;
     Progress(l);
     Advance(l);
+  end;
+end;
+
+-- ---- Partition writes --------------------------------------------------------
+-- Only writes the register checks accept. A write takes effect at once and
+-- sends every grant it makes due.
+function ReserveSum(): 0 .. NumClasses * NumGen;
+var
+  n : 0 .. NumClasses * NumGen;
+begin
+  n := 0;
+  for c: Cls do
+    n := n + home.reserve[c];
+  end;
+  return n;
+end;
+
+ruleset c: Cls; r: Reserve; m: Limit do
+  rule "partition write"
+    PartWrites > 0 & r <= m & ReserveSum() - home.reserve[c] + r <= NumGen - 1
+    & (r != home.reserve[c] | m != home.limit[c])
+  ==>
+  var
+    was : 0 .. 2 * NumGen;
+    fn  : 0 .. MaxFifo;
+  begin
+    was := Charged(c);
+    fn := home.fn;
+    home.reserve[c] := r;
+    home.limit[c] := m;
+    if WriteCharge > 0 then
+      CheckCharge(c, was);
+    end;
+    SendGrants();
+    cover "class grants restarted by a partition write" home.fn < fn;
   end;
 end;
 
@@ -1362,13 +1657,152 @@ invariant "stashed data is the last written value"
   end;
 
 invariant "tracker accounting"
-  home.genUsed + ReservedTotal() <= NumGen;
+  home.genUsed + PromisedTotal() <= NumGen;
+
+-- ---- Partition invariants ----------------------------------------------------
+function HeldEntries(c: Cls; io: boolean): TrkCnt;
+var
+  n : TrkCnt;
+begin
+  n := 0;
+  for l: Line do
+    for i := 0 to MaxQueue - 1 do
+      if i < home.ln[l].qn then
+        if !home.ln[l].q[i].recall & (home.ln[l].q[i].op = IoWrite) = io
+           & home.ln[l].q[i].cls = c then
+          n := n + 1;
+        end;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function Queued(a: Agent; c: Cls): 0 .. MaxFifo;
+var
+  n : 0 .. MaxFifo;
+begin
+  n := 0;
+  for i := 0 to MaxFifo - 1 do
+    if i < home.fn then
+      if home.fifo[i].ag = a & home.fifo[i].cl = c then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+-- Retried requests an agent has not yet resent, including Retry in flight
+function Unsent(a: Agent; c: Cls): 0 .. NumLines;
+var
+  n : 0 .. NumLines;
+begin
+  n := 0;
+  for l: Line do
+    if net[a][l].rsp.kind = Retry & net[a][l].rsp.cls = c then
+      n := n + 1;
+    end;
+  end;
+  for i := 0 to NumLines - 1 do
+    if i < agent[a].nretried then
+      if agent[a].ln[agent[a].retried[i]].cls = c then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function CreditsInFlight(a: Agent; c: Cls): 0 .. NumLines;
+var
+  n : 0 .. NumLines;
+begin
+  n := 0;
+  for l: Line do
+    if net[a][l].req.op != NoOp & net[a][l].req.credit
+       & net[a][l].req.cls = c then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+invariant "held counts match the trackers"
+  forall c: Cls do
+    home.heldReq[c] = home.promised[c] + HeldEntries(c, false)
+    & home.heldIo[c] = HeldEntries(c, true)
+  end;
+
+function Unspent(c: Cls): 0 .. NumAgents * NumLines;
+var
+  n : 0 .. NumAgents * NumLines;
+begin
+  n := 0;
+  for a: Agent do
+    n := n + home.unspent[a][c];
+  end;
+  return n;
+end;
+
+invariant "promised trackers equal unspent grants"
+  forall c: Cls do home.promised[c] = Unspent(c) end;
+
+-- A wrong-class resend moves a grant between the classes of its agent, so
+-- after a fault only the agent's totals must balance.
+function GrantBalance(a: Agent; c: Cls): boolean;
+begin
+  return home.unspent[a][c]
+       = grantNet[a][c] + agent[a].grants[c] + CreditsInFlight(a, c);
+end;
+
+function RetryBalance(a: Agent; c: Cls): boolean;
+begin
+  return Queued(a, c) + grantNet[a][c] + agent[a].grants[c] = Unsent(a, c);
+end;
+
+function AgentTotals(a: Agent): boolean;
+var
+  unspent : 0 .. NumClasses * NumLines;
+  granted : 0 .. NumClasses * NumLines * 2;
+  waiting : 0 .. NumClasses * NumLines * 2;
+  unsent  : 0 .. NumClasses * NumLines;
+begin
+  unspent := 0;
+  granted := 0;
+  waiting := 0;
+  unsent := 0;
+  for c: Cls do
+    unspent := unspent + home.unspent[a][c];
+    granted := granted + grantNet[a][c] + agent[a].grants[c]
+               + CreditsInFlight(a, c);
+    waiting := waiting + Queued(a, c) + grantNet[a][c] + agent[a].grants[c];
+    unsent := unsent + Unsent(a, c);
+  end;
+  return unspent = granted & waiting = unsent;
+end;
+
+invariant "every unspent grant is in flight, held or resent"
+  forall a: Agent do
+    AgentTotals(a) & (faults > 0 | forall c: Cls do GrantBalance(a, c) end)
+  end;
+
+invariant "every retried request is queued or granted"
+  forall a: Agent do
+    faults > 0 | forall c: Cls do RetryBalance(a, c) end
+  end;
+
+invariant "no head waits while its class may take a free tracker"
+  forall c: Cls do !Eligible(c) end;
+
+invariant "held plus kept within the limit without partition writes"
+  PartWrites > 0 | forall c: Cls do Charged(c) <= home.limit[c] end;
 
 -- ---- Covers --------------------------------------------------------------------
 -- Each cover names a race the runs must reach. A cover that a run's sizes
 -- cannot reach is made true for that run by its first term.
 cover "forward to an owner with a WriteBack outstanding"
-  MaxRequests = 1
+  MaxRequests = 1 | WriteBacks = 0
   | exists a: Agent do exists l: Line do
     net[a][l].snp.kind != NoSnp & net[a][l].snp.kind != SnpInv
     & agent[a].ln[l].req = WriteBack
@@ -1395,20 +1829,21 @@ cover "Evict that will find itself stale"
   end end;
 
 cover "WriteData from a stale WriteBack"
-  exists l: Line do
+  WriteBacks = 0
+  | exists l: Line do
     home.ln[l].txn.started & home.ln[l].txn.wantData & !home.ln[l].txn.wbOwner
   end;
 
 cover "Retry in flight"
-  NumWriters > 0 |
+  (NumWriters > 0 & NumClasses = 1) |
   exists a: Agent do exists l: Line do net[a][l].rsp.kind = Retry end end;
 
 cover "CreditGrant ahead of its Retry"
-  NumWriters > 0 |
-  exists a: Agent do agent[a].grants > 0 end;
+  (NumWriters > 0 & NumClasses = 1) |
+  exists a: Agent do exists c: Cls do agent[a].grants[c] > 0 end end;
 
 cover "credited request in flight"
-  NumWriters > 0 |
+  (NumWriters > 0 & NumClasses = 1) |
   exists a: Agent do exists l: Line do
     net[a][l].req.op != NoOp & net[a][l].req.credit
   end end;
@@ -1445,25 +1880,25 @@ cover "coarse invalidation of an agent without a copy"
     end end;
 
 cover "stash accepted"
-  NumWriters = 0
+  NumWriters = 0 | Stashes = 0
   | exists a: Agent do exists l: Line do net[a][l].sAck = StashAccept end end;
 
 cover "stash reaches a target with a request outstanding"
-  NumWriters = 0
+  NumWriters = 0 | Stashes = 0
   | exists a: Agent do exists l: Line do
       net[a][l].stash.valid & agent[a].ln[l].req != NoOp
       & agent[a].ln[l].req != Evict & agent[a].ln[l].req != WriteBack
     end end;
 
 cover "stash reaches a target with a drop pending"
-  NumWriters = 0
+  NumWriters = 0 | Stashes = 0
   | exists a: Agent do exists l: Line do
       net[a][l].stash.valid
       & (agent[a].ln[l].req = Evict | agent[a].ln[l].req = WriteBack)
     end end;
 
 cover "release pass pending"
-  NumWriters = 0
+  NumWriters = 0 | Stashes = 0
   | exists l: Line do home.ln[l].txn.started & home.ln[l].txn.release end;
 
 cover "next write issued while a stash waits"
@@ -1471,7 +1906,7 @@ cover "next write issued while a stash waits"
   | (ioBusy & exists l: Line do home.ln[l].txn.started & home.ln[l].txn.wantSAck end);
 
 cover "request waits behind a stash"
-  NumWriters = 0
+  NumWriters = 0 | Stashes = 0
   | exists l: Line do
       home.ln[l].qn > 1 & home.ln[l].txn.started & home.ln[l].txn.wantSAck
       & !home.ln[l].q[1].recall
@@ -1485,9 +1920,34 @@ cover "write discards a dirty owner's data"
       & home.ln[l].txn.pend = PendWrite
     end end;
 
+cover "Retries of both classes waiting"
+  NumClasses = 1
+  | exists i: 0 .. MaxFifo - 1 do exists j: 0 .. MaxFifo - 1 do
+      i < home.fn & j < home.fn & home.fifo[i].cl != home.fifo[j].cl
+    end end;
+
+cover "a class waits at its limit while a tracker is free"
+  NumClasses = 1
+  | exists c: Cls do
+      !QueueEmpty(c) & Charged(c) >= home.limit[c] & FreeUnpromised() > 0
+    end;
+
+cover "held plus kept above a lowered limit"
+  NumClasses = 1 | PartWrites = 0
+  | exists c: Cls do Charged(c) > home.limit[c] end;
+
+cover "I/O write held back by its class only"
+  NumClasses = 1 | NumWriters = 0
+  | (!ioBusy & ioCount < MaxWrites
+     & exists c: Cls do exists d: Cls do !SharedOk(c) & SharedOk(d) end end);
+
 -- ---- Liveness ------------------------------------------------------------------
 liveness "every request can complete"
-  forall l: Line do
+  faults > 0
+  | forall l: Line do
     home.ln[l].qn = 0
     & forall a: Agent do agent[a].ln[l].req = NoOp end
   end;
+
+liveness "every promised tracker can be spent"
+  PromisedTotal() = 0;

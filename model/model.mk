@@ -17,12 +17,22 @@ MODEL_FULL_TIMEOUT ?= 3600
 # two lines and one request outstanding, without the I/O writer. The stash
 # runs add one I/O write to two lines, agents issue only ReadShared, Evict
 # and WriteBack, and cores do not store. Each is run in both sharer
-# encodings. The runs without the writer drop its inline covers.
+# encodings. The runs without the writer drop its inline covers. These runs
+# have one QoS class and drop the inline covers of the partition.
 MODEL_ONE_LINE := -e 's/^\(  NumLines *:\).*/\1 1;/' -e 's/^\(  MaxRequests *:\).*/\1 3;/'
 MODEL_COARSE   := -e 's/^\(  NumPointers *:\).*/\1 1;/'
 MODEL_NO_IO    := -e 's/^\(  NumWriters *:\).*/\1 0;/' -e 's/^\(  AllOps *:\).*/\1 1;/' \
                   -e 's/^\(  Stores *:\).*/\1 1;/' \
                   -e '/^ \+cover "stash/d'
+MODEL_ONE_CLASS := -e '/^ \+cover "class/d'
+
+# The class runs have two classes, partition writes at any time, one line
+# with two requests outstanding, and one ordinary I/O write. Agents issue only
+# ReadShared and Evict, and cores do not store.
+MODEL_QOS      := -e 's/^\(  NumLines *:\).*/\1 1;/' -e 's/^\(  MaxRequests *:\).*/\1 2;/' \
+                  -e 's/^\(  NumClasses *:\).*/\1 2;/' -e 's/^\(  PartWrites *:\).*/\1 1;/' \
+                  -e 's/^\(  Stashes *:\).*/\1 0;/' -e 's/^\(  WriteBacks *:\).*/\1 0;/' \
+                  -e '/^ \+cover "stash/d' -e '/^ \+cover "class wrong-class/d'
 
 # The pipeline model is checked with two ways, where a miss can pass over a
 # claimed way, and with one way and three lines, where a miss can find the way
@@ -34,7 +44,7 @@ MODEL_PIPE_ONE := -e 's/^\(  NumWays *:\).*/\1 1;/' -e 's/^\(  NumLines *:\).*/\
                   -e '/cover "a miss passes over an empty claimed way"/,+1d'
 
 MODEL_PROTOCOL := protocol_fm_one protocol_lp_one protocol_fm_two protocol_lp_two \
-                  protocol_fm_stash protocol_lp_stash
+                  protocol_fm_stash protocol_lp_stash protocol_fm_qos protocol_lp_qos
 MODEL_PIPE     := pipe pipe_park
 MODEL_VARIANTS := $(MODEL_PROTOCOL) $(MODEL_PIPE)
 
@@ -44,15 +54,19 @@ protocol_fm_two_SRC := hk_protocol.m
 protocol_lp_two_SRC := hk_protocol.m
 protocol_fm_stash_SRC := hk_protocol.m
 protocol_lp_stash_SRC := hk_protocol.m
+protocol_fm_qos_SRC := hk_protocol.m
+protocol_lp_qos_SRC := hk_protocol.m
 pipe_SRC            := hk_pipe.m
 pipe_park_SRC       := hk_pipe.m
 
-protocol_fm_one_SED := $(MODEL_ONE_LINE) $(MODEL_NO_IO)
-protocol_lp_one_SED := $(MODEL_ONE_LINE) $(MODEL_NO_IO) $(MODEL_COARSE)
-protocol_fm_two_SED := $(MODEL_NO_IO)
-protocol_lp_two_SED := $(MODEL_NO_IO) $(MODEL_COARSE)
-protocol_fm_stash_SED :=
-protocol_lp_stash_SED := $(MODEL_COARSE)
+protocol_fm_one_SED := $(MODEL_ONE_LINE) $(MODEL_NO_IO) $(MODEL_ONE_CLASS)
+protocol_lp_one_SED := $(MODEL_ONE_LINE) $(MODEL_NO_IO) $(MODEL_COARSE) $(MODEL_ONE_CLASS)
+protocol_fm_two_SED := $(MODEL_NO_IO) $(MODEL_ONE_CLASS)
+protocol_lp_two_SED := $(MODEL_NO_IO) $(MODEL_COARSE) $(MODEL_ONE_CLASS)
+protocol_fm_stash_SED := $(MODEL_ONE_CLASS)
+protocol_lp_stash_SED := $(MODEL_COARSE) $(MODEL_ONE_CLASS)
+protocol_fm_qos_SED := $(MODEL_QOS)
+protocol_lp_qos_SED := $(MODEL_QOS) $(MODEL_COARSE)
 pipe_SED            := $(MODEL_PIPE_TWO)
 pipe_park_SED       := $(MODEL_PIPE_ONE)
 

@@ -1058,7 +1058,10 @@ it may use the old values or the new ones. The classes of requests and I/O
 operations follow the map as section 10.2.1 gives. Grants already sent stand.
 
 A lowered limit takes nothing back. The sum held(c) + kept(c) may stay above
-the new L(c). The class then takes no shared tracker until the sum is below
+the new L(c), and so may a raised reserve leave it, while the class's I/O
+operations hold trackers (kept(c) counts only its agent requests). The rule
+that the sum never grows past the limit is about allocations and grants, not
+about register writes. The class then takes no shared tracker until the sum is below
 the limit again, and it drains as its trackers are released. A lowered
 reserve turns trackers kept for the class into shared ones. A raised reserve
 can make K exceed F. No tracker is shared then, and every class with kept(c)

@@ -25,6 +25,7 @@ rtl/hk_fifo.sv
 rtl/hk_secded_enc.sv
 rtl/hk_secded_dec.sv
 rtl/hk_ingress.sv
+rtl/hk_retry_queue.sv
 rtl/hk_retry.sv
 rtl/hk_tracker_issue.sv
 rtl/hk_tracker_recall.sv

@@ -57,6 +57,8 @@ module hk_tracker
   tid_mask_t        pass_q;
   stash_req_t       stash_q    [NUM_TRK];
   qos_t             qos_q      [NUM_TRK];
+  tid_mask_t        part_q;
+  cls_t             cls_q      [NUM_TRK];
   tid_t             aux_q      [NUM_TRK];
   ack_cnt_t         ack_q      [NUM_TRK];
   tid_mask_t        ack_zero_q;
@@ -113,6 +115,11 @@ module hk_tracker
   assign gen_lo_m   = gen_free_m & ~(tid_spread_up(gen_free_m) << 1);
 
   // ---- Releases -------------------------------------------------------------
+  // A general tracker of an agent request or an I/O operation ends its
+  // class's hold when it is freed: at its release, or at the I/O free for an
+  // I/O read. A recall on a general tracker is held by no class.
+  hk_retry_if rty ();
+
   tid_mask_t rel_m;
   tid_mask_t succ_m;
   trk_cnt_t  rel_gen;
@@ -122,19 +129,24 @@ module hk_tracker
     succ_m  = '0;
     rel_gen = trk_cnt_t'(io.free_valid);
     for (int k = 0; k < 2; k++) begin
+      rty.rel_valid[k] = 1'b0;
+      rty.rel_io[k]    = io_q[trk.rel_tid[k]];
+      rty.rel_cls[k]   = cls_q[trk.rel_tid[k]];
       if (trk.rel_valid[k]) begin
         rel_m = rel_m | tid_bit(1'b1, trk.rel_tid[k]);
         if (!tail_q[trk.rel_tid[k]]) succ_m = succ_m | tid_bit(1'b1, next_q[trk.rel_tid[k]]);
         if (int'(trk.rel_tid[k]) < NUM_GEN_TRK && !io_keep[trk.rel_tid[k]])
           rel_gen = rel_gen + 1'b1;
+        rty.rel_valid[k] = part_q[trk.rel_tid[k]] & ~io_keep[trk.rel_tid[k]];
       end
     end
+    rty.rel_valid[2] = io.free_valid;
+    rty.rel_io[2]    = 1'b1;
+    rty.rel_cls[2]   = cls_q[io.free_tid];
   end
 
   // ---- Request CAM ----------------------------------------------------------
   // Cycle-1 path: only the tail select and the hit OR follow the compare.
-  hk_retry_if rty ();
-
   line_t      req_line;
   logic       req_fire;
   logic       req_alloc;
@@ -176,6 +188,7 @@ module hk_tracker
   assign io.admit       = io_alloc;
   assign io.tid         = gen_lo;
   assign rty.io_want    = io.req_valid;
+  assign rty.io_cls     = io.req_cls;
   assign rty.io_valid   = io_take;
 
   assign req_line       = io_take ? io.req_line : addr_line(req.hdr.addr);
@@ -191,10 +204,12 @@ module hk_tracker
   assign rty.req_valid  = req_fire;
   assign rty.req_bad    = req.bad;
   assign rty.req_credit = req.hdr.credit;
+  assign rty.req_cls    = req.hdr.cls;
   assign rty.req_src    = req.hdr.src;
   assign rty.req_txn    = req.hdr.txn;
   assign rty.req_addr   = req.hdr.addr;
   assign rty.gen_free   = gen_free;
+  assign rty.gen_rel    = rel_gen;
 
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
@@ -351,6 +366,8 @@ module hk_tracker
       .rel_hold (rel_hold)
   );
 
+  assign rty.rec_gen = rec_alloc & rec_gen;
+
   assign trk.rc_ok = rc_ok;
   assign trk.rc_tid = rec_tid;
   assign trk.cl_ok = cl_ok;
@@ -428,6 +445,7 @@ module hk_tracker
       claim_v <= '0;
       inst_q  <= '0;
       io_q    <= '0;
+      part_q  <= '0;
       io_keep <= '0;
       walk_q  <= '0;
       pass_q  <= '0;
@@ -494,9 +512,12 @@ module hk_tracker
         if (rec_late_m[i]) inst_q[i] <= rec_inst_q;
         else if (rel_m[i] || inst_m[i]) inst_q[i] <= 1'b0;
 
-        // I/O operations
+        // I/O operations and class holds
         if (new_m[i]) io_q[i] <= io_alloc;
         else if (rec_m[i]) io_q[i] <= 1'b0;
+
+        if (new_m[i]) part_q[i] <= 1'b1;
+        else if (rec_m[i]) part_q[i] <= 1'b0;
 
         if (new_m[i] && io_alloc && io.req_opcode == OP_IO_READ) io_keep[i] <= 1'b1;
         else if (io.free_valid && io.free_tid == tid_t'(i)) io_keep[i] <= 1'b0;
@@ -525,6 +546,7 @@ module hk_tracker
         word_q[i]   <= req.hdr.addr[5:3];
         stash_q[i]  <= new_stash;
         qos_q[i]    <= io_take ? io.req_qos : req.hdr.qos;
+        cls_q[i]    <= io_take ? io.req_cls : req.hdr.cls;
       end else if (rec_cand[i]) begin
         line_q[i]   <= cam_line;
         opcode_q[i] <= OP_NONE;
@@ -755,25 +777,18 @@ module hk_tracker
   assign trk.ent_stash   = stash_q;
   assign trk.ent_qos     = qos_q;
 
-  // ---- QoS partition (placeholder until the class partition lands) ---------
-  assign err.valid       = 1'b0;
-  assign err.rec         = '0;
-  assign qos.retry_valid = 1'b0;
-  assign qos.retry_cls   = '0;
-  always_comb for (int c = 0; c < NUM_CLS; c++) qos.held[c] = '0;
-  always_comb for (int c = 0; c < NUM_CLS; c++) io.cls_ok[c] = 1'b1;
+  // ---- Retry, credit grants and the class partition -------------------------
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) io.cls_ok[c] = rty.cls_ok[c];
+  end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_qos;
-  assign unused_qos = ^{qos.map, qos.reserve[0], qos.limit[0], io.req_cls, req.hdr.cls};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ---- Retry and credit grants ----------------------------------------------
   hk_retry u_retry (
       .clk    (clk),
       .rst_n  (rst_n),
       .ctl    (rty.rty),
-      .rsp_out(rsp_out)
+      .qos    (qos),
+      .rsp_out(rsp_out),
+      .err    (err)
   );
 
   // Header fields a request does not use

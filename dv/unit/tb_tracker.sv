@@ -34,6 +34,8 @@ module tb_tracker;
   hk_atom_if atom_bus ();
   hk_msg_if rsp_bus ();
   hk_io_trk_if io_bus ();
+  hk_qos_if qos_bus ();
+  hk_err_if err_bus ();
 
   hk_tracker dut (
       .clk        (clk),
@@ -44,7 +46,9 @@ module tb_tracker;
       .trk        (trk_bus.trk),
       .atom       (atom_bus.trk),
       .io         (io_bus.trk),
+      .qos        (qos_bus.trk),
       .rsp_out    (rsp_bus.src),
+      .err        (err_bus.src),
       .alloc_valid(alloc_valid),
       .alloc_tid  (alloc_tid)
   );
@@ -55,8 +59,24 @@ module tb_tracker;
   assign io_bus.req_opcode = OP_NONE;
   assign io_bus.req_slot   = '0;
   assign io_bus.req_stash  = '0;
+  assign io_bus.req_qos    = '0;
+  assign io_bus.req_cls    = '0;
   assign io_bus.free_valid = 1'b0;
   assign io_bus.free_tid   = '0;
+
+  // Partition registers, as the maintenance unit would hold them
+  trk_cnt_t drv_res[NUM_CLS];
+  trk_cnt_t drv_lim[NUM_CLS];
+
+  assign qos_bus.map     = '0;
+  assign qos_bus.mem_qos = '0;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      qos_bus.reserve[c] = drv_res[c];
+      qos_bus.limit[c]   = drv_lim[c];
+    end
+  end
 
   initial clk = 1'b0;
   always #(PERIOD / 2) clk = ~clk;
@@ -105,6 +125,9 @@ module tb_tracker;
   int    hot_rel_max;
   bit    wake_mode;
   int    release_pct;
+  bit    part_mode;
+  int    wrong_pct;
+  int    reg_pct;
 
   line_t lines         [MAX_LINES];
   set_t  set_vals      [ MAX_SETS];
@@ -135,17 +158,29 @@ module tb_tracker;
   bit        m_ack_want  [   NUM_TRK];
   int        m_rel_at    [   NUM_TRK];
 
-  int        lst         [ MAX_LINES] [   $];
-  bit        dir_v       [  MAX_SETS] [WAYS];
-  int        dir_l       [  MAX_SETS] [WAYS];
+  int        lst         [ MAX_LINES] [      $];
+  bit        dir_v       [  MAX_SETS] [   WAYS];
+  int        dir_l       [  MAX_SETS] [   WAYS];
   int        seq_ctr;
   bit        m_wake_v;
   int        m_wake_six;
 
   // ---- Reference model: Retry and grants ------------------------------------
+  // Counts per class as registered at the start of a cycle, the unspent
+  // grants per agent and class, and the grant queue in Retry order
   int        m_gen_free;
-  int        m_resv;
-  int        m_fifo      [         $];
+  int        m_prom      [   NUM_CLS];
+  int        m_held      [   NUM_CLS];
+  int        m_unspent   [NUM_AGENTS] [NUM_CLS];
+  int        m_q_agent   [         $];
+  int        m_q_cls     [         $];
+  int        m_res_used  [   NUM_CLS];
+  int        m_lim_used  [   NUM_CLS];
+  int        m_cls       [   NUM_TRK];
+  bit        m_err_pend;
+  bit        m_rty_pend;
+  int        m_rty_cls;
+  err_rec_t  m_err_rec;
   flit_hdr_t m_rspq      [         $];
   bit        m_pend;
   tid_t      m_pend_tid;
@@ -189,6 +224,9 @@ module tb_tracker;
   txn_t             rq_txn        [int];
   bit               rq_bad        [int];
   bit               rq_credit     [int];
+  int               rq_cls        [int];
+  bit               rq_wrong      [int];
+  int               rq_sent_cls   [int];
   int               rq_first      [int];
   int               rq_snap       [int];
   atom_op_e         rq_atom       [int];
@@ -198,7 +236,7 @@ module tb_tracker;
   int               rid_ctr;
 
   int               ag_out        [NUM_AGENTS];
-  int               ag_grants     [NUM_AGENTS];
+  int               ag_grants     [NUM_AGENTS] [  NUM_CLS];
   int               ag_txn        [NUM_AGENTS];
   int               ag_hot        [NUM_AGENTS];
   int               ag_retried    [NUM_AGENTS] [        $];
@@ -241,6 +279,10 @@ module tb_tracker;
   int               n_retry;
   int               n_grant;
   int               n_err;
+  int               n_wrong;
+  int               n_reg;
+  int               n_kept_alloc;
+  int               n_limit_retry;
   int               n_rc_ok;
   int               n_rc_no;
   int               n_claim;
@@ -303,6 +345,9 @@ module tb_tracker;
     hot_rel_max   = 12;
     wake_mode     = 1'b0;
     release_pct   = 30;
+    part_mode     = 1'b0;
+    wrong_pct     = 0;
+    reg_pct       = 0;
     case (test)
       "smoke": begin
         n_sets     = 2;
@@ -370,6 +415,20 @@ module tb_tracker;
         replay_pct    = 0;
         rsp_ready_pct = 95;
       end
+      "partition": begin
+        n_sets     = 3;
+        n_tags     = 16;
+        req_pct    = 70;
+        bad_pct    = 1;
+        rel_min    = 20;
+        rel_max    = 120;
+        rc_rel_min = 150;
+        rc_rel_max = 400;
+        gen_cycles = 8000;
+        part_mode  = 1'b1;
+        wrong_pct  = 10;
+        reg_pct    = 2;
+      end
       default: begin
         fail($sformatf("unknown test %s", test));
         $finish;
@@ -415,6 +474,8 @@ module tb_tracker;
     ag_txn[agent]  = (ag_txn[agent] + 1) % 256;
     rq_bad[rid]    = chance(bad_pct);
     rq_credit[rid] = 1'b0;
+    rq_cls[rid]    = part_mode ? below(NUM_CLS) : 0;
+    rq_wrong[rid]  = 1'b0;
     rq_first[rid]  = -1;
     rq_snap[rid]   = 0;
     rq_atom[rid]   = atom_op_e'(below(7));
@@ -484,9 +545,11 @@ module tb_tracker;
           OP_RETRY: begin
             if (!txn_map.exists(a * 256 + int'(h.txn)))
               fail($sformatf("Retry for unknown txn %0d of agent %0d", h.txn, a));
+            else if (int'(h.cls) != rq_cls[txn_map[a*256+int'(h.txn)]])
+              fail($sformatf("Retry of agent %0d txn %0d names class %0d", a, h.txn, h.cls));
             else ag_retried[a].push_back(txn_map[a*256+int'(h.txn)]);
           end
-          OP_CREDIT_GRANT: ag_grants[a]++;
+          OP_CREDIT_GRANT: ag_grants[a][h.cls]++;
           OP_COMP: begin
             if (!h.err || !txn_map.exists(a * 256 + int'(h.txn))) fail("unexpected Comp");
             else finish_request(txn_map[a*256+int'(h.txn)]);
@@ -496,12 +559,16 @@ module tb_tracker;
       end
     end
     for (int a = 0; a < n_agt; a++) begin
-      while (ag_grants[a] > 0 && ag_retried[a].size() > 0) begin
+      for (int k = 0; k < ag_retried[a].size(); k++) begin
         int rid;
-        rid = ag_retried[a].pop_front();
-        ag_grants[a]--;
-        rq_credit[rid] = 1'b1;
-        send_home(rid);
+        rid = ag_retried[a][k];
+        if (ag_grants[a][rq_cls[rid]] > 0) begin
+          ag_retried[a].delete(k);
+          k--;
+          ag_grants[a][rq_cls[rid]]--;
+          rq_credit[rid] = 1'b1;
+          send_home(rid);
+        end
       end
     end
   endfunction
@@ -635,6 +702,19 @@ module tb_tracker;
       end
     end
 
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (int'(qos_bus.held[c]) != m_held[c] || int'(dut.u_retry.promised[c]) != m_prom[c]) begin
+        fail($sformatf(
+             "class %0d: held %0d promised %0d, expected %0d and %0d",
+             c,
+             qos_bus.held[c],
+             dut.u_retry.promised[c],
+             m_held[c],
+             m_prom[c]
+             ));
+      end
+    end
+
     if (lookup_bus.n_kill !== (pipe_v[1] && pipe_n[1] && pipe_kill[1])) begin
       fail($sformatf("n_kill: expected %0b", pipe_v[1] && pipe_n[1] && pipe_kill[1]));
     end
@@ -676,9 +756,23 @@ module tb_tracker;
   bit     ready_exp;
   bit     fire;
   bit     take_resv;
+  bit     give_back;
+  bit     cred_err;
+  bit     err_spend;
+  int     spend_cls;
+  bit     unc_admit;
   bit     admit;
   bit     gen_ok;
   bit     grant;
+  int     pick_k;
+  int     req_c;
+  int     m_shared;
+  int     m_kept      [NUM_CLS];
+  bit     kept_ok     [NUM_CLS];
+  bit     shared_ok   [NUM_CLS];
+  bit     elig        [NUM_CLS];
+  bit     elig_any;
+  int     m_qn        [NUM_CLS];
   bit     rsv_free;
   bit     rec_avail;
   bit     rc_ok_exp;
@@ -757,6 +851,21 @@ module tb_tracker;
 
     // ---- Defaults
     quiet_inputs();
+
+    // ---- Partition register writes
+    if (part_mode && chance(reg_pct)) begin
+      int c;
+      int lim;
+      int room;
+      c    = below(NUM_CLS);
+      lim  = chance(50) ? between(1, 12) : between(1, NUM_GEN_TRK);
+      room = RESERVE_SUM_MAX;
+      for (int d = 0; d < NUM_CLS; d++) if (d != c) room -= int'(drv_res[d]);
+      if (room > lim) room = lim;
+      drv_lim[c] = trk_cnt_t'(lim);
+      drv_res[c] = trk_cnt_t'(chance(40) ? 0 : between(0, room));
+      n_reg++;
+    end
     for (int t = 0; t < n_trk; t++) rel_mask[t] = 1'b0;
 
     // ---- Releases and acks
@@ -1027,6 +1136,31 @@ module tb_tracker;
       req_bus.hdr.addr    = {lines[rq_lidx[rid]], rq_word[rid], 3'b000};
       req_bus.hdr.atom_op = rq_atom[rid];
       req_bus.hdr.credit  = rq_credit[rid];
+
+      // A credited resend sometimes names a class of which its agent holds no
+      // grant, when the grant it spends is its lowest, so the home gives that
+      // grant up. It is decided in a cycle in which the request is taken.
+      if (!req_stalled) begin
+        rq_sent_cls[rid] = rq_cls[rid];
+        if (part_mode && rq_credit[rid] && !rq_bad[rid] && chance(
+                wrong_pct
+            ) && m_rspq.size() <= RSPQ_DEPTH - 2 && !m_pend && !hold4 && !hold5) begin
+          int a;
+          int c;
+          int e;
+          bit lowest;
+          a      = rq_agent[rid];
+          c      = rq_cls[rid];
+          e      = below(NUM_CLS);
+          lowest = m_unspent[a][c] > 0;
+          for (int x = 0; x < c; x++) if (m_unspent[a][x] > 0) lowest = 1'b0;
+          if (lowest && e != c && m_unspent[a][e] == 0) begin
+            rq_wrong[rid]    = 1'b1;
+            rq_sent_cls[rid] = e;
+          end
+        end
+      end
+      req_bus.hdr.cls = cls_t'(rq_sent_cls[rid]);
     end
 
     // ---- Busy query and response backpressure
@@ -1050,6 +1184,33 @@ module tb_tracker;
 
   endfunction
 
+  // ---- Partition of the general trackers ------------------------------------
+  // From the counts at the start of the cycle and the registers of the cycle
+  // before
+  function automatic void partition();
+    int p_sum;
+    int k_sum;
+    int free_unprom;
+    p_sum = 0;
+    k_sum = 0;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      p_sum += m_prom[c];
+      m_kept[c] = m_res_used[c] > m_held[c] ? m_res_used[c] - m_held[c] : 0;
+      k_sum += m_kept[c];
+      m_qn[c] = 0;
+    end
+    foreach (m_q_cls[k]) m_qn[m_q_cls[k]]++;
+    free_unprom = m_gen_free - p_sum;
+    m_shared    = free_unprom > k_sum ? free_unprom - k_sum : 0;
+    elig_any    = 1'b0;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      kept_ok[c]   = m_kept[c] > 0 && free_unprom > 0;
+      shared_ok[c] = m_shared > 0 && m_held[c] + m_kept[c] < m_lim_used[c];
+      elig[c]      = m_qn[c] > 0 && (kept_ok[c] || shared_ok[c]);
+      elig_any     = elig_any | elig[c];
+    end
+  endfunction
+
   // ---- One cycle: answers ---------------------------------------------------
   function automatic void check_answers();
 
@@ -1057,11 +1218,46 @@ module tb_tracker;
     ready_exp = m_rspq.size() <= RSPQ_DEPTH - 2 && !m_pend && !hold4 && !hold5;
     if (trk_bus.rel_hold !== hold4) fail($sformatf("rel_hold: expected %0b", hold4));
     if (req_bus.ready !== ready_exp) fail($sformatf("req.ready: expected %0b", ready_exp));
-    fire      = req_pres && ready_exp;
-    take_resv = fire && rq_credit[rid] && m_resv > 0;
-    admit     = fire && !rq_bad[rid] && (take_resv || (m_fifo.size() == 0 && m_gen_free > m_resv));
-    gen_ok    = m_fifo.size() == 0 && m_gen_free > m_resv + int'(admit);
-    grant     = m_fifo.size() > 0 && m_gen_free > m_resv && m_rspq.size() < RSPQ_DEPTH;
+    fire = req_pres && ready_exp;
+    partition();
+    req_c     = fire ? rq_sent_cls[rid] : 0;
+    take_resv = 1'b0;
+    give_back = 1'b0;
+    cred_err  = 1'b0;
+    err_spend = 1'b0;
+    spend_cls = 0;
+    unc_admit = 1'b0;
+    if (fire && rq_credit[rid]) begin
+      int a;
+      a = rq_agent[rid];
+      if (m_unspent[a][req_c] > 0) begin
+        take_resv = !rq_bad[rid];
+        give_back = rq_bad[rid];
+      end else begin
+        cred_err = 1'b1;
+        for (int d = NUM_CLS - 1; d >= 0; d--) begin
+          if (m_unspent[a][d] > 0) begin
+            err_spend = 1'b1;
+            spend_cls = d;
+          end
+        end
+      end
+    end else if (fire && !rq_bad[rid]) begin
+      unc_admit = m_qn[req_c] == 0 && (kept_ok[req_c] || shared_ok[req_c]) && !elig_any;
+    end
+    admit  = take_resv || unc_admit;
+    gen_ok = !elig_any && m_shared > int'(unc_admit);
+    grant  = elig_any && m_rspq.size() < RSPQ_DEPTH;
+    pick_k = -1;
+    if (grant) begin
+      for (int k = 0; k < m_q_cls.size() && pick_k < 0; k++) if (elig[m_q_cls[k]]) pick_k = k;
+    end
+
+    // Credit error report of the previous cycle
+    if (err_bus.valid !== m_err_pend) fail($sformatf("err.valid: expected %0b", m_err_pend));
+    else if (m_err_pend && err_bus.rec !== m_err_rec) fail("credit error record");
+    if (qos_bus.retry_valid !== m_rty_pend || (m_rty_pend && int'(qos_bus.retry_cls) != m_rty_cls))
+      fail($sformatf("Retry count pulse: expected %0b class %0d", m_rty_pend, m_rty_cls));
 
     if (lookup_bus.n_valid !== admit) fail($sformatf("n_valid: expected %0b", admit));
     new_t = lookup_bus.n_op.tid;
@@ -1296,7 +1492,10 @@ module tb_tracker;
         m_valid[t]  = 1'b0;
         m_hold_v[t] = 1'b0;
         if (t < NUM_GEN_TRK) m_gen_free++;
-        if (!m_recall[t]) finish_request(m_rid[t]);
+        if (!m_recall[t]) begin
+          finish_request(m_rid[t]);
+          m_held[m_cls[t]]--;
+        end
         n_rel++;
         last_rel = cyc;
       end
@@ -1306,23 +1505,53 @@ module tb_tracker;
     if (fire && !admit) begin
       flit_hdr_t a;
       a        = '0;
-      a.opcode = rq_bad[rid] ? OP_COMP : OP_RETRY;
+      a.opcode = (rq_bad[rid] || cred_err) ? OP_COMP : OP_RETRY;
       a.dst    = agent_t'(rq_agent[rid]);
       a.txn    = rq_txn[rid];
       a.addr   = {lines[rq_lidx[rid]], rq_word[rid], 3'b000};
-      a.err    = rq_bad[rid];
+      a.cls    = (rq_bad[rid] || cred_err) ? '0 : cls_t'(req_c);
+      a.err    = rq_bad[rid] || cred_err;
       m_rspq.push_back(a);
     end
     if (grant) begin
       flit_hdr_t g;
+      int        ga;
+      int        gc;
+      ga = m_q_agent[pick_k];
+      gc = m_q_cls[pick_k];
+      m_q_agent.delete(pick_k);
+      m_q_cls.delete(pick_k);
       g        = '0;
       g.opcode = OP_CREDIT_GRANT;
-      g.dst    = agent_t'(m_fifo.pop_front());
+      g.dst    = agent_t'(ga);
+      g.cls    = cls_t'(gc);
       m_rspq.push_back(g);
-      m_resv++;
+      m_prom[gc]++;
+      m_held[gc]++;
+      m_unspent[ga][gc]++;
       n_grant++;
     end
-    if (take_resv) m_resv--;
+    if (take_resv || give_back) begin
+      m_unspent[rq_agent[rid]][req_c]--;
+      m_prom[req_c]--;
+      if (give_back) m_held[req_c]--;
+    end
+    if (err_spend) begin
+      m_unspent[rq_agent[rid]][spend_cls]--;
+      m_prom[spend_cls]--;
+      m_held[spend_cls]--;
+    end
+    m_err_pend = cred_err;
+    m_rty_pend = fire && !admit && !rq_bad[rid] && !cred_err;
+    m_rty_cls  = req_c;
+    if (cred_err) begin
+      m_err_rec           = '0;
+      m_err_rec.cls       = ERR_PROTO;
+      m_err_rec.detail    = PE_CREDIT;
+      m_err_rec.line      = lines[rq_lidx[rid]];
+      m_err_rec.src_valid = 1'b1;
+      m_err_rec.src       = ERR_SRC_W'(rq_agent[rid]);
+    end
 
     // Recall or claim allocation, ordered after the request in age
     if (admit) m_seq[new_t] = seq_ctr++;
@@ -1372,7 +1601,14 @@ module tb_tracker;
       void'(ing_q.pop_front());
       if (rq_bad[rid]) begin
         n_err++;
+      end else if (cred_err) begin
+        n_wrong++;
       end else if (admit) begin
+        m_cls[new_t] = req_c;
+        if (unc_admit) begin
+          m_held[req_c]++;
+          if (kept_ok[req_c]) n_kept_alloc++;
+        end
         m_valid[new_t]    = 1'b1;
         m_recall[new_t]   = 1'b0;
         m_inst[new_t]     = 1'b0;
@@ -1400,8 +1636,10 @@ module tb_tracker;
         end
         alloc_cnt_line[lidx]++;
       end else begin
-        m_fifo.push_back(rq_agent[rid]);
+        m_q_agent.push_back(rq_agent[rid]);
+        m_q_cls.push_back(req_c);
         n_retry++;
+        if (m_qn[req_c] == 0 && !elig_any && m_shared > 0 && !kept_ok[req_c]) n_limit_retry++;
         if (rq_first[rid] < 0) begin
           rq_first[rid] = cyc;
           rq_snap[rid]  = alloc_cnt_line[lidx];
@@ -1579,6 +1817,12 @@ module tb_tracker;
       m_ack_want[load_t] = 1'b0;
     end
     for (int k = 0; k < 2; k++) if (dec_do[k]) m_ack[dec_t[k]]--;
+
+    // The registers written in this cycle are used from the next
+    for (int c = 0; c < NUM_CLS; c++) begin
+      m_res_used[c] = int'(drv_res[c]);
+      m_lim_used[c] = int'(drv_lim[c]);
+    end
   endfunction
 
   // ---- Drain ----------------------------------------------------------------
@@ -1632,10 +1876,13 @@ module tb_tracker;
     end
     for (int k = 0; k < n_max_lines; k++) alloc_cnt_line[k] = 0;
     for (int a = 0; a < n_agt; a++) begin
-      ag_out[a]    = 0;
-      ag_grants[a] = 0;
-      ag_txn[a]    = 0;
-      ag_hot[a]    = 0;
+      ag_out[a] = 0;
+      for (int c = 0; c < NUM_CLS; c++) begin
+        ag_grants[a][c] = 0;
+        m_unspent[a][c] = 0;
+      end
+      ag_txn[a] = 0;
+      ag_hot[a] = 0;
       for (int k = 0; k < n_max_lines; k++) ag_line[a][k] = 1'b0;
     end
     for (int k = 0; k < 5; k++) begin
@@ -1659,20 +1906,35 @@ module tb_tracker;
     ev_v        = 1'b0;
     tk_wait_any = 1'b0;
     m_gen_free  = NUM_GEN_TRK;
-    m_resv      = 0;
-    m_pend      = 1'b0;
-    m_wake_v    = 1'b0;
-    bq_pending  = 1'b0;
-    req_stalled = 1'b0;
-    seq_ctr     = 0;
-    rid_ctr     = 0;
-    errors      = 0;
-    max_ahead   = 0;
-    last_rel    = 0;
-    cyc         = 0;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      m_prom[c]     = 0;
+      m_held[c]     = 0;
+      m_res_used[c] = 0;
+      m_lim_used[c] = NUM_GEN_TRK;
+      drv_res[c]    = '0;
+      drv_lim[c]    = trk_cnt_t'(NUM_GEN_TRK);
+    end
+    m_err_pend    = 1'b0;
+    m_rty_pend    = 1'b0;
+    m_rty_cls     = 0;
+    m_err_rec     = '0;
+    n_wrong       = 0;
+    n_reg         = 0;
+    n_kept_alloc  = 0;
+    n_limit_retry = 0;
+    m_pend        = 1'b0;
+    m_wake_v      = 1'b0;
+    bq_pending    = 1'b0;
+    req_stalled   = 1'b0;
+    seq_ctr       = 0;
+    rid_ctr       = 0;
+    errors        = 0;
+    max_ahead     = 0;
+    last_rel      = 0;
+    cyc           = 0;
 
     // Reset with the inputs quiet
-    rst_n       = 1'b0;
+    rst_n         = 1'b0;
     quiet_inputs();
     busy_bus.q_valid  = 1'b0;
     busy_bus.q_set    = '0;
@@ -1715,8 +1977,16 @@ module tb_tracker;
     end
     if (trk_bus.ent_valid !== '0) fail("trackers left valid after drain");
     for (int a = 0; a < n_agt; a++)
-    if (ag_grants[a] != 0) fail($sformatf("agent %0d kept %0d grants", a, ag_grants[a]));
-    if (m_resv != 0 || m_fifo.size() != 0) fail("reservations or grant FIFO left after drain");
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (ag_grants[a][c] != 0)
+        fail($sformatf("agent %0d kept %0d grants of class %0d", a, ag_grants[a][c], c));
+    end
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (m_prom[c] != 0 || m_held[c] != 0)
+        fail($sformatf("class %0d left %0d promised, %0d held after drain", c, m_prom[c], m_held[c]
+             ));
+    end
+    if (m_q_cls.size() != 0) fail("grant queue left after drain");
 
     $display(
         "tb_tracker %s: %0d cycles, %0d allocations, %0d retries, %0d grants, %0d errors answered",
@@ -1744,7 +2014,15 @@ module tb_tracker;
     if (tk_held[k]) fail($sformatf("ticket %0d left after drain", k));
     if (test == "queue" && (n_tk_give < 20 || n_tk_pass == 0))
       fail("the queue test gave too few tickets a tracker or passed none on");
-    if (max_ahead > NUM_AGENTS - 1)
+    if (part_mode) begin
+      $display(
+          "tb_tracker %s: %0d register writes, %0d wrong-class credited requests, %0d kept allocations, %0d retries at a limit",
+          test, n_reg, n_wrong, n_kept_alloc, n_limit_retry);
+      if (n_reg == 0 || n_wrong == 0 || n_kept_alloc == 0 || n_limit_retry == 0)
+        fail(
+            "the partition test missed a register write, a wrong class, a kept allocation or a limit");
+    end
+    if (!part_mode && max_ahead > NUM_AGENTS - 1)
       fail($sformatf("a retried request was passed by %0d others on its line", max_ahead));
 
     if (errors == 0) $display("TEST PASSED tb_tracker %s seed=%0d", test, seed);
@@ -1759,3 +2037,31 @@ module tb_tracker;
   end
 
 endmodule
+
+// Cover points of the partition, counted when the bench runs with coverage
+bind hk_retry hk_tb_cov_retry u_tb_cov_retry (
+    .clk       (clk),
+    .rst_n     (u_arm.armed),
+    .req_valid (ctl.req_valid),
+    .req_credit(ctl.req_credit),
+    .req_cls   (ctl.req_cls),
+    .gen_free  (ctl.gen_free),
+    .admit     (ctl.admit),
+    .unc_admit (unc_admit),
+    .retry     (retry),
+    .cred_err  (cred_err),
+    .err_spend (err_spend),
+    .grant     (grant),
+    .pick_cls  (pick_cls),
+    .rec_gen   (ctl.rec_gen),
+    .rsp_valid (rsp_out.valid),
+    .rsp_ready (rsp_out.ready),
+    .rsp_opcode(rsp_out.hdr.opcode),
+    .elig_any  (elig_any),
+    .kept_ok   (u_chk.kept_ok_c),
+    .shared_ok (shared_ok),
+    .shared_gt0(shared_gt0),
+    .queued    (queued),
+    .reserve   (qos.reserve),
+    .limit     (qos.limit)
+);

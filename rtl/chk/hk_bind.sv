@@ -245,12 +245,31 @@ bind hk_tracker hk_tracker_chk u_chk (
     .rel_pass_tid  (trk.rel_pass_tid),
     .ent_valid     (trk.ent_valid),
     .ent_line      (trk.ent_line),
-    .ent_stash     (trk.ent_stash)
+    .ent_stash     (trk.ent_stash),
+    .held_agent    (u_retry.held_agent),
+    .held_io       (u_retry.held_io),
+    .promised      (u_retry.promised)
 );
 
 bind hk_retry hk_retry_chk u_chk (
     .*,
-    .rst_n(u_arm.armed)
+    .rst_n     (u_arm.armed),
+    .gen_free  (ctl.gen_free),
+    .reserve   (qos.reserve),
+    .limit     (qos.limit),
+    .held      (qos.held),
+    .req_valid (ctl.req_valid),
+    .req_credit(ctl.req_credit),
+    .req_bad   (ctl.req_bad),
+    .req_cls   (ctl.req_cls),
+    .req_src   (ctl.req_src),
+    .io_cls    (ctl.io_cls),
+    .gen_ok    (ctl.gen_ok),
+    .ent_v     (u_queue.ent_v),
+    .ent_src   (u_queue.ent_src),
+    .ent_cls   (u_queue.ent_cls),
+    .ins_m     (u_queue.ins_m),
+    .shift_m   (u_queue.shift_m)
 );
 
 bind hk_race hk_race_chk u_chk (
@@ -323,7 +342,13 @@ bind hk_io hk_io_chk #(
     .trk_free_valid(trk.free_valid),
     .trk_free_tid  (trk.free_tid),
     .rel_valid     (race.rel_valid),
-    .rel_tid       (race.rel_tid)
+    .rel_tid       (race.rel_tid),
+    .qos_map       (qos.map),
+    .trk_req_valid (trk.req_valid),
+    .trk_req_slot  (trk.req_slot),
+    .trk_req_qos   (trk.req_qos),
+    .trk_req_cls   (trk.req_cls),
+    .cls_ok        (trk.cls_ok)
 );
 
 bind hk_maint hk_maint_chk u_chk (

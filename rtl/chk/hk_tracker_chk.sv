@@ -27,6 +27,13 @@ module hk_tracker_chk
     input tid_t                aux_q   [NUM_TRK],
     input logic      [TID_W:0] gen_free,
 
+    // Class partition
+    input tid_mask_t part_q,
+    input cls_t      cls_q      [NUM_TRK],
+    input trk_cnt_t  held_agent [NUM_CLS],
+    input trk_cnt_t  held_io    [NUM_CLS],
+    input trk_cnt_t  promised   [NUM_CLS],
+
     // Operations
     input tid_mask_t rel_m,
     input logic      rel_valid  [      2],
@@ -240,6 +247,33 @@ module hk_tracker_chk
   a_claims :
   assert property (@(posedge clk) disable iff (!rst_n) !bad_claim)
   else $error("install pass without its claim");
+
+  // ---- Class holds ------------------------------------------------------------
+  // The partition's held counts are those of the trackers: agent requests
+  // and their promised trackers, and I/O operations until the I/O free.
+  logic class_ok;
+
+  always_comb begin
+    int n_agent[NUM_CLS];
+    int n_io   [NUM_CLS];
+    for (int c = 0; c < NUM_CLS; c++) begin
+      n_agent[c] = 0;
+      n_io[c]    = 0;
+    end
+    class_ok = (part_q & ~GEN_TRK_MASK) == '0;
+    for (int i = 0; i < NUM_GEN_TRK; i++) begin
+      if (part_q[i] && ent_v[i] && !io_q[i]) n_agent[cls_q[i]]++;
+      if (part_q[i] && (ent_v[i] || io_keep[i]) && io_q[i]) n_io[cls_q[i]]++;
+    end
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (int'(held_agent[c]) != n_agent[c] + int'(promised[c])) class_ok = 1'b0;
+      if (int'(held_io[c]) != n_io[c]) class_ok = 1'b0;
+    end
+  end
+
+  a_class_held :
+  assert property (@(posedge clk) disable iff (!rst_n) class_ok)
+  else $error("held counts of the partition differ from the trackers");
 
   a_gen_free :
   assert property (@(posedge clk) disable iff (!rst_n) gen_free == free_gen_cnt)
@@ -824,6 +858,7 @@ module hk_tracker_chk
       .req_ready     (req_ready),
       .req_bad       (req_bad),
       .req_credit    (req_hdr.credit),
+      .req_cls       (req_hdr.cls),
       .req_src       (req_hdr.src),
       .rsp_valid     (rsp_valid),
       .rsp_ready     (rsp_ready),

@@ -15,6 +15,7 @@ module hk_tracker_ref
     input logic      req_ready,
     input logic      req_bad,
     input logic      req_credit,
+    input cls_t      req_cls,
     input agent_t    req_src,
     input logic      rsp_valid,
     input logic      rsp_ready,
@@ -136,7 +137,7 @@ module hk_tracker_ref
   tid_mask_t q_m;
 
   assign req_fire   = req_valid & req_ready;
-  assign retry      = req_fire & ~req_bad & ~n_valid;
+  assign retry      = req_fire & ~req_bad & ~req_credit & ~n_valid;
   assign grant_out  = rsp_valid & rsp_ready & (rsp_hdr.opcode == OP_CREDIT_GRANT);
   assign rec_alloc  = rc_ok | cl_ok | wk_ok;
   assign rec_active = rc_ok | (wk_ok & ~wk_queued);
@@ -320,30 +321,38 @@ module hk_tracker_ref
   assign ok_head = ~head_late;
 
   // ---- Grant order ------------------------------------------------------------------
-  // Requesters in the order of their Retries. Every CreditGrant that leaves
-  // goes to the requester of the oldest Retry not yet answered.
-  agent_t              gq        [GRANT_DEPTH];
-  logic   [GPTR_W:0]   gq_count;
-  logic   [GPTR_W-1:0] gq_wr;
-  logic   [GPTR_W-1:0] gq_rd;
+  // Requesters of each class in the order of their Retries. Every CreditGrant
+  // that leaves goes to the requester of the oldest Retry of its class not
+  // yet answered.
+  agent_t              gq        [NUM_CLS] [GRANT_DEPTH];
+  logic   [GPTR_W:0]   gq_count  [NUM_CLS];
+  logic   [GPTR_W-1:0] gq_wr     [NUM_CLS];
+  logic   [GPTR_W-1:0] gq_rd     [NUM_CLS];
+  cls_t                grant_cls;
+
+  assign grant_cls = rsp_hdr.cls;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      gq_count <= '0;
-      gq_wr    <= '0;
-      gq_rd    <= '0;
-    end else begin
-      gq_count <= gq_count + (GPTR_W + 1)'(retry) - (GPTR_W + 1)'(grant_out && gq_count != '0);
-      if (retry) gq_wr <= gq_wr + 1'b1;
-      if (grant_out && gq_count != '0) gq_rd <= gq_rd + 1'b1;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (!rst_n) begin
+        gq_count[c] <= '0;
+        gq_wr[c]    <= '0;
+        gq_rd[c]    <= '0;
+      end else begin
+        gq_count[c] <= gq_count[c] + (GPTR_W + 1)'(retry && req_cls == cls_t'(c))
+            - (GPTR_W + 1)'(grant_out && grant_cls == cls_t'(c) && gq_count[c] != '0);
+        if (retry && req_cls == cls_t'(c)) gq_wr[c] <= gq_wr[c] + 1'b1;
+        if (grant_out && grant_cls == cls_t'(c) && gq_count[c] != '0) gq_rd[c] <= gq_rd[c] + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (retry) gq[gq_wr] <= req_src;
+    for (int c = 0; c < NUM_CLS; c++) if (retry && req_cls == cls_t'(c)) gq[c][gq_wr[c]] <= req_src;
   end
 
-  assign ok_grant_order = ~grant_out | (gq_count != '0 && rsp_hdr.dst == gq[gq_rd]);
+  assign ok_grant_order = ~grant_out
+      | (gq_count[grant_cls] != '0 && rsp_hdr.dst == gq[grant_cls][gq_rd[grant_cls]]);
 
   // ---- Agent obligations --------------------------------------------------------------
   // Retried requests and unspent grants per agent (agent rules 1 and 7). A

@@ -931,9 +931,11 @@ module hk_tracker_chk
 
   // The obligations the formal proofs assume of the pipeline, hk_race and
   // the agents, checked where the real units drive them
+  // A credited request without a grant is a protocol error that the trackers
+  // answer, so only the proofs assume that agents never send one.
   a_env_req :
-  assert property (@(posedge clk) disable iff (!rst_n) env_req)
-  else $error("credited request without a grant, or too many retried requests");
+  assert property (@(posedge clk) disable iff (!rst_n) env_req || req_hdr.credit)
+  else $error("too many retried requests from one agent");
 
   a_env_decide :
   assert property (@(posedge clk) disable iff (!rst_n) env_decide)

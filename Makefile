@@ -111,9 +111,11 @@ mutant-prove:
 FORMAL_TRACKER = alloc grant_wait grant_order order head issue issue_pass queue_order queue_prompt queue_pass queue_count queue_round queue_wait queue_wake
 FORMAL_ENTRY   = fm32 lp64
 FORMAL_RACE    = drop
+FORMAL_MAINT   = fm32 small
 FORMAL_RUNS    = $(addprefix formal-tracker-,$(FORMAL_TRACKER)) \
                  $(addprefix formal-entry-,$(FORMAL_ENTRY)) \
-                 $(addprefix formal-race-,$(FORMAL_RACE))
+                 $(addprefix formal-race-,$(FORMAL_RACE)) \
+                 $(addprefix formal-maint-,$(FORMAL_MAINT))
 
 .PHONY: $(FORMAL_RUNS)
 
@@ -136,6 +138,12 @@ $(addprefix formal-race-,$(FORMAL_RACE)): formal-race-%:
 	TMPDIR=/tmp timeout 600 $(SBY) -f -d $(BUILD)/formal/race_$* dv/formal/hk_race_effect.sby $* \
 	  > $(BUILD)/formal/race_$*.log 2>&1 || { tail -n 20 $(BUILD)/formal/race_$*.log; exit 1; }
 	grep -E "summary: (Elapsed clock|engine_0|successful)|DONE" $(BUILD)/formal/race_$*.log
+
+$(addprefix formal-maint-,$(FORMAL_MAINT)): formal-maint-%:
+	mkdir -p $(BUILD)/formal
+	TMPDIR=/tmp timeout 600 $(SBY) -f -d $(BUILD)/formal/maint_$* dv/formal/hk_maint.sby $* \
+	  > $(BUILD)/formal/maint_$*.log 2>&1 || { tail -n 20 $(BUILD)/formal/maint_$*.log; exit 1; }
+	grep -E "summary: (Elapsed clock|engine_0|successful)|DONE" $(BUILD)/formal/maint_$*.log
 
 # ---- Elaboration -----------------------------------------------------------------
 elab: $(addprefix elab-,$(VARIANTS))

@@ -35,38 +35,48 @@ module hk_maint
 );
 
   localparam int NUM_SRC = 8;
+  localparam int RETRY_CNT_W = 16;
 
   // ---- Register port -----------------------------------------------------------
-  logic                        scrub_enable;
-  logic  [               23:0] scrub_interval;
-  addr_t                       walk_start;
-  addr_t                       walk_end;
-  logic                        walk_cmd;
-  logic                        walk_range;
-  logic                        walk_sweep;
-  logic                        walk_clear;
-  logic                        flush_done;
-  logic                        err_status_clear;
-  logic                        err_enable_write;
-  logic                        err_pop;
-  logic                        err_clear;
-  logic                        stash_clear;
-  logic  [               31:0] write_data;
-  logic  [               31:0] scrub_status;
-  logic  [               31:0] walk_status;
-  logic  [               31:0] walk_progress;
-  logic  [               31:0] walk_recalls;
-  logic  [               31:0] fence_seq_word;
-  logic  [NUM_ERR_CLASSES-1:0] err_status;
-  logic  [NUM_ERR_CLASSES-1:0] err_enable;
-  logic  [               31:0] err_queue;
-  logic  [               31:0] err_head         [              4];
-  logic  [      ERR_CNT_W-1:0] err_count        [NUM_ERR_CLASSES];
-  logic  [    STASH_CNT_W-1:0] stash_accepted;
-  logic  [    STASH_CNT_W-1:0] stash_declined;
-  logic  [    STASH_CNT_W-1:0] stash_dropped;
+  logic                           scrub_enable;
+  logic     [               23:0] scrub_interval;
+  addr_t                          walk_start;
+  addr_t                          walk_end;
+  logic                           walk_cmd;
+  logic                           walk_range;
+  logic                           walk_sweep;
+  logic                           walk_clear;
+  logic                           flush_done;
+  logic                           err_status_clear;
+  logic                           err_enable_write;
+  logic                           err_pop;
+  logic                           err_clear;
+  logic                           stash_clear;
+  logic     [               31:0] write_data;
+  logic     [               31:0] scrub_status;
+  logic     [               31:0] walk_status;
+  logic     [               31:0] walk_progress;
+  logic     [               31:0] walk_recalls;
+  logic     [               31:0] fence_seq_word;
+  logic     [NUM_ERR_CLASSES-1:0] err_status;
+  logic     [NUM_ERR_CLASSES-1:0] err_enable;
+  logic     [               31:0] err_queue;
+  logic     [               31:0] err_head         [              4];
+  logic     [      ERR_CNT_W-1:0] err_count        [NUM_ERR_CLASSES];
+  logic     [    STASH_CNT_W-1:0] stash_accepted;
+  logic     [    STASH_CNT_W-1:0] stash_declined;
+  logic     [    STASH_CNT_W-1:0] stash_dropped;
+  qos_map_t                       qos_map;
+  trk_cnt_t                       qos_reserve      [        NUM_CLS];
+  trk_cnt_t                       qos_limit        [        NUM_CLS];
+  qos_t                           mem_qos;
+  trk_cnt_t                       qos_held         [        NUM_CLS];
+  logic     [    RETRY_CNT_W-1:0] qos_retry        [        NUM_CLS];
+  logic                           qos_retry_clear;
 
-  hk_maint_apb u_apb (
+  hk_maint_apb #(
+      .RETRY_CNT_W(RETRY_CNT_W)
+  ) u_apb (
       .clk             (clk),
       .rst_n           (rst_n),
       .psel            (psel),
@@ -82,6 +92,10 @@ module hk_maint
       .walk_start      (walk_start),
       .walk_end        (walk_end),
       .stash_enable    (stash.enable),
+      .qos_map         (qos_map),
+      .qos_reserve     (qos_reserve),
+      .qos_limit       (qos_limit),
+      .mem_qos         (mem_qos),
       .walk_cmd        (walk_cmd),
       .walk_range      (walk_range),
       .walk_sweep      (walk_sweep),
@@ -92,6 +106,7 @@ module hk_maint
       .err_pop         (err_pop),
       .err_clear       (err_clear),
       .stash_clear     (stash_clear),
+      .qos_retry_clear (qos_retry_clear),
       .write_data      (write_data),
       .scrub_status    (scrub_status),
       .walk_status     (walk_status),
@@ -105,7 +120,9 @@ module hk_maint
       .err_count       (err_count),
       .stash_accepted  (stash_accepted),
       .stash_declined  (stash_declined),
-      .stash_dropped   (stash_dropped)
+      .stash_dropped   (stash_dropped),
+      .qos_held        (qos_held),
+      .qos_retry       (qos_retry)
   );
 
   // ---- Fence sequence ------------------------------------------------------------
@@ -223,6 +240,37 @@ module hk_maint
     end
   end
 
+  // ---- QoS partition --------------------------------------------------------------
+  // The registers drive the partition directly, so a write is seen at the
+  // interface in the cycle after the edge that ends its access.
+  logic retry_valid;
+  cls_t retry_cls;
+
+  assign qos.map     = qos_map;
+  assign qos.mem_qos = mem_qos;
+  assign retry_valid = qos.retry_valid;
+  assign retry_cls   = qos.retry_cls;
+
+  for (genvar c = 0; c < NUM_CLS; c++) begin : g_qos
+    assign qos.reserve[c] = qos_reserve[c];
+    assign qos.limit[c]   = qos_limit[c];
+    assign qos_held[c]    = qos.held[c];
+  end
+
+  // ---- Retry counts ---------------------------------------------------------------
+  // One Retry at most in a cycle. A clear wins over a Retry of the same cycle.
+  localparam logic [RETRY_CNT_W-1:0] RETRY_CNT_MAX = '1;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (!rst_n || qos_retry_clear) begin
+        qos_retry[c] <= '0;
+      end else if (retry_valid && retry_cls == cls_t'(c) && qos_retry[c] != RETRY_CNT_MAX) begin
+        qos_retry[c] <= qos_retry[c] + RETRY_CNT_W'(1);
+      end
+    end
+  end
+
   // ---- Error log -----------------------------------------------------------------
   logic     rpt_valid[NUM_SRC];
   err_rec_t rpt_rec  [NUM_SRC];
@@ -243,21 +291,6 @@ module hk_maint
   assign rpt_rec[6]   = fence_rec;
   assign rpt_valid[7] = err_credit.valid;
   assign rpt_rec[7]   = err_credit.rec;
-
-  // ---- QoS partition --------------------------------------------------------------
-  assign qos.map     = '0;
-  assign qos.mem_qos = '0;
-  always_comb begin
-    for (int c = 0; c < NUM_CLS; c++) begin
-      qos.reserve[c] = '0;
-      qos.limit[c]   = trk_cnt_t'(NUM_GEN_TRK);
-    end
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_qos;
-  assign unused_qos = ^{qos.held[0], qos.retry_valid, qos.retry_cls};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   hk_maint_log #(
       .NUM_SRC(NUM_SRC)

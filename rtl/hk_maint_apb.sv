@@ -4,7 +4,9 @@
 
 module hk_maint_apb
   import hk_pkg::*;
-(
+#(
+    parameter int RETRY_CNT_W = 16
+) (
     input logic clk,
     input logic rst_n,
 
@@ -25,6 +27,12 @@ module hk_maint_apb
     output addr_t        walk_end,
     output logic         stash_enable,
 
+    // ---- QoS partition registers ----------------------------------------------
+    output qos_map_t qos_map,
+    output trk_cnt_t qos_reserve[NUM_CLS],
+    output trk_cnt_t qos_limit  [NUM_CLS],
+    output qos_t     mem_qos,
+
     // ---- Write strobes --------------------------------------------------------
     output logic        walk_cmd,
     output logic        walk_range,
@@ -36,22 +44,25 @@ module hk_maint_apb
     output logic        err_pop,
     output logic        err_clear,
     output logic        stash_clear,
+    output logic        qos_retry_clear,
     output logic [31:0] write_data,
 
     // ---- Read values ----------------------------------------------------------
-    input logic [               31:0] scrub_status,
-    input logic [               31:0] walk_status,
-    input logic [               31:0] walk_progress,
-    input logic [               31:0] walk_recalls,
-    input logic [               31:0] fence_seq,
-    input logic [NUM_ERR_CLASSES-1:0] err_status,
-    input logic [NUM_ERR_CLASSES-1:0] err_enable,
-    input logic [               31:0] err_queue,
-    input logic [               31:0] err_head      [              4],
-    input logic [      ERR_CNT_W-1:0] err_count     [NUM_ERR_CLASSES],
-    input logic [    STASH_CNT_W-1:0] stash_accepted,
-    input logic [    STASH_CNT_W-1:0] stash_declined,
-    input logic [    STASH_CNT_W-1:0] stash_dropped
+    input logic     [               31:0] scrub_status,
+    input logic     [               31:0] walk_status,
+    input logic     [               31:0] walk_progress,
+    input logic     [               31:0] walk_recalls,
+    input logic     [               31:0] fence_seq,
+    input logic     [NUM_ERR_CLASSES-1:0] err_status,
+    input logic     [NUM_ERR_CLASSES-1:0] err_enable,
+    input logic     [               31:0] err_queue,
+    input logic     [               31:0] err_head      [              4],
+    input logic     [      ERR_CNT_W-1:0] err_count     [NUM_ERR_CLASSES],
+    input logic     [    STASH_CNT_W-1:0] stash_accepted,
+    input logic     [    STASH_CNT_W-1:0] stash_declined,
+    input logic     [    STASH_CNT_W-1:0] stash_dropped,
+    input trk_cnt_t                       qos_held      [        NUM_CLS],
+    input logic     [    RETRY_CNT_W-1:0] qos_retry     [        NUM_CLS]
 );
 
   // ---- Register addresses -----------------------------------------------------
@@ -85,16 +96,33 @@ module hk_maint_apb
   localparam word_addr_t A_ERR_CLEAR = word_addr_t'('h090 >> 2);
   localparam word_addr_t A_ERR_HEAD = word_addr_t'('h0A0 >> 2);
   localparam word_addr_t A_ERR_COUNT = word_addr_t'('h0C0 >> 2);
+  localparam word_addr_t A_QOS_MAP = word_addr_t'('h100 >> 2);
+  localparam word_addr_t A_QOS_PART = word_addr_t'('h110 >> 2);
+  localparam word_addr_t A_QOS_HELD = word_addr_t'('h120 >> 2);
+  localparam word_addr_t A_QOS_CTRL = word_addr_t'('h124 >> 2);
+  localparam word_addr_t A_QOS_RETRY = word_addr_t'('h130 >> 2);
 
   // ---- Identification -------------------------------------------------------------
   localparam logic [15:0] ID_MAGIC = 16'h484E;
-  localparam logic [7:0] ID_VERSION = 8'h02;
+  localparam logic [7:0] ID_VERSION = 8'h03;
   localparam logic [31:0] ID_VALUE = {ID_MAGIC, ID_VERSION, 7'd0, LP64};
   localparam logic [31:0] CONFIG_VALUE = {
     4'(ERR_LOG_DEPTH), 4'(NUM_RECALL_TRK), 8'(NUM_TRK), 4'(SET_W), 4'(WAYS), 8'(NUM_AGENTS)
   };
 
   localparam int ADDR_HI_W = ADDR_W - 32;
+
+  // ---- QoS fields ---------------------------------------------------------------------
+  localparam int PART_FIELD_W = 6;
+  localparam int LIMIT_LSB = 16;
+  localparam int RESERVE_LSB = 0;
+  localparam int HELD_STRIDE = 8;
+  localparam int MEM_QOS_LSB = 0;
+  localparam int RETRY_CLEAR_BIT = 8;
+  localparam int PART_SUM_W = PART_FIELD_W + CLS_W;
+
+  typedef logic [PART_FIELD_W-1:0] part_field_t;
+  typedef logic [PART_SUM_W-1:0] part_sum_t;
 
   // ---- Decode -----------------------------------------------------------------------
   typedef enum logic [2:0] {
@@ -112,20 +140,49 @@ module hk_maint_apb
   logic       write_now;
   logic       write_error;
   logic       read_error;
+  logic       part_error;
 
   assign word         = paddr[11:2];
   assign aligned      = paddr[1:0] == 2'b00;
   assign access_phase = psel && penable;
+
+  // ---- Partition write check ----------------------------------------------------------
+  // The reserves are read in the first access cycle. No other write can land
+  // before the access ends, so they are the ones the new reserve joins.
+  logic        [NUM_CLS-1:0] part_sel;
+  logic                      part_hit;
+  part_field_t               new_limit;
+  part_field_t               new_reserve;
+  part_sum_t                 reserve_sum;
+
+  for (genvar c = 0; c < NUM_CLS; c++) begin : g_part_sel
+    assign part_sel[c] = word == A_QOS_PART + word_addr_t'(c);
+  end
+
+  assign part_hit    = aligned && part_sel != '0;
+  assign new_limit   = pwdata[LIMIT_LSB+:PART_FIELD_W];
+  assign new_reserve = pwdata[RESERVE_LSB+:PART_FIELD_W];
+
+  always_comb begin
+    reserve_sum = part_sum_t'(new_reserve);
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (!part_sel[c]) reserve_sum = reserve_sum + part_sum_t'(qos_reserve[c]);
+    end
+  end
+
+  assign part_error = new_limit == '0 || new_reserve > new_limit
+      || new_limit > part_field_t'(NUM_GEN_TRK) || reserve_sum > part_sum_t'(RESERVE_SUM_MAX);
 
   always_comb begin
     access = ACC_NONE;
     if (aligned) begin
       unique case (word)
         A_ID, A_CONFIG, A_SCRUB_STATUS, A_WALK_STATUS, A_WALK_PROGRESS, A_WALK_RECALLS,
-        A_FENCE_SEQ, A_ERR_QUEUE, A_STASH_ACCEPTED, A_STASH_DECLINED, A_STASH_DROPPED:
+        A_FENCE_SEQ, A_ERR_QUEUE, A_STASH_ACCEPTED, A_STASH_DECLINED, A_STASH_DROPPED,
+        A_QOS_HELD:
         access = ACC_RO;
         A_SCRUB_CTRL, A_SCRUB_INTERVAL, A_WALK_START_LO, A_WALK_START_HI, A_WALK_END_LO,
-        A_WALK_END_HI, A_ERR_ENABLE, A_STASH_CTRL:
+        A_WALK_END_HI, A_ERR_ENABLE, A_STASH_CTRL, A_QOS_MAP, A_QOS_CTRL:
         access = ACC_RW;
         A_WALK_CMD, A_FLUSH_DONE, A_ERR_POP, A_ERR_CLEAR: access = ACC_WO;
         A_ERR_STATUS: access = ACC_W1C;
@@ -133,6 +190,8 @@ module hk_maint_apb
           if (word >= A_ERR_HEAD && word < A_ERR_HEAD + word_addr_t'(4)) access = ACC_RO;
           if (word >= A_ERR_COUNT && word < A_ERR_COUNT + word_addr_t'(NUM_ERR_CLASSES))
             access = ACC_RO;
+          if (part_hit) access = ACC_RW;
+          if (word >= A_QOS_RETRY && word < A_QOS_RETRY + word_addr_t'(NUM_CLS)) access = ACC_RO;
         end
       endcase
     end
@@ -140,7 +199,8 @@ module hk_maint_apb
 
   // A walk command is refused while a walk runs or when it names both walks
   assign write_error = (access == ACC_NONE) || (access == ACC_RO)
-      || ((word == A_WALK_CMD) && ((pwdata[0] && pwdata[1]) || walk_status[0]));
+      || ((word == A_WALK_CMD) && ((pwdata[0] && pwdata[1]) || walk_status[0]))
+      || (part_hit && part_error);
   assign read_error = access == ACC_NONE;
 
   // ---- Response -------------------------------------------------------------------------
@@ -173,6 +233,7 @@ module hk_maint_apb
   assign err_pop          = write_now && word == A_ERR_POP;
   assign err_clear        = write_now && word == A_ERR_CLEAR;
   assign stash_clear      = write_now && word == A_STASH_CTRL && pwdata[1];
+  assign qos_retry_clear  = write_now && word == A_QOS_CTRL && pwdata[RETRY_CLEAR_BIT];
   assign write_data       = pwdata;
 
   // ---- Configuration registers ----------------------------------------------------------
@@ -183,6 +244,8 @@ module hk_maint_apb
       walk_start     <= '0;
       walk_end       <= '0;
       stash_enable   <= 1'b0;
+      qos_map        <= '0;
+      mem_qos        <= '0;
     end else if (write_now) begin
       unique case (word)
         A_SCRUB_CTRL:     scrub_enable <= pwdata[0];
@@ -192,8 +255,23 @@ module hk_maint_apb
         A_WALK_END_LO:    walk_end[31:LINE_OFS_W] <= pwdata[31:LINE_OFS_W];
         A_WALK_END_HI:    walk_end[ADDR_W-1:32] <= pwdata[ADDR_HI_W-1:0];
         A_STASH_CTRL:     stash_enable <= pwdata[0];
+        A_QOS_MAP:        qos_map <= qos_map_t'(pwdata);
+        A_QOS_CTRL:       mem_qos <= pwdata[MEM_QOS_LSB+:QOS_W];
         default:          ;
       endcase
+    end
+  end
+
+  // Out of reset every class may take every general tracker
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (!rst_n) begin
+        qos_reserve[c] <= '0;
+        qos_limit[c]   <= trk_cnt_t'(NUM_GEN_TRK);
+      end else if (write_now && part_sel[c]) begin
+        qos_reserve[c] <= trk_cnt_t'(new_reserve);
+        qos_limit[c]   <= trk_cnt_t'(new_limit);
+      end
     end
   end
 
@@ -225,12 +303,26 @@ module hk_maint_apb
       A_STASH_ACCEPTED: read_value = 32'(stash_accepted);
       A_STASH_DECLINED: read_value = 32'(stash_declined);
       A_STASH_DROPPED:  read_value = 32'(stash_dropped);
+      A_QOS_MAP:        read_value = 32'(qos_map);
+      A_QOS_CTRL:       read_value[MEM_QOS_LSB+:QOS_W] = mem_qos;
+      A_QOS_HELD: begin
+        for (int c = 0; c < NUM_CLS; c++) begin
+          read_value[c*HELD_STRIDE+:PART_FIELD_W] = part_field_t'(qos_held[c]);
+        end
+      end
       default: begin
         for (int k = 0; k < 4; k++) begin
           if (word == A_ERR_HEAD + word_addr_t'(k)) read_value = err_head[k];
         end
         for (int c = 0; c < NUM_ERR_CLASSES; c++) begin
           if (word == A_ERR_COUNT + word_addr_t'(c)) read_value = 32'(err_count[c]);
+        end
+        for (int c = 0; c < NUM_CLS; c++) begin
+          if (part_sel[c]) begin
+            read_value[LIMIT_LSB+:PART_FIELD_W]   = part_field_t'(qos_limit[c]);
+            read_value[RESERVE_LSB+:PART_FIELD_W] = part_field_t'(qos_reserve[c]);
+          end
+          if (word == A_QOS_RETRY + word_addr_t'(c)) read_value = 32'(qos_retry[c]);
         end
       end
     endcase

@@ -71,7 +71,6 @@ module hk_mem
   assign awlock  = 1'b0;
   assign awcache = AX_CACHE;
   assign awprot  = AX_PROT;
-  assign awqos   = '0;
   assign wstrb   = '1;
   assign arlen   = AX_LEN;
   assign arsize  = AX_SIZE;
@@ -79,7 +78,6 @@ module hk_mem
   assign arlock  = 1'b0;
   assign arcache = AX_CACHE;
   assign arprot  = AX_PROT;
-  assign arqos   = '0;
 
   // ---- Read side -------------------------------------------------------------------
   line_t probe_line;
@@ -108,6 +106,7 @@ module hk_mem
       .drop_valid  (cmd.drop_valid),
       .drop_tid    (cmd.drop_tid),
       .trk_line    (trk.ent_line),
+      .trk_qos     (trk.ent_qos),
       .rd_done     (cmd.rd_done),
       .rd_done_tid (cmd.rd_done_tid),
       .rd_poison   (cmd.rd_poison),
@@ -129,6 +128,7 @@ module hk_mem
       .arready     (arready),
       .arid        (arid),
       .araddr      (araddr),
+      .arqos       (arqos),
       .rvalid      (rvalid),
       .rready      (rready),
       .rid         (rid),
@@ -151,6 +151,7 @@ module hk_mem
       .wr_ready     (cmd.wr_ready),
       .wr_tid       (cmd.wr_tid),
       .wr_line      (cmd.wr_line),
+      .trk_qos      (trk.ent_qos),
       .wr_posted    (cmd.wr_posted),
       .wr_posted_tid(cmd.wr_posted_tid),
       .wr_err_event (wr_err_event),
@@ -172,6 +173,7 @@ module hk_mem
       .awready      (awready),
       .awid         (awid),
       .awaddr       (awaddr),
+      .awqos        (awqos),
       .wvalid       (wvalid),
       .wready       (wready),
       .wdata        (wdata),

@@ -9,21 +9,22 @@ module hk_mem_rd
     input logic rst_n,
 
     // ---- Read commands --------------------------------------------------------
-    input  logic  rd0_valid,
-    input  tid_t  rd0_tid,
-    input  line_t rd0_line,
-    input  logic  rd1_valid,
-    input  tid_t  rd1_tid,
-    input  line_t rd1_line,
-    input  logic  drop_valid,
-    input  tid_t  drop_tid,
-    input  line_t trk_line   [NUM_TRK],
-    output logic  rd_done,
-    output tid_t  rd_done_tid,
-    output logic  rd_poison,
-    output logic  rd_err,
-    output line_t rd_err_line,
-    output logic [4:0] rd_err_id,
+    input  logic        rd0_valid,
+    input  tid_t        rd0_tid,
+    input  line_t       rd0_line,
+    input  logic        rd1_valid,
+    input  tid_t        rd1_tid,
+    input  line_t       rd1_line,
+    input  logic        drop_valid,
+    input  tid_t        drop_tid,
+    input  line_t       trk_line   [NUM_TRK],
+    input  qos_t        trk_qos    [NUM_TRK],
+    output logic        rd_done,
+    output tid_t        rd_done_tid,
+    output logic        rd_poison,
+    output logic        rd_err,
+    output line_t       rd_err_line,
+    output logic  [4:0] rd_err_id,
 
     // ---- Write buffer lookups -------------------------------------------------
     output line_t probe_line,
@@ -45,6 +46,7 @@ module hk_mem_rd
     input  logic        arready,
     output logic  [4:0] arid,
     output addr_t       araddr,
+    output qos_t        arqos,
     input  logic        rvalid,
     output logic        rready,
     input  logic  [4:0] rid,
@@ -288,6 +290,13 @@ module hk_mem_rd
   end
 
   // ---- Read address ----------------------------------------------------------------------
+  // A tracker's QoS value is fixed while its read is live, so it is taken
+  // from the tracker as the read loads, for the queue head as well.
+  qos_t ar_qos;
+  qos_t load_qos;
+
+  assign load_qos = direct ? trk_qos[rd0_tid] : trk_qos[head_tid];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ar_valid  <= 1'b0;
@@ -307,12 +316,14 @@ module hk_mem_rd
     if (ar_load) begin
       ar_line <= load_line;
       ar_tid  <= load_tid;
+      ar_qos  <= load_qos;
     end
   end
 
   assign arvalid = ar_valid;
   assign arid    = ar_slot;
   assign araddr  = line_addr(ar_line);
+  assign arqos   = ar_qos;
 
   // ---- Read data FIFO -----------------------------------------------------------------------
   beat_t      beats_data   [BEATS_DEPTH];

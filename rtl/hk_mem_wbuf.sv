@@ -13,6 +13,7 @@ module hk_mem_wbuf
     output logic wr_ready,
     input tid_t wr_tid,
     input line_t wr_line,
+    input qos_t trk_qos[NUM_TRK],
     output logic wr_posted,
     output tid_t wr_posted_tid,
     output logic wr_err_event,
@@ -40,6 +41,7 @@ module hk_mem_wbuf
     input  logic        awready,
     output logic  [3:0] awid,
     output addr_t       awaddr,
+    output qos_t        awqos,
     output logic        wvalid,
     input  logic        wready,
     output beat_t       wdata,
@@ -93,6 +95,7 @@ module hk_mem_wbuf
   entry_mask_t entry_wait;
   entry_mask_t entry_poison;
   line_t       entry_line   [ENTRIES];
+  qos_t        entry_qos    [ENTRIES];
   entry_idx_t  entry_older  [ENTRIES];
 
   // ---- Lookups ---------------------------------------------------------------------
@@ -285,11 +288,16 @@ module hk_mem_wbuf
   end
 
   line_t issue_line;
+  qos_t  issue_qos;
 
   always_comb begin
     issue_line = '0;
+    issue_qos  = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (issue_pick[e]) issue_line = issue_line | entry_line[e];
+      if (issue_pick[e]) begin
+        issue_line = issue_line | entry_line[e];
+        issue_qos  = issue_qos | entry_qos[e];
+      end
     end
   end
 
@@ -298,13 +306,19 @@ module hk_mem_wbuf
     else if (issue_go) aw_entry <= issue_idx;
   end
 
+  qos_t aw_qos;
+
   always_ff @(posedge clk) begin
-    if (issue_go) aw_line <= issue_line;
+    if (issue_go) begin
+      aw_line <= issue_line;
+      aw_qos  <= issue_qos;
+    end
   end
 
   assign awvalid = aw_valid;
   assign awid    = aw_entry;
   assign awaddr  = line_addr(aw_line);
+  assign awqos   = aw_qos;
 
   // ---- Entry updates --------------------------------------------------------------------
   logic unused_bresp;
@@ -355,12 +369,14 @@ module hk_mem_wbuf
   assign wb_pending = entry_valid;
   assign wb_retire = b_fire ? b_hot : '0;
 
+  // A replacing write brings its own QoS value along with its data
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
       if (wr_fire && !replace && target_hot[e]) begin
         entry_line[e]  <= wr_line;
         entry_older[e] <= match_idx;
       end
+      if (wr_fire && target_hot[e]) entry_qos[e] <= trk_qos[wr_tid];
     end
   end
 

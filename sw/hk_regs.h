@@ -43,6 +43,11 @@
 #define HK_ERR_HEAD_ADDR_HI      0x0A8u
 #define HK_ERR_HEAD_CODE         0x0ACu
 #define HK_ERR_COUNT(c)          (0x0C0u + 4u * (uint32_t)(c))
+#define HK_QOS_MAP               0x100u
+#define HK_QOS_PART(c)           (0x110u + 4u * (uint32_t)(c))
+#define HK_QOS_HELD              0x120u
+#define HK_QOS_CTRL              0x124u
+#define HK_QOS_RETRY(c)          (0x130u + 4u * (uint32_t)(c))
 
 /* ---- Field access ------------------------------------------------------- */
 #define HK_FIELD_GET(reg, name)  (((reg) & name##_MASK) >> name##_SHIFT)
@@ -54,7 +59,7 @@
 #define HK_ID_MAGIC_VALUE        0x484Eu
 #define HK_ID_VERSION_SHIFT      8u
 #define HK_ID_VERSION_MASK       0x0000FF00u
-#define HK_ID_VERSION_VALUE      0x02u
+#define HK_ID_VERSION_VALUE      0x03u
 #define HK_ID_VARIANT_SHIFT      0u
 #define HK_ID_VARIANT_MASK       0x00000001u
 #define HK_VARIANT_FM32          0u
@@ -128,6 +133,41 @@
 #define HK_STASH_COUNT_SHIFT     0u
 #define HK_STASH_COUNT_MASK      0x0000FFFFu
 
+/* ---- Tracker partition --------------------------------------------------- */
+/* The partition takes a written map, reserve or limit into its decisions from
+ * the second cycle after the clock edge that ends the write's access. */
+#define HK_QOS_NUM_VALUES        16u
+#define HK_QOS_NUM_CLASSES       4u
+
+/* HK_QOS_MAP: the class of QoS value v in bits 2v+1:2v */
+#define HK_QOS_MAP_CLASS_SHIFT(v)  (2u * (uint32_t)(v))
+#define HK_QOS_MAP_CLASS_MASK(v)   (0x3u << HK_QOS_MAP_CLASS_SHIFT(v))
+
+/* HK_QOS_PART(c): a write is refused with PSLVERR, and changes nothing, when
+ * LIMIT is 0 or above HK_QOS_LIMIT_MAX, RESERVE exceeds LIMIT, or the reserves
+ * of all classes would sum to more than HK_QOS_RESERVE_SUM_MAX. */
+#define HK_QOS_PART_LIMIT_SHIFT    16u
+#define HK_QOS_PART_LIMIT_MASK     0x003F0000u
+#define HK_QOS_PART_RESERVE_SHIFT  0u
+#define HK_QOS_PART_RESERVE_MASK   0x0000003Fu
+#define HK_QOS_LIMIT_MAX           56u
+#define HK_QOS_RESERVE_SUM_MAX     52u
+
+/* HK_QOS_HELD: general trackers held by class c in bits 8c+5:8c */
+#define HK_QOS_HELD_SHIFT(c)       (8u * (uint32_t)(c))
+#define HK_QOS_HELD_MASK(c)        (0x3Fu << HK_QOS_HELD_SHIFT(c))
+
+/* HK_QOS_CTRL: MEM_QOS is the AWQOS and ARQOS of victim recalls, claims and
+ * walk recalls, taken when the recall tracker is allocated. Writing CLEAR as 1
+ * zeroes the four Retry counts; it reads as 0. */
+#define HK_QOS_CTRL_MEM_QOS_SHIFT  0u
+#define HK_QOS_CTRL_MEM_QOS_MASK   0x0000000Fu
+#define HK_QOS_CTRL_CLEAR          0x00000100u
+
+/* HK_QOS_RETRY(c): Retries of class c, saturating at FFFF */
+#define HK_QOS_RETRY_COUNT_SHIFT   0u
+#define HK_QOS_RETRY_COUNT_MASK    0x0000FFFFu
+
 /* ---- Error log ---------------------------------------------------------- */
 /* Classes: bit c of HK_ERR_STATUS and HK_ERR_ENABLE, counter HK_ERR_COUNT(c) */
 #define HK_ERR_CLASS_CORR        0u
@@ -146,6 +186,7 @@
 #define HK_PROTO_OWNER           2u
 #define HK_PROTO_STRAY           3u
 #define HK_PROTO_SENDER          4u
+#define HK_PROTO_CREDIT          5u
 
 /* HK_ERR_QUEUE */
 #define HK_ERR_QUEUE_OVERFLOW_SHIFT  16u

@@ -35,6 +35,11 @@ package hk_tb_regs_pkg;
   localparam int R_ERR_HEAD_ADDR_HI = 'h0A8;
   localparam int R_ERR_HEAD_CODE = 'h0AC;
   localparam int R_ERR_COUNT0 = 'h0C0;
+  localparam int R_QOS_MAP = 'h100;
+  localparam int R_QOS_PART0 = 'h110;
+  localparam int R_QOS_HELD = 'h120;
+  localparam int R_QOS_CTRL = 'h124;
+  localparam int R_QOS_RETRY0 = 'h130;
 
   // ---- Fields ------------------------------------------------------------------
   localparam bit [31:0] WALK_CMD_RANGE = 32'h1;
@@ -74,7 +79,8 @@ package hk_tb_regs_pkg;
     PK_SLICE  = 1,
     PK_OWNER  = 2,
     PK_STRAY  = 3,
-    PK_SENDER = 4
+    PK_SENDER = 4,
+    PK_CREDIT = 5
   } proto_kind_t;
 
   // One record of the error log as the head registers show it
@@ -128,7 +134,7 @@ package hk_tb_regs_pkg;
   function automatic void reg_table(output reg_t regs[$]);
     bit [31:0] id;
     bit [31:0] config_value;
-    id           = {16'h484E, 8'h02, 7'h0, LP64};
+    id           = {16'h484E, 8'h03, 7'h0, LP64};
     config_value = {4'h8, 4'h8, 8'h40, 4'hB, 4'hC, 8'(NUM_AGENTS)};
     regs.delete();
     regs.push_back('{"HK_ID", R_ID, ACC_RO, id, 32'hFFFF_FF01});

@@ -1,5 +1,5 @@
 // ============================================================================
-// hk_maint_chk.sv  APB protocol and walk state assertions
+// hk_maint_chk.sv  APB, register, walk and count assertions
 // ============================================================================
 
 module hk_maint_chk
@@ -12,6 +12,7 @@ module hk_maint_chk
     input logic                            pwrite,
     input logic      [               11:0] paddr,
     input logic      [               31:0] pwdata,
+    input logic      [               31:0] prdata,
     input logic                            pready,
     input logic                            pslverr,
     input logic                            irq,
@@ -41,6 +42,29 @@ module hk_maint_chk
     input logic                            stash_dec,
     input logic                            stash_drop,
     input logic                            stash_drop_io,
+
+    // Configuration registers and write strobes
+    input logic                            scrub_enable,
+    input logic      [               23:0] scrub_interval,
+    input addr_t                           walk_start,
+    input addr_t                           walk_end,
+    input logic                            walk_cmd,
+    input logic                            flush_done,
+    input logic                            err_status_clear,
+    input logic                            err_enable_write,
+    input logic                            err_pop,
+    input logic                            err_clear,
+
+    // QoS partition registers and counts
+    input qos_map_t                        qos_map,
+    input trk_cnt_t                        qos_reserve     [NUM_CLS],
+    input trk_cnt_t                        qos_limit       [NUM_CLS],
+    input qos_t                            mem_qos,
+    input trk_cnt_t                        qos_held        [NUM_CLS],
+    input logic      [               15:0] qos_retry       [NUM_CLS],
+    input logic                            qos_retry_clear,
+    input logic                            retry_valid,
+    input cls_t                            retry_cls,
 
     // Recall queue figures of the tracker checker
     input logic      [               15:0] life_a,
@@ -139,17 +163,17 @@ module hk_maint_chk
   logic              walk_refused;
   logic [      31:0] walk_k_max;
   logic [      31:0] walk_k_now;
-  logic              walk_end;
+  logic              pass_end;
   int                walk_bound;
 
-  assign walk_end   = res_q && res_kind_q != WR_REFUSED;
+  assign pass_end   = res_q && res_kind_q != WR_REFUSED;
   assign walk_k_now = walk_held && walk_k > walk_k_max ? walk_k : walk_k_max;
   assign walk_bound = !walk_refused ? WALK_PASS_MAX
       : WALK_WAIT_BASE + (int'(walk_k_now) + NUM_RECALL_TRK - 1) / NUM_RECALL_TRK
       * (int'(life_a) + int'(life_l) + ROUND_PASS);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !walk_passing || walk_end) begin
+    if (!rst_n || !walk_passing || pass_end) begin
       walk_wait    <= '0;
       walk_refused <= 1'b0;
       walk_k_max   <= 32'd1;
@@ -185,7 +209,7 @@ module hk_maint_chk
       fig_worst      <= -1;
       fig_slack      <= 1 << 30;
       fig_pass_worst <= 0;
-    end else if (walk_passing && walk_end) begin
+    end else if (walk_passing && pass_end) begin
       if (!walk_refused && int'(walk_wait) > fig_pass_worst) fig_pass_worst <= int'(walk_wait);
       if (walk_refused) begin
         fig_waits <= fig_waits + 1;
@@ -275,6 +299,195 @@ module hk_maint_chk
 
   c_stash_dropped_two :
   cover property (@(posedge clk) disable iff (!rst_n) stash_drop && stash_drop_io);
+
+  // A count at its top value stays there until a clear
+  a_stash_accepted_top :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stash_clear && stash_accepted == STASH_TOP |=> stash_accepted == STASH_TOP)
+  else $error("STASH_ACCEPTED left FFFF without a clear");
+
+  a_stash_declined_top :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stash_clear && stash_declined == STASH_TOP |=> stash_declined == STASH_TOP)
+  else $error("STASH_DECLINED left FFFF without a clear");
+
+  a_stash_dropped_top :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stash_clear && stash_dropped == STASH_TOP |=> stash_dropped == STASH_TOP)
+  else $error("STASH_DROPPED left FFFF without a clear");
+
+  // ---- Register writes ---------------------------------------------------------
+  // A write completes in the cycle with PREADY, and only an accepted one moves
+  // a register or raises a strobe.
+  localparam logic [11:0] A_QOS_MAP = 12'h100;
+  localparam logic [11:0] A_QOS_PART = 12'h110;
+  localparam logic [11:0] A_QOS_HELD = 12'h120;
+  localparam logic [11:0] A_QOS_CTRL = 12'h124;
+  localparam logic [11:0] A_QOS_RETRY = 12'h130;
+  localparam int PART_W = 6;
+  localparam int CFG_W = $bits(qos_map_t) + 2 * NUM_CLS * $bits(trk_cnt_t) + QOS_W + 1 + 24
+      + 2 * ADDR_W;
+
+  logic             write_end;
+  logic [CFG_W-1:0] config_word;
+  logic             any_strobe;
+
+  assign write_end = pready && pwrite;
+
+  always_comb begin
+    config_word = CFG_W'({qos_map, mem_qos, scrub_enable, scrub_interval, walk_start, walk_end});
+    for (int c = 0; c < NUM_CLS; c++) begin
+      config_word = (config_word << (2 * $bits(trk_cnt_t))) | CFG_W'({qos_limit[c], qos_reserve[c]});
+    end
+  end
+
+  assign any_strobe = walk_cmd || flush_done || err_status_clear || err_enable_write || err_pop
+      || err_clear || stash_clear || qos_retry_clear;
+
+  a_refused_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) any_strobe |-> write_end && !pslverr)
+  else $error("register strobe without an accepted write");
+
+  a_refused_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) write_end && pslverr |=> $stable(config_word))
+  else $error("a refused write at 0x%03h changed a register", $past(paddr));
+
+  // ---- QoS partition registers ---------------------------------------------------
+  // The reserves and limits always obey the write rules, and a QOS_PARTc write
+  // is refused exactly when its new values break them.
+  int   reserve_total;
+  int   other_total;
+  int   part_cls;
+  int   new_limit;
+  int   new_reserve;
+  logic part_refuse;
+
+  always_comb begin
+    reserve_total = 0;
+    other_total   = 0;
+    part_cls      = -1;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      reserve_total = reserve_total + int'(qos_reserve[c]);
+      if (paddr == A_QOS_PART + 12'(4 * c)) part_cls = c;
+      else other_total = other_total + int'(qos_reserve[c]);
+    end
+    new_limit   = int'(pwdata[16+:PART_W]);
+    new_reserve = int'(pwdata[0+:PART_W]);
+    part_refuse = new_limit == 0 || new_reserve > new_limit || new_limit > NUM_GEN_TRK
+        || other_total + new_reserve > RESERVE_SUM_MAX;
+  end
+
+  for (genvar c = 0; c < NUM_CLS; c++) begin : g_part
+    a_part_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        qos_limit[c] != '0 && int'(qos_limit[c]) <= NUM_GEN_TRK && qos_reserve[c] <= qos_limit[c])
+    else $error("class %0d: limit %0d, reserve %0d", c, qos_limit[c], qos_reserve[c]);
+
+    a_part_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_end && !pslverr && part_cls == c |=> int'(qos_limit[c]) == $past(
+        new_limit
+    ) && int'(qos_reserve[c]) == $past(
+        new_reserve
+    ))
+    else $error("QOS_PART%0d write not taken", c);
+  end
+
+  a_part_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_total <= RESERVE_SUM_MAX)
+  else $error("reserves sum to %0d", reserve_total);
+
+  a_part_refuse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_end && part_cls >= 0 |-> pslverr == part_refuse)
+  else
+    $error(
+        "QOS_PART%0d write %08h: PSLVERR %0d, expected %0d", part_cls, pwdata, pslverr, part_refuse
+    );
+
+  a_map_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_end && !pslverr && paddr == A_QOS_MAP |=> 32'(qos_map) == $past(
+      pwdata
+  ))
+  else $error("QOS_MAP write not taken");
+
+  a_ctrl_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_end && !pslverr && paddr == A_QOS_CTRL |=> mem_qos == $past(
+      pwdata[QOS_W-1:0]
+  ))
+  else $error("QOS_CTRL write not taken");
+
+  // ---- Held and Retry counts -----------------------------------------------------
+  // A read returns the count as it stood in the first access cycle
+  logic [31:0] held_word;
+
+  always_comb begin
+    held_word = '0;
+    for (int c = 0; c < NUM_CLS; c++) held_word[8*c+:PART_W] = PART_W'(qos_held[c]);
+  end
+
+  a_held_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pready && !pwrite && paddr == A_QOS_HELD |-> prdata == $past(
+      held_word
+  ))
+  else $error("QOS_HELD read %08h, expected %08h", prdata, $past(held_word));
+
+  a_retry_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qos_retry_clear == (write_end && !pslverr && paddr == A_QOS_CTRL && pwdata[8]))
+  else $error("QOS_CTRL.CLEAR strobe does not follow its write");
+
+  // Each Retry count moves by the Retries of its class in the cycle before,
+  // stops at its top value and returns to zero only after a clear
+  localparam logic [15:0] RETRY_TOP = '1;
+
+  logic        retry_seen;
+  logic        retry_clear_q;
+  logic        retry_hit_q  [NUM_CLS];
+  logic [15:0] retry_q      [NUM_CLS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retry_seen <= 1'b0;
+    end else begin
+      retry_seen    <= 1'b1;
+      retry_clear_q <= qos_retry_clear;
+      for (int c = 0; c < NUM_CLS; c++) begin
+        retry_hit_q[c] <= retry_valid && int'(retry_cls) == c;
+        retry_q[c]     <= qos_retry[c];
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLS; c++) begin : g_retry
+    a_retry_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        retry_seen && !retry_clear_q |-> qos_retry[c] == (retry_q[c] == RETRY_TOP ? RETRY_TOP
+        : retry_q[c] + 16'(retry_hit_q[c])))
+    else $error("QOS_RETRY%0d is %0h after %0h", c, qos_retry[c], retry_q[c]);
+
+    a_retry_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        retry_seen && retry_clear_q |-> qos_retry[c] == '0)
+    else $error("QOS_RETRY%0d not cleared", c);
+
+    a_retry_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        retry_seen && pready && !pwrite && paddr == A_QOS_RETRY + 12'(4 * c)
+        |-> prdata == 32'(retry_q[c]))
+    else $error("QOS_RETRY%0d read %08h, expected %08h", c, prdata, retry_q[c]);
+
+    a_retry_top :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !qos_retry_clear && qos_retry[c] == RETRY_TOP |=> qos_retry[c] == RETRY_TOP)
+    else $error("QOS_RETRY%0d left FFFF without a clear", c);
+
+    c_retry_top :
+    cover property (@(posedge clk) disable iff (!rst_n) qos_retry[c] == RETRY_TOP);
+  end
 
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == $past(

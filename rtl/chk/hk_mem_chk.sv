@@ -16,6 +16,7 @@ module hk_mem_chk
     input logic  [         7:0] awlen,
     input logic  [         2:0] awsize,
     input logic  [         1:0] awburst,
+    input qos_t                 awqos,
     input logic                 wvalid,
     input logic                 wready,
     input beat_t                wdata,
@@ -32,6 +33,7 @@ module hk_mem_chk
     input logic  [         7:0] arlen,
     input logic  [         2:0] arsize,
     input logic  [         1:0] arburst,
+    input qos_t                 arqos,
     input logic                 rvalid,
     input logic                 rready,
     input logic  [         4:0] rid,
@@ -63,8 +65,8 @@ module hk_mem_chk
 
   localparam int NUM_RD_ID = 32;
   localparam int NUM_WR_ID = 16;
-  localparam int AR_W = 5 + ADDR_W + 8 + 3 + 2;
-  localparam int AW_W = 4 + ADDR_W + 8 + 3 + 2;
+  localparam int AR_W = 5 + ADDR_W + 8 + 3 + 2 + QOS_W;
+  localparam int AW_W = 4 + ADDR_W + 8 + 3 + 2 + QOS_W;
   localparam int W_W = DATA_W + DATA_W / 8 + 2;
 
   // ---- Handshake stability -------------------------------------------------------
@@ -78,8 +80,8 @@ module hk_mem_chk
   assign ar_held    = arvalid && !arready;
   assign aw_held    = awvalid && !awready;
   assign w_held     = wvalid && !wready;
-  assign ar_payload = {arid, araddr, arlen, arsize, arburst};
-  assign aw_payload = {awid, awaddr, awlen, awsize, awburst};
+  assign ar_payload = {arid, araddr, arlen, arsize, arburst, arqos};
+  assign aw_payload = {awid, awaddr, awlen, awsize, awburst, awqos};
   assign w_payload  = {wdata, wstrb, wlast, wuser};
 
   a_ar_stable :

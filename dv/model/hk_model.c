@@ -218,6 +218,8 @@ static void hdr_decode(const svBitVecVal *v, hkm_hdr *h) {
   h->credit  = (unsigned)vec_bits(v, pos, 1);  pos += 1;
   h->poison  = (unsigned)vec_bits(v, pos, 1);  pos += 1;
   h->beat    = (unsigned)vec_bits(v, pos, 1);  pos += 1;
+  h->cls     = (unsigned)vec_bits(v, pos, 2);  pos += 2;
+  h->qos     = (unsigned)vec_bits(v, pos, 4);  pos += 4;
   h->atom_op = (unsigned)vec_bits(v, pos, 3);  pos += 3;
   h->state   = (unsigned)vec_bits(v, pos, 2);  pos += 2;
   h->fwd_txn = (unsigned)vec_bits(v, pos, 8);  pos += 8;
@@ -357,7 +359,8 @@ static int hdr_same(const hkm_hdr *a, const hkm_hdr *b) {
   return a->op == b->op && a->src == b->src && a->dst == b->dst && a->txn == b->txn &&
          a->htid == b->htid && a->addr == b->addr && a->fwd_id == b->fwd_id &&
          a->fwd_txn == b->fwd_txn && a->state == b->state && a->atom_op == b->atom_op &&
-         a->poison == b->poison && a->credit == b->credit && a->err == b->err;
+         a->qos == b->qos && a->cls == b->cls && a->poison == b->poison && a->credit == b->credit &&
+         a->err == b->err;
 }
 
 // want_sent = 0: a message still missing this beat at the sender.
@@ -433,7 +436,7 @@ static const char *ev_name(int kind) {
   static const char *const names[EV_KINDS] = {
     "fence", "store", "deliver", "agent send", "home accept",
     "home send", "commit", "victim", "memory read", "memory write",
-    "I/O request", "I/O response"
+    "I/O request", "I/O response", "memory QoS"
   };
   return names[kind];
 }
@@ -441,6 +444,7 @@ static const char *ev_name(int kind) {
 static int ev_apply(hkm_event *e) {
   hkm.cycle = e->cycle;
   hkm.why[0] = 0;
+  if (e->cycle > hkm.last_event) hkm.last_event = e->cycle;
   switch (e->kind) {
     case EV_FENCE:      return hkm_home_fence(e);
     case EV_STORE:      return hkm_agent_store(e);
@@ -454,6 +458,7 @@ static int ev_apply(hkm_event *e) {
     case EV_MEM_WRITE:  return hkm_home_mem_write(e);
     case EV_IO_IN:
     case EV_IO_OUT:     return hkm_io_event(e);
+    case EV_MEM_QOS:    return hkm_qos_mem_check(e);
     default:            return 1;
   }
 }
@@ -587,7 +592,11 @@ static void model_free(void) {
   free(hkm.agents);
   free(hkm.msgs);
   free(hkm.tx);
-  free(hkm.gq);
+  for (int c = 0; c < HKM_NUM_CLS; c++) {
+    free(hkm.qos.gq[c]);
+    free(hkm.qos.rel[c]);
+  }
+  free(hkm.qos.regs);
   free(hkm.ev);
   memset(&hkm, 0, sizeof hkm);
 }
@@ -609,9 +618,8 @@ void hkm_init(int num_agents, int seed, int verbose) {
   for (int a = 0; a < HKM_MAX_AGENTS; a++) {
     for (int x = 0; x < HKM_NUM_TXN; x++) hkm.home_req[a][x] = -1;
   }
-  hkm.gq_cap = num_agents * HKM_MAX_AGENT_REQ;
-  hkm.gq = (int *)calloc((size_t)hkm.gq_cap, sizeof *hkm.gq);
   hash_grow();
+  hkm_qos_init();
   hkm_maint_reset();
   hkm_io_init();
   hkm_stash_init();
@@ -766,22 +774,33 @@ int hkm_final(int cycle) {
 // ---- Statistics ----------------------------------------------------------------------------
 
 // Statistic ids run through the home's, then the I/O rules', then the stash
-// rules' own lists.
+// rules', then the QoS rules' own lists.
 static int io_stat_count(void) {
   int n = 0;
   while (hkm_io_stat_name(n)[0]) n++;
   return n;
 }
 
+static int stash_stat_count(void) {
+  int n = 0;
+  while (hkm_stash_stat_name(n)[0]) n++;
+  return n;
+}
+
 long long hkm_stat(int id) {
-  if (id >= HKM_STAT_COUNT + io_stat_count()) return hkm_stash_stat(id - HKM_STAT_COUNT - io_stat_count());
+  int io = HKM_STAT_COUNT + io_stat_count();
+  int stash = io + stash_stat_count();
+  if (id >= stash) return hkm_qos_stat(id - stash);
+  if (id >= io) return hkm_stash_stat(id - io);
   if (id >= HKM_STAT_COUNT) return hkm_io_stat(id - HKM_STAT_COUNT);
   return id >= 0 ? hkm.stat[id] : 0;
 }
 
 const char *hkm_stat_name(int id) {
-  if (id >= HKM_STAT_COUNT + io_stat_count())
-    return hkm_stash_stat_name(id - HKM_STAT_COUNT - io_stat_count());
+  int io = HKM_STAT_COUNT + io_stat_count();
+  int stash = io + stash_stat_count();
+  if (id >= stash) return hkm_qos_stat_name(id - stash);
+  if (id >= io) return hkm_stash_stat_name(id - io);
   if (id >= HKM_STAT_COUNT) return hkm_io_stat_name(id - HKM_STAT_COUNT);
   return id >= 0 ? stat_names[id] : "";
 }
@@ -800,6 +819,9 @@ void hkm_report(void) {
   for (int i = 0; hkm_stash_stat_name(i)[0]; i++) {
     if (hkm_stash_stat(i) != 0)
       printf("MODEL STAT %-28s %lld\n", hkm_stash_stat_name(i), hkm_stash_stat(i));
+  }
+  for (int i = 0; hkm_qos_stat_name(i)[0]; i++) {
+    if (hkm_qos_stat(i) != 0) printf("MODEL STAT %-28s %lld\n", hkm_qos_stat_name(i), hkm_qos_stat(i));
   }
   fflush(stdout);
 }

@@ -69,10 +69,11 @@ long long hkm_maint_count(int id);
 int       hkm_maint_regs_check(void);
 // ---- I/O port --------------------------------------------------------------------
 // Handshakes seen at the I/O slave. W beats belong to the AW bursts in order.
-int  hkm_io_ar(int cycle, int id, long long addr, int len, int size, int burst, int lock);
+// qos is the operation's ARQOS or AWQOS.
+int  hkm_io_ar(int cycle, int id, long long addr, int len, int size, int burst, int lock, int qos);
 // stash_valid and stash_target are the AWUSER fields of the write.
 int  hkm_io_aw(int cycle, int id, long long addr, int len, int size, int burst, int lock,
-               int stash_valid, int stash_target);
+               int stash_valid, int stash_target, int qos);
 int  hkm_io_w(int cycle, const svBitVecVal *data, const svBitVecVal *strb, int last);
 int  hkm_io_r(int cycle, int id, const svBitVecVal *data, int resp, int last);
 int  hkm_io_b(int cycle, int id, int resp);
@@ -81,6 +82,14 @@ int  hkm_io_b(int cycle, int id, int resp);
 // An APB transfer that completed without PSLVERR. Writes of STASH_CTRL set the
 // model's ENABLE and clear its counts; reads of the stash registers are checked.
 int  hkm_apb(int cycle, int write, int addr, int data);
+// An APB transfer that ended with PSLVERR. The QoS partition registers refuse
+// some writes, and the model checks which.
+int  hkm_apb_err(int cycle, int write, int addr, int data);
+
+// ---- Memory QoS -------------------------------------------------------------------
+// An AR (write 0) or AW (write 1) handshake at the memory port with its
+// ARQOS or AWQOS.
+int  hkm_mem_qos(int cycle, int write, long long line, int qos);
 
 // ---- Statistics ----------------------------------------------------------------
 enum {
@@ -212,6 +221,10 @@ enum {
 #define HKM_NUM_SETS      2048
 #define HKM_WAYS          12
 #define HKM_NUM_TXN       256
+#define HKM_NUM_CLS       4
+#define HKM_NUM_QOS       16
+#define HKM_GEN_TRK       56
+#define HKM_RESERVE_SUM   52
 
 // ---- Values and headers -------------------------------------------------------
 // A line value: word w holds bytes 8w..8w+7, so beat 0 is words 0 to 3.
@@ -232,6 +245,8 @@ typedef struct {
   unsigned atom_op;
   unsigned beat;
   unsigned poison;
+  unsigned qos;
+  unsigned cls;
   unsigned credit;
   unsigned err;
 } hkm_hdr;
@@ -273,6 +288,8 @@ typedef struct {
   int       retried_once;
   int       first_retry_lookups;
   long long first_retry_cycle;
+  int       qos;
+  int       cls;
 } hkm_areq;
 
 // A message an agent owes: a snoop answer, CompAck or WriteData.
@@ -292,7 +309,7 @@ typedef struct {
 typedef struct {
   hkm_areq  req[HKM_NUM_TXN];
   int       outstanding;
-  int       unspent;
+  int       unspent[HKM_NUM_CLS];
   long long retry_seq;
   hkm_owe  *owe;
   int       n_owe;
@@ -403,6 +420,14 @@ typedef struct {
   int       io;
   long long retry_cause;
 
+  // QoS value and class; a class of -1 is not fixed yet (map window)
+  int       qos;
+  int       cls;
+  int       credit_err;
+  long long acq_lb;
+  int       cls_mask;
+  int       cls_regs;
+
   // Stashing write: its phase, target, the line it sends and the write's
   // sequence number on the I/O port
   int       stash_phase;
@@ -443,6 +468,13 @@ typedef struct {
   int       lookups;
   int       mhead;
   hkm_copy *cp;
+
+  // QoS values of the transactions that left the line last, for the memory
+  // port check; a recall records -1 (QOS_CTRL.MEM_QOS)
+  int8_t    qh_qos[16];
+  long long qh_start[16];
+  long long qh_end[16];
+  int       qh_next;
 } hkm_line;
 
 // ---- Queued events ------------------------------------------------------------------
@@ -459,6 +491,7 @@ enum {
   EV_MEM_WRITE,
   EV_IO_IN,
   EV_IO_OUT,
+  EV_MEM_QOS,
   EV_KINDS
 };
 
@@ -487,6 +520,82 @@ typedef struct {
   long long cycle;
   int       agent;
 } hkm_fault;
+
+// ---- QoS classes and partition ------------------------------------------------------
+// Register values after each accepted write, stamped with the last cycle of
+// the write's access
+typedef struct {
+  long long cycle;
+  uint32_t  map;
+  int       reserve[HKM_NUM_CLS];
+  int       limit[HKM_NUM_CLS];
+  int       mem_qos;
+} hkm_qos_regs;
+
+// A grant queue entry: the Retry's agent, txn, port cycle and age
+typedef struct {
+  int       agent;
+  int       txn;
+  long long cycle;
+  long long seq;
+  long long accept;
+} hkm_gq_entry;
+
+#define HKM_UB_RING 1024
+
+// QoS statistics, four per class where named so
+enum {
+  HKM_QS_RETRIES     = 0,
+  HKM_QS_GRANTS      = 4,
+  HKM_QS_WAIT        = 8,
+  HKM_QS_G2R         = 12,
+  HKM_QS_LIFE        = 16,
+  HKM_QS_MAX_LIFE    = 20,
+  HKM_QS_MAX_G2R     = 21,
+  HKM_QS_CREDIT_ERR  = 22,
+  HKM_QS_CREDIT_PAID = 23,
+  HKM_QS_MEM         = 24,
+  HKM_QS_COUNT       = 25
+};
+
+typedef struct {
+  hkm_qos_regs *regs;
+  int           n_regs;
+  int           cap_regs;
+
+  hkm_gq_entry *gq[HKM_NUM_CLS];
+  int           gq_cap;
+  int           gq_head[HKM_NUM_CLS];
+  int           gq_len[HKM_NUM_CLS];
+  long long     retry_seq;
+
+  // Grants sent to each agent in each class and not yet spent, with the
+  // port cycle of each for the resend time
+  int           unspent[HKM_MAX_AGENTS][HKM_NUM_CLS];
+  long long     grant_cycle[HKM_MAX_AGENTS][HKM_NUM_CLS][16];
+  long long     grant_accept[HKM_MAX_AGENTS][HKM_NUM_CLS][16];
+  int           grant_head[HKM_MAX_AGENTS][HKM_NUM_CLS];
+
+  // Retries sent per class, in total and after the last CLEAR
+  long long     retries[HKM_NUM_CLS];
+  long long     retries_after_clear[HKM_NUM_CLS];
+  long long     retries_near_clear[HKM_NUM_CLS];
+  long long     clear_cycle;
+
+  // Upper bound of the trackers held by each class's agent requests, per
+  // cycle, and the model releases still inside the slack window
+  int           ub[HKM_NUM_CLS][HKM_UB_RING];
+  int           gsent[HKM_NUM_CLS][HKM_UB_RING];
+  long long     ub_cycle;
+  int           rel_n[HKM_NUM_CLS];
+  int           held_dirty;
+  int           part_set;
+  int           over_limit[HKM_NUM_CLS];
+  long long    *rel[HKM_NUM_CLS];
+  int           rel_cap[HKM_NUM_CLS];
+
+  long long     stat[HKM_QS_COUNT];
+} hkm_qos_model;
 
 // ---- Whole model ----------------------------------------------------------------------
 typedef struct {
@@ -519,13 +628,8 @@ typedef struct {
   int        tid_map[HKM_NUM_TRK];
   int        home_req[HKM_MAX_AGENTS][HKM_NUM_TXN];
 
-  int       *gq;
-  int        gq_cap;
-  int        gq_head;
-  int        gq_len;
   long long  accept_seq;
-  long long  grants_sent[HKM_MAX_AGENTS];
-  long long  credited_seen[HKM_MAX_AGENTS];
+  long long  last_event;
 
   int        fenced[HKM_NUM_SETS];
   int        set_count[HKM_NUM_SETS];
@@ -539,6 +643,8 @@ typedef struct {
 
   hkm_fault  faults[HKM_MAX_FAULTS];
   int        n_faults;
+
+  hkm_qos_model qos;
 
   char       why[512];
   long long  stat[HKM_STAT_COUNT];
@@ -636,6 +742,19 @@ int         hkm_stash_commit(int line, const hkm_entry *seen, int tid);
 void        hkm_stash_final(void);
 long long   hkm_stash_stat(int id);
 const char *hkm_stash_stat_name(int id);
+
+// QoS rules (hk_model_home.c and hk_model_maint.c)
+void        hkm_qos_init(void);
+uint32_t    hkm_qos_map_at(long long cycle);
+int         hkm_qos_class_set(int qos, long long accept);
+const hkm_qos_regs *hkm_qos_now(void);
+int         hkm_qos_mem_check(hkm_event *e);
+int         hkm_qos_apb(int cycle, int write, int addr, int data, int err);
+void        hkm_qos_retry_counted(int c);
+void        hkm_qos_released(int line, int qos, long long start);
+long long   hkm_qos_stat(int id);
+const char *hkm_qos_stat_name(int id);
+int         hkm_io_qos_on_line(int line, int qos);
 
 // I/O rules
 void        hkm_io_init(void);

@@ -55,11 +55,13 @@ static void req_complete(int agent, int txn) {
   ag->outstanding--;
 }
 
-static int oldest_retried(int agent) {
+// Oldest retried request of class c, or of any class for c = -1
+static int oldest_retried(int agent, int c) {
   hkm_agent *ag = &hkm.agents[agent];
   int best = -1;
   for (int x = 0; x < HKM_NUM_TXN; x++) {
     if (ag->req[x].status != AR_RETRIED) continue;
+    if (c >= 0 && ag->req[x].cls != c) continue;
     if (best < 0 || ag->req[x].retry_seq < ag->req[best].retry_seq) best = x;
   }
   return best;
@@ -136,24 +138,30 @@ static int agent_request(hkm_event *e) {
     return 1;
   }
 
-  // Resend of a retried request with a grant
+  // Resend of a retried request with a grant of its class
   if (cp->txn == (int)h->txn && r->status == AR_RETRIED && r->line == line) {
-    int oldest = oldest_retried(a);
+    int oldest = oldest_retried(a, r->cls);
     if (!h->credit) {
       hkm_why("retried request txn %u resent with credit set", h->txn);
       return 0;
     }
-    if (ag->unspent <= 0) {
-      hkm_why("an unspent CreditGrant at agent %d before the resend of txn %u", a, h->txn);
+    if ((int)h->cls != r->cls) {
+      hkm_why("the resend of txn %u with cls %d, the class of its Retry", h->txn, r->cls);
+      return 0;
+    }
+    if (ag->unspent[r->cls] <= 0) {
+      hkm_why("an unspent CreditGrant of class %d at agent %d before the resend of txn %u", r->cls, a,
+              h->txn);
       return 0;
     }
     if (oldest != (int)h->txn) {
-      hkm_why("the grant spent on the oldest retried request txn %d", oldest);
+      hkm_why("the grant spent on the oldest retried request of class %d, txn %d", r->cls, oldest);
       return 0;
     }
     if ((int)h->op != r->op) check_field(rule, "opcode", (unsigned)r->op, h->op);
     check_field(rule, "addr", r->addr, h->addr);
-    ag->unspent--;
+    check_field(rule, "qos", (unsigned)r->qos, h->qos);
+    ag->unspent[r->cls]--;
     r->status = AR_SENT;
     r->credit = 1;
     hkm.stat[HKM_STAT_CREDITED]++;
@@ -195,6 +203,7 @@ static int agent_request(hkm_event *e) {
   check_field(rule, "beat", 0, h->beat);
   check_field(rule, "poison", 0, h->poison);
   check_field(rule, "err", 0, h->err);
+  check_field(rule, "cls", 0, h->cls);
   if (h->op == OP_ATOMIC) {
     if (h->atom_op > ATOM_UMAX) check_field(rule, "atom_op", ATOM_UMAX, h->atom_op);
   } else {
@@ -209,6 +218,8 @@ static int agent_request(hkm_event *e) {
   r->line = line;
   r->addr = h->addr;
   r->injected = injected;
+  r->qos = (int)h->qos;
+  r->cls = -1;
   cp->txn = (int16_t)h->txn;
   ag->outstanding++;
   if (h->op == OP_WRITE_BACK || h->op == OP_EVICT) {
@@ -301,6 +312,8 @@ static int agent_answer(hkm_event *e) {
   check_field(rule, "state", answer_uses_state(o.op) ? (unsigned)o.state : 0, h->state);
   check_field(rule, "atom_op", 0, h->atom_op);
   check_field(rule, "credit", 0, h->credit);
+  check_field(rule, "qos", 0, h->qos);
+  check_field(rule, "cls", 0, h->cls);
   check_field(rule, "err", 0, h->err);
   check_field(rule, "poison", o.has_data ? (unsigned)o.poison : 0, h->poison);
   if (!o.has_data && !data_zero(e->data)) check_field(rule, "data", 0, 1);
@@ -367,6 +380,8 @@ static int agent_stash_ack(hkm_event *e) {
   check_field(rule, "beat", 0, h->beat);
   check_field(rule, "poison", 0, h->poison);
   check_field(rule, "credit", 0, h->credit);
+  check_field(rule, "qos", 0, h->qos);
+  check_field(rule, "cls", 0, h->cls);
   check_field(rule, "err", 0, h->err);
   if (!data_zero(e->data)) check_field(rule, "data", 0, 1);
 
@@ -428,6 +443,50 @@ int hkm_agent_send(hkm_event *e) {
   }
 }
 
+static int fault_announced(int a, long long cycle) {
+  for (int f = 0; f < hkm.n_faults; f++) {
+    if (hkm.faults[f].agent == a && hkm.faults[f].cycle == cycle) {
+      hkm.faults[f] = hkm.faults[--hkm.n_faults];
+      return 1;
+    }
+  }
+  return 0;
+}
+
+// A credited request that rule 7 does not allow, sent where the testbench
+// announced a fault: a retried request resent in another class than its
+// Retry's (its own class's grant is given up), or a new request sent with
+// credit set. The home decides from its own grant counts.
+static int credit_fault(hkm_event *e) {
+  int a = e->src;
+  hkm_hdr *h = &e->h;
+  hkm_agent *ag = &hkm.agents[a];
+  hkm_areq *r = &ag->req[h->txn];
+  int line = hkm_line_get(h->addr >> 6);
+  hkm_copy *cp = hkm_copy_of(a, line);
+  int resend = cp->txn == (int)h->txn && r->status == AR_RETRIED && r->line == line;
+  if (!resend && (r->status != AR_FREE || cp->txn >= 0 || ag->outstanding >= HKM_MAX_AGENT_REQ)) return 0;
+  if (!fault_announced(a, e->cycle)) return 0;
+  if (resend) {
+    if (r->cls >= 0 && ag->unspent[r->cls] > 0) ag->unspent[r->cls]--;
+  } else {
+    memset(r, 0, sizeof *r);
+    r->op = (int)h->op;
+    r->line = line;
+    r->addr = h->addr;
+    r->qos = (int)h->qos;
+    cp->txn = (int16_t)h->txn;
+    ag->outstanding++;
+  }
+  r->status = AR_SENT;
+  r->credit = 1;
+  r->cls = (int)h->cls;
+  hkm_msg_sent(a, hkm.home, h, line, e->data);
+  hkm_trace("agent %d sends %s txn=%u credited in class %u against rule 7", a, hkm_op_name((int)h->op),
+            h->txn, h->cls);
+  return 1;
+}
+
 // A response or data message to the home that no rule explains, sent where
 // the testbench announced a fault. The agent's state does not change.
 int hkm_agent_fault(hkm_event *e) {
@@ -435,6 +494,7 @@ int hkm_agent_fault(hkm_event *e) {
   int f;
   int m;
   if (e->dst != hkm.home) return 0;
+  if (e->h.credit && e->h.op >= OP_READ_SHARED && e->h.op <= OP_ATOMIC) return credit_fault(e);
   switch (e->h.op) {
     case OP_SNP_RESP:
     case OP_FWD_ACK:
@@ -606,11 +666,12 @@ int hkm_agent_deliver(hkm_event *e) {
       if (!r) break;
       r->status = AR_RETRIED;
       r->retry_seq = ag->retry_seq++;
+      r->cls = (int)h.cls;
       break;
 
     case OP_CREDIT_GRANT:
-      if (oldest_retried(a) < 0) hkm.stat[HKM_STAT_GRANT_BEFORE_RETRY]++;
-      ag->unspent++;
+      if (oldest_retried(a, (int)h.cls) < 0) hkm.stat[HKM_STAT_GRANT_BEFORE_RETRY]++;
+      ag->unspent[h.cls]++;
       break;
 
     case OP_COMP:
@@ -757,8 +818,9 @@ void hkm_agent_final(void) {
                (unsigned long long)hkm_line_addr(o->line), o->htid);
       hkm_error("final agent", "nothing owed", seen);
     }
-    if (ag->unspent != 0) {
-      snprintf(seen, sizeof seen, "agent %d holds %d unspent grants", a, ag->unspent);
+    for (int c = 0; c < HKM_NUM_CLS; c++) {
+      if (ag->unspent[c] == 0) continue;
+      snprintf(seen, sizeof seen, "agent %d holds %d unspent grants of class %d", a, ag->unspent[c], c);
       hkm_error("final agent", "no unspent CreditGrant", seen);
     }
   }

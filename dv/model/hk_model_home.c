@@ -70,6 +70,7 @@ static int tx_new(void) {
   hkm.tx[t].qnext = -1;
   hkm.tx[t].fwd_owner = -1;
   hkm.tx[t].retry_cause = -1;
+  hkm.tx[t].cls = -1;
   return t;
 }
 
@@ -424,6 +425,8 @@ static void mem_post(int line, const hkm_val *v, int poison, int known) {
 
 // ---- Transaction progress -----------------------------------------------------------------
 
+static void qos_released(hkm_htxn *t);
+
 static void try_release(int ti) {
   hkm_htxn *t = &hkm.tx[ti];
   hkm_line *ln;
@@ -441,6 +444,7 @@ static void try_release(int ti) {
     if (hkm.home_req[t->agent][t->txn] == ti) hkm.home_req[t->agent][t->txn] = -1;
   }
   if (t->kind == K_IO) hkm_io_released(ti);
+  qos_released(t);
   hkm_trace("home releases %s line=%llx tid=%d", dec_name(t->d.dec),
             (unsigned long long)ln->addr, t->tid);
   tx_free(ti);
@@ -503,6 +507,7 @@ static void lookup(int ti, const hkm_dec *d, int tid, int silent) {
   t->state = H_ACTIVE;
   claim_tid(ti, tid);
   ln->active = ti;
+  hkm.qos.held_dirty = 1;
 
   // Completions this request waited behind after its first Retry
   if (ar->status != AR_FREE && ar->line == t->line && ar->retried_once) {
@@ -649,6 +654,8 @@ static int rebind_to(int tw) {
 
 // ---- Requests and answers accepted --------------------------------------------------------
 
+static void credited_request(int ti, int a, int c);
+
 static void home_request(int a, const hkm_hdr *h, const uint64_t *data, int line) {
   int ti = tx_new();
   hkm_htxn *t = &hkm.tx[ti];
@@ -677,14 +684,8 @@ static void home_request(int a, const hkm_hdr *h, const uint64_t *data, int line
   }
   if (t->kind == K_BAD) hkm.stat[HKM_STAT_BAD_REQUEST]++;
 
-  if (h->credit) {
-    hkm.credited_seen[a]++;
-    if (hkm.credited_seen[a] > hkm.grants_sent[a]) {
-      snprintf(seen, sizeof seen, "agent %d credited request %lld after %lld grants", a,
-               hkm.credited_seen[a], hkm.grants_sent[a]);
-      hkm_error("home credited request", "a CreditGrant sent for it", seen);
-    }
-  }
+  t->qos = (int)h->qos;
+  if (h->credit) credited_request(ti, a, (int)h->cls);
   // The agent may reuse a txn once it sent CompAck or WriteData, before the
   // home has them, because the network keeps no order.
   if (hkm.home_req[a][t->txn] >= 0) {
@@ -896,18 +897,30 @@ int hkm_home_accept(hkm_event *e) {
 
 // ---- Retry and grants -----------------------------------------------------------------------
 
-static void gq_push(int a) {
+static void grant_order_check(int c, const hkm_gq_entry *head);
+static void ub_update(long long now);
+static int  ring(long long n);
+
+static void gq_push(int c, int a, int txn, long long accept) {
+  hkm_qos_model *q = &hkm.qos;
+  hkm_gq_entry *g;
   char seen[64];
-  if (hkm.gq_len == hkm.gq_cap) {
-    snprintf(seen, sizeof seen, "%d entries", hkm.gq_len + 1);
+  int total = 0;
+  if (q->gq_len[c] == q->gq_cap) {
+    snprintf(seen, sizeof seen, "%d entries in class %d", q->gq_len[c] + 1, c);
     hkm_error("grant queue", "at most one entry per agent request", seen);
     return;
   }
-  hkm.gq[(hkm.gq_head + hkm.gq_len) % hkm.gq_cap] = a;
-  hkm.gq_len++;
-  if (hkm.gq_len > hkm.stat[HKM_STAT_MAX_GRANT_QUEUE]) hkm.stat[HKM_STAT_MAX_GRANT_QUEUE] = hkm.gq_len;
+  g = &q->gq[c][(q->gq_head[c] + q->gq_len[c]) % q->gq_cap];
+  g->agent = a;
+  g->txn = txn;
+  g->cycle = hkm.cycle;
+  g->seq = ++q->retry_seq;
+  g->accept = accept;
+  q->gq_len[c]++;
+  for (int d = 0; d < HKM_NUM_CLS; d++) total += q->gq_len[d];
+  if (total > hkm.stat[HKM_STAT_MAX_GRANT_QUEUE]) hkm.stat[HKM_STAT_MAX_GRANT_QUEUE] = total;
 }
-
 static void check_plain(const char *rule, const hkm_hdr *h, const uint64_t *data) {
   hkm_field(rule, "src", 0, h->src);
   hkm_field(rule, "fwd_id", 0, h->fwd_id);
@@ -915,6 +928,7 @@ static void check_plain(const char *rule, const hkm_hdr *h, const uint64_t *data
   hkm_field(rule, "atom_op", 0, h->atom_op);
   hkm_field(rule, "beat", 0, h->beat);
   hkm_field(rule, "credit", 0, h->credit);
+  hkm_field(rule, "qos", 0, h->qos);
   if (data && !zero4(data)) hkm_field(rule, "data", 0, 1);
 }
 
@@ -925,6 +939,7 @@ static int home_retry(hkm_event *e) {
   hkm_htxn *t;
   hkm_areq *ar;
   const char *rule = "home Retry";
+  int allowed;
 
   if (ti >= 0 && hkm.tx[ti].kind == K_REQ && hkm.tx[ti].state == H_ACTIVE && !rebind_away(ti))
     hkm_io_take_lookup(ti);
@@ -946,38 +961,67 @@ static int home_retry(hkm_event *e) {
   hkm_field(rule, "err", 0, h->err);
   if (h->addr != t->addr) hkm_field(rule, "addr", hkm_line_addr(t->line) << 6, h->addr);
 
+  // The class is the map's at acceptance, or a later map's
+  allowed = hkm_qos_class_set(t->qos, t->accept_cycle);
+  if (!((allowed >> h->cls) & 1)) {
+    char want[64];
+    char seen[96];
+    snprintf(want, sizeof want, "cls in mask %x (qos %d)", allowed, t->qos);
+    snprintf(seen, sizeof seen, "cls=%u to agent %d txn %d", h->cls, a, t->txn);
+    hkm_error("home Retry class", want, seen);
+  }
+
   ar = &hkm.agents[a].req[t->txn];
   if (ar->status != AR_FREE && !ar->retried_once) {
     ar->retried_once = 1;
     ar->first_retry_lookups = hkm.lines[t->line].lookups;
     ar->first_retry_cycle = hkm.cycle;
   }
+  gq_push((int)h->cls, a, t->txn, t->accept_cycle);
   q_remove(t->line, ti);
   hkm.home_req[a][t->txn] = -1;
   tx_free(ti);
-  gq_push(a);
   hkm.stat[HKM_STAT_RETRIES]++;
+  hkm.qos.stat[HKM_QS_RETRIES + (int)h->cls]++;
+  hkm_qos_retry_counted((int)h->cls);
   hkm_msg_sent(hkm.home, a, h, hkm_line_get(h->addr >> 6), e->data);
-  hkm_trace("home retries agent %d txn=%u", a, h->txn);
+  hkm_trace("home retries agent %d txn=%u class %u", a, h->txn, h->cls);
   return 1;
 }
 
 static int home_grant(hkm_event *e) {
   int a = e->dst;
   hkm_hdr *h = &e->h;
+  hkm_qos_model *q = &hkm.qos;
   const char *rule = "home CreditGrant";
-  if (hkm.gq_len == 0) {
-    hkm_why("a grant owed before CreditGrant to agent %d", a);
+  int c = (int)h->cls;
+  hkm_gq_entry head;
+  int k;
+  if (q->gq_len[c] == 0) {
+    hkm_why("a grant of class %d owed before CreditGrant to agent %d", c, a);
     return 0;
   }
-  if (hkm.gq[hkm.gq_head] != a) {
-    hkm_why("CreditGrant to agent %d at the head of the grant queue", hkm.gq[hkm.gq_head]);
+  head = q->gq[c][q->gq_head[c]];
+  if (head.agent != a) {
+    hkm_why("CreditGrant of class %d to agent %d at the head of its queue", c, head.agent);
     return 0;
   }
-  hkm.gq_head = (hkm.gq_head + 1) % hkm.gq_cap;
-  hkm.gq_len--;
-  hkm.grants_sent[a]++;
+  grant_order_check(c, &head);
+  if (q->part_set) {
+    ub_update(hkm.cycle);
+    q->gsent[c][ring(hkm.cycle)]++;
+  }
+  q->gq_head[c] = (q->gq_head[c] + 1) % q->gq_cap;
+  q->gq_len[c]--;
+
+  // Promised to the agent until a credited request of this class spends it
+  k = (q->grant_head[a][c] + q->unspent[a][c]) % 16;
+  q->grant_cycle[a][c][k] = hkm.cycle;
+  q->grant_accept[a][c][k] = head.accept;
+  q->unspent[a][c]++;
+  q->held_dirty = 1;
   hkm.stat[HKM_STAT_GRANTS]++;
+  q->stat[HKM_QS_GRANTS + c]++;
   check_plain(rule, h, e->data);
   hkm_field(rule, "dst", (unsigned)a, h->dst);
   hkm_field(rule, "txn", 0, h->txn);
@@ -987,10 +1031,282 @@ static int home_grant(hkm_event *e) {
   hkm_field(rule, "poison", 0, h->poison);
   hkm_field(rule, "err", 0, h->err);
   hkm_msg_sent(hkm.home, a, h, hkm_line_get(h->addr >> 6), e->data);
-  hkm_trace("home grants agent %d", a);
+  hkm_trace("home grants agent %d class %d", a, c);
   return 1;
 }
 
+// ---- QoS partition -------------------------------------------------------------------------------
+
+static void stat_max(int id, long long v) {
+  if (v > hkm.qos.stat[id]) hkm.qos.stat[id] = v;
+}
+
+// The oldest grant of agent a in class c is spent; its acquisition bound
+// and port cycle are returned
+static long long grant_spend(int a, int c, long long *accept) {
+  hkm_qos_model *q = &hkm.qos;
+  int k = q->grant_head[a][c];
+  long long cyc = q->grant_cycle[a][c][k];
+  *accept = q->grant_accept[a][c][k];
+  q->grant_head[a][c] = (k + 1) % 16;
+  q->unspent[a][c]--;
+  q->held_dirty = 1;
+  return cyc;
+}
+
+// A credited request spends an unspent grant of its class. Without one it is
+// a protocol error answered with Comp err, and the agent's lowest class with
+// an unspent grant loses one, so that tracker is free again.
+static void credited_request(int ti, int a, int c) {
+  hkm_qos_model *q = &hkm.qos;
+  hkm_htxn *t = &hkm.tx[ti];
+  hkm_areq *ar = &hkm.agents[a].req[t->txn];
+  long long accept;
+  long long sent;
+  if (t->kind != K_REQ) return;
+  if (q->unspent[a][c] > 0) {
+    sent = grant_spend(a, c, &accept);
+    t->cls = c;
+    t->acq_lb = accept;
+    stat_max(HKM_QS_G2R + c, hkm.cycle - sent);
+    stat_max(HKM_QS_MAX_G2R, hkm.cycle - sent);
+    if (ar->status != AR_FREE && ar->retried_once) stat_max(HKM_QS_WAIT + c, hkm.cycle - ar->first_retry_cycle);
+    return;
+  }
+  t->kind = K_BAD;
+  t->credit_err = 1;
+  q->stat[HKM_QS_CREDIT_ERR]++;
+  hkm.stat[HKM_STAT_BAD_REQUEST]++;
+  for (int d = 0; d < HKM_NUM_CLS; d++) {
+    if (q->unspent[a][d] == 0) continue;
+    grant_spend(a, d, &accept);
+    q->stat[HKM_QS_CREDIT_PAID]++;
+    hkm_trace("home: credited request of class %d from agent %d spends a class %d grant", c, a, d);
+    break;
+  }
+  hkm_trace("home: credited request of class %d from agent %d txn %d without a grant", c, a, t->txn);
+}
+
+// Classes a request may belong to. Map writes registered after the first
+// look all ended in or after its acceptance cycle, so they only add.
+static int tx_cls_mask(hkm_htxn *t) {
+  const hkm_qos_model *q = &hkm.qos;
+  if (t->kind != K_REQ) return 0;
+  if (t->cls >= 0) return 1 << t->cls;
+  if (t->cls_regs == 0) {
+    t->cls_mask = hkm_qos_class_set(t->qos, t->accept_cycle);
+  } else {
+    for (int i = t->cls_regs; i < q->n_regs; i++) {
+      t->cls_mask |= 1 << ((q->regs[i].map >> (2 * (t->qos & 0xf))) & 3u);
+    }
+  }
+  t->cls_regs = q->n_regs;
+  return t->cls_mask;
+}
+
+// Releases stay in the upper bound for a slack, because the tracker is
+// freed some cycles after the last message; a write waits for the buffer.
+#define QOS_REL_SLACK       64
+#define QOS_REL_SLACK_WRITE 4096
+
+static void qos_released(hkm_htxn *t) {
+  hkm_qos_model *q = &hkm.qos;
+  int mask;
+  if (t->kind == K_REQ || t->kind == K_IO || t->kind == K_RECALL) {
+    hkm_qos_released(t->line, t->qos, t->accept_cycle);
+  }
+  if (t->kind != K_REQ) return;
+  if (t->cls >= 0) {
+    stat_max(HKM_QS_LIFE + t->cls, hkm.cycle - t->accept_cycle);
+  } else {
+    mask = tx_cls_mask(t);
+    for (int c = 0; c < HKM_NUM_CLS; c++) {
+      if (mask == (1 << c)) stat_max(HKM_QS_LIFE + c, hkm.cycle - t->accept_cycle);
+    }
+  }
+  stat_max(HKM_QS_MAX_LIFE, hkm.cycle - t->accept_cycle);
+  if (!q->part_set) return;
+  mask = tx_cls_mask(t);
+  for (int c = 0; c < HKM_NUM_CLS; c++) {
+    if (!((mask >> c) & 1)) continue;
+    if (q->rel_n[c] == q->rel_cap[c]) {
+      q->rel_cap[c] = q->rel_cap[c] ? 2 * q->rel_cap[c] : 64;
+      q->rel[c] = (long long *)realloc(q->rel[c], (size_t)q->rel_cap[c] * sizeof *q->rel[c]);
+    }
+    q->rel[c][q->rel_n[c]++] =
+        hkm.cycle + (t->op == OP_WRITE_BACK || t->op == OP_ATOMIC ? QOS_REL_SLACK_WRITE : QOS_REL_SLACK);
+  }
+  q->held_dirty = 1;
+}
+
+static int ring(long long n) {
+  return (int)(((n % HKM_UB_RING) + HKM_UB_RING) % HKM_UB_RING);
+}
+
+// Upper bound of the trackers held by each class's agent requests: every
+// request accepted and not retried, the grants not spent, and releases inside
+// their slack. Kept per cycle for the grant order check.
+static void ub_update(long long now) {
+  hkm_qos_model *q = &hkm.qos;
+  int ub[HKM_NUM_CLS] = {0, 0, 0, 0};
+  long long from;
+  for (int c = 0; c < HKM_NUM_CLS; c++) {
+    int n = 0;
+    for (int i = 0; i < q->rel_n[c]; i++) {
+      if (q->rel[c][i] >= now) q->rel[c][n++] = q->rel[c][i];
+    }
+    q->rel_n[c] = n;
+    ub[c] = n;
+    for (int a = 0; a < hkm.num_agents; a++) ub[c] += q->unspent[a][c];
+  }
+  for (int i = 0; i < hkm.cap_tx; i++) {
+    int mask;
+    if (hkm.tx[i].state == H_FREE || hkm.tx[i].kind != K_REQ) continue;
+    mask = tx_cls_mask(&hkm.tx[i]);
+    for (int c = 0; c < HKM_NUM_CLS; c++) ub[c] += (mask >> c) & 1;
+  }
+  if (now == q->ub_cycle) {
+    for (int c = 0; c < HKM_NUM_CLS; c++) q->ub[c][ring(now)] = ub[c];
+    return;
+  }
+  from = q->ub_cycle < 0 || now - q->ub_cycle > HKM_UB_RING ? now - HKM_UB_RING + 1 : q->ub_cycle + 1;
+  for (long long n = from; n < now; n++) {
+    for (int c = 0; c < HKM_NUM_CLS; c++) {
+      q->ub[c][ring(n)] = q->ub_cycle >= 0 ? q->ub[c][ring(q->ub_cycle)] : ub[c];
+      q->gsent[c][ring(n)] = 0;
+    }
+  }
+  for (int c = 0; c < HKM_NUM_CLS; c++) {
+    q->ub[c][ring(now)] = ub[c];
+    q->gsent[c][ring(now)] = 0;
+  }
+  q->ub_cycle = now;
+}
+
+// Register values a decision in a cycle from from to to may have used: those
+// of writes that ended two cycles before from, or later
+static void part_range(int c, long long from, long long to, int *min_reserve, int *max_limit) {
+  const hkm_qos_model *q = &hkm.qos;
+  int r = q->regs[0].reserve[c];
+  int l = q->regs[0].limit[c];
+  *min_reserve = 1 << 20;
+  *max_limit = 0;
+  for (int i = 0; i < q->n_regs; i++) {
+    if (q->regs[i].cycle <= from - 2) {
+      r = q->regs[i].reserve[c];
+      l = q->regs[i].limit[c];
+    } else if (q->regs[i].cycle < to) {
+      if (q->regs[i].reserve[c] < *min_reserve) *min_reserve = q->regs[i].reserve[c];
+      if (q->regs[i].limit[c] > *max_limit) *max_limit = q->regs[i].limit[c];
+    }
+  }
+  if (r < *min_reserve) *min_reserve = r;
+  if (l > *max_limit) *max_limit = l;
+}
+
+// A grant to class c while class d has an older queue head is an error when
+// d kept a tracker for certain in every cycle the grant may have been
+// decided in: d's reserve was above every upper bound of what d's agent
+// requests held. Grants of d that reached the port after such a cycle may
+// have been promised before it, so they count in its bound. Eligibility
+// through shared trackers needs the free count, which the ports do not
+// show, so it is not checked.
+static void grant_order_check(int c, const hkm_gq_entry *head) {
+  hkm_qos_model *q = &hkm.qos;
+  long long from = head->accept + 1;
+  long long to = hkm.cycle;
+  if (!q->part_set || to - from >= HKM_UB_RING) return;
+  ub_update(to);
+  for (int d = 0; d < HKM_NUM_CLS; d++) {
+    int min_reserve;
+    int max_limit;
+    int kept = 1;
+    const hkm_gq_entry *dh;
+    if (d == c || q->gq_len[d] == 0) continue;
+    dh = &q->gq[d][q->gq_head[d]];
+    if (dh->seq > head->seq) continue;
+    part_range(d, from, to, &min_reserve, &max_limit);
+    for (long long n = to, later = 0; n >= from && kept; n--) {
+      if (q->ub[d][ring(n)] + later >= min_reserve) kept = 0;
+      later += q->gsent[d][ring(n)];
+    }
+    if (kept) {
+      char seen[160];
+      snprintf(seen, sizeof seen,
+               "class %d grant to agent %d while class %d (reserve %d) kept a tracker for its older head "
+               "agent %d", c, head->agent, d, min_reserve, dh->agent);
+      hkm_error("home CreditGrant order", "the oldest head among the eligible classes", seen);
+    }
+  }
+}
+
+// Lower bound of the trackers each class's agent requests hold: grants not
+// spent, credited requests not released and uncredited ones whose response
+// has gone. After the latest of these was taken every one was held, and it
+// was taken under a limit in effect since the earliest cycle it can have
+// been taken in.
+static void held_check(void) {
+  hkm_qos_model *q = &hkm.qos;
+  int lb[HKM_NUM_CLS] = {0, 0, 0, 0};
+  long long acq[HKM_NUM_CLS] = {0, 0, 0, 0};
+  for (int c = 0; c < HKM_NUM_CLS; c++) acq[c] = -(1LL << 40);
+  for (int a = 0; a < hkm.num_agents; a++) {
+    for (int c = 0; c < HKM_NUM_CLS; c++) {
+      for (int k = 0; k < q->unspent[a][c]; k++) {
+        long long x = q->grant_accept[a][c][(q->grant_head[a][c] + k) % 16];
+        lb[c]++;
+        if (x > acq[c]) acq[c] = x;
+      }
+    }
+  }
+  for (int i = 0; i < hkm.cap_tx; i++) {
+    hkm_htxn *t = &hkm.tx[i];
+    int c;
+    if (t->state == H_FREE || t->kind != K_REQ) continue;
+    if (t->credit && t->cls >= 0) {
+      c = t->cls;
+      if (t->acq_lb > acq[c]) acq[c] = t->acq_lb;
+    } else if (!t->credit && t->state == H_ACTIVE && t->resp_sent) {
+      int mask = tx_cls_mask(t);
+      if (mask & (mask - 1)) continue;
+      c = __builtin_ctz((unsigned)mask);
+      if (t->accept_cycle > acq[c]) acq[c] = t->accept_cycle;
+    } else {
+      continue;
+    }
+    lb[c]++;
+  }
+  for (int c = 0; c < HKM_NUM_CLS; c++) {
+    int min_reserve;
+    int max_limit;
+    if (lb[c] == 0) continue;
+    part_range(c, acq[c], hkm.cycle, &min_reserve, &max_limit);
+    if (lb[c] <= max_limit) {
+      q->over_limit[c] = 0;
+    } else if (!q->over_limit[c]) {
+      char seen[128];
+      q->over_limit[c] = 1;
+      char want[64];
+      snprintf(want, sizeof want, "class %d holding at most its limit %d", c, max_limit);
+      snprintf(seen, sizeof seen, "at least %d trackers held by class %d agent requests", lb[c], c);
+      hkm_error("partition limit", want, seen);
+    }
+  }
+}
+
+static void qos_end_cycle(void) {
+  hkm_qos_model *q = &hkm.qos;
+  if (!q->part_set) {
+    const hkm_qos_regs *r = hkm_qos_now();
+    for (int c = 0; c < HKM_NUM_CLS; c++) {
+      if (r->reserve[c] != 0 || r->limit[c] != HKM_GEN_TRK) q->part_set = 1;
+    }
+    if (!q->part_set) return;
+  }
+  ub_update(hkm.cycle);
+  if (q->held_dirty) held_check();
+  q->held_dirty = 0;
+}
 // ---- Atomics -------------------------------------------------------------------------------
 
 static uint64_t atomic_op(unsigned op, uint64_t old, uint64_t operand, uint64_t swap) {
@@ -1107,6 +1423,8 @@ static int home_response(hkm_event *e) {
     hkm_field(rule, "dst", (unsigned)a, h->dst);
     hkm_field(rule, "state", 0, h->state);
     hkm_field(rule, "poison", 0, h->poison);
+    hkm_field(rule, "cls", 0, h->cls);
+    if (t->credit_err && h->addr != t->addr) hkm_field(rule, "addr", t->addr, h->addr);
     hkm.home_req[a][h->txn] = -1;
     tx_free(ti);
     hkm_msg_sent(hkm.home, a, h, hkm_line_get(h->addr >> 6), e->data);
@@ -1182,6 +1500,8 @@ static int home_response(hkm_event *e) {
   hkm_field(rule, "fwd_txn", 0, h->fwd_txn);
   hkm_field(rule, "atom_op", 0, h->atom_op);
   hkm_field(rule, "credit", 0, h->credit);
+  hkm_field(rule, "qos", 0, h->qos);
+  hkm_field(rule, "cls", 0, h->cls);
   hkm_field(rule, "err", (unsigned)t->d.resp_err, h->err);
   hkm_field(rule, "state", h->op == OP_COMP_DATA ? (unsigned)t->d.resp_state : 0, h->state);
 
@@ -1289,6 +1609,8 @@ static int home_snoop(hkm_event *e) {
   hkm_field(rule, "beat", 0, h->beat);
   hkm_field(rule, "poison", 0, h->poison);
   hkm_field(rule, "credit", 0, h->credit);
+  hkm_field(rule, "qos", 0, h->qos);
+  hkm_field(rule, "cls", 0, h->cls);
   hkm_field(rule, "err", 0, h->err);
   if (!zero4(e->data)) hkm_field(rule, "data", 0, 1);
 
@@ -1544,6 +1866,8 @@ int hkm_home_victim(hkm_event *e) {
   t->state = H_ACTIVE;
   t->line = line;
   t->agent = 0;
+  t->qos = -1;
+  t->accept_cycle = hkm.cycle;
   t->d.dec = D_RECALL;
   t->d.snp_op = OP_SNP_INV;
   t->d.snp_to = holders(&ln->dir);
@@ -1705,6 +2029,8 @@ int hkm_home_fence(hkm_event *e) {
 
 // ---- Cycle end and test end ---------------------------------------------------------------------
 
+static void qos_end_cycle(void);
+
 void hkm_home_end_cycle(void) {
   char seen[96];
   for (int i = 0; i < hkm.n_touched_sets; i++) {
@@ -1719,6 +2045,7 @@ void hkm_home_end_cycle(void) {
   }
   hkm.n_touched_sets = 0;
   hkm_io_end_cycle();
+  qos_end_cycle();
 }
 
 void hkm_home_final(void) {
@@ -1765,8 +2092,10 @@ void hkm_home_final(void) {
       hkm_error("final memory", want, seen);
     }
   }
-  if (hkm.gq_len > 0) {
-    snprintf(seen, sizeof seen, "%d grants owed, head agent %d", hkm.gq_len, hkm.gq[hkm.gq_head]);
+  for (int c = 0; c < HKM_NUM_CLS; c++) {
+    if (hkm.qos.gq_len[c] == 0) continue;
+    snprintf(seen, sizeof seen, "%d grants of class %d owed, head agent %d", hkm.qos.gq_len[c], c,
+             hkm.qos.gq[c][hkm.qos.gq_head[c]].agent);
     hkm_error("final grants", "no grant owed", seen);
   }
 }

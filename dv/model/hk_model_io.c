@@ -76,6 +76,9 @@ typedef struct {
   int       stash_miss;
   int       stash_ti;
   int       stash_sent;
+
+  // AxQOS of the operation
+  int       qos;
 } io_op;
 
 enum {
@@ -478,6 +481,7 @@ static int lookup(int i, const hkm_dec *d, int tid, const hkm_entry *pre) {
   t = &hkm.tx[ti];
   t->kind = K_IO;
   t->state = H_ACTIVE;
+  t->qos = o->qos;
   t->line = o->line;
   t->op = o->write ? OP_WRITE_BACK : OP_READ_SHARED;
   t->agent = 0;
@@ -572,6 +576,7 @@ static int take_over(int i, int tid) {
   n = &hkm.tx[ti];
   n->kind = K_IO;
   n->state = H_ACTIVE;
+  n->qos = o->qos;
   n->line = o->line;
   n->op = o->write ? OP_WRITE_BACK : OP_READ_SHARED;
   n->io = i;
@@ -971,6 +976,7 @@ static int accept(hkm_event *e, int write) {
   o->size = e->owner;
   o->burst = e->where;
   o->lock = e->src;
+  o->qos = (int)e->h.qos;
   o->line = hkm_line_get(o->addr >> 6);
   o->cross = burst_refused(o);
   o->accept = e->cycle;
@@ -1296,6 +1302,7 @@ static int read_beat(hkm_event *e) {
   if (o->rbeats > o->len) hkm_trace("I/O last R beat resp=%d for %s", resp, io_name(o));
   if (o->rbeats > o->len) offer_copy(o);
   if (o->rbeats > o->len) spend_copy(o);
+  if (o->rbeats > o->len) hkm_qos_released(o->line, o->qos, o->accept);
   if (o->rbeats > o->len) o->used = 0;
   return 1;
 }
@@ -1365,6 +1372,7 @@ static int write_resp(hkm_event *e) {
   check_resp("I/O B response", o, o->resp, resp);
   io_stat[IO_STAT_B_RESPONSES]++;
   hkm_trace("I/O B resp=%d for %s", resp, io_name(o));
+  hkm_qos_released(o->line, o->qos, o->accept);
   o->used = 0;
   return 1;
 }
@@ -1419,15 +1427,26 @@ static int addr_event(int sub, int cycle, int id, long long addr, int len, int s
   return 0;
 }
 
-int hkm_io_ar(int cycle, int id, long long addr, int len, int size, int burst, int lock) {
-  return addr_event(IO_AR, cycle, id, addr, len, size, burst, lock);
+int hkm_io_ar(int cycle, int id, long long addr, int len, int size, int burst, int lock, int qos) {
+  addr_event(IO_AR, cycle, id, addr, len, size, burst, lock);
+  hkm.ev[hkm.n_ev - 1].h.qos = (unsigned)qos & 0xfu;
+  return 0;
 }
 
 int hkm_io_aw(int cycle, int id, long long addr, int len, int size, int burst, int lock,
-              int stash_valid, int stash_target) {
+              int stash_valid, int stash_target, int qos) {
   addr_event(IO_AW, cycle, id, addr, len, size, burst, lock);
   hkm.ev[hkm.n_ev - 1].poison = stash_valid != 0;
   hkm.ev[hkm.n_ev - 1].sh = (uint64_t)(unsigned)stash_target;
+  hkm.ev[hkm.n_ev - 1].h.qos = (unsigned)qos & 0xfu;
+  return 0;
+}
+
+// A live I/O operation on the line with this QoS value
+int hkm_io_qos_on_line(int line, int qos) {
+  for (int i = 0; i < n_ops; i++) {
+    if (ops[i].used && ops[i].line == line && ops[i].qos == qos) return 1;
+  }
   return 0;
 }
 

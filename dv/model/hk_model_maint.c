@@ -435,7 +435,19 @@ int hkm_maint_regs_check(void) {
     {"HK_STASH_DECLINED", HK_STASH_DECLINED, 0x058},
     {"HK_STASH_DROPPED", HK_STASH_DROPPED, 0x05C},
     {"HK_ID_MAGIC", HK_ID_MAGIC_MASK >> HK_ID_MAGIC_SHIFT << 16 | HK_ID_MAGIC_VALUE, 0xFFFF484Eu},
+#if defined(HK_QOS_MAP) && defined(HK_QOS_PART) && defined(HK_QOS_HELD) && defined(HK_QOS_CTRL) && \
+    defined(HK_QOS_RETRY)
+    {"HK_ID_VERSION", HK_ID_VERSION_MASK << 4 | HK_ID_VERSION_VALUE, 0x000FF003u},
+    {"HK_QOS_MAP", HK_QOS_MAP, 0x100},
+    {"HK_QOS_PART(0)", HK_QOS_PART(0), 0x110},
+    {"HK_QOS_PART(3)", HK_QOS_PART(3), 0x11C},
+    {"HK_QOS_HELD", HK_QOS_HELD, 0x120},
+    {"HK_QOS_CTRL", HK_QOS_CTRL, 0x124},
+    {"HK_QOS_RETRY(0)", HK_QOS_RETRY(0), 0x130},
+    {"HK_QOS_RETRY(3)", HK_QOS_RETRY(3), 0x13C},
+#else
     {"HK_ID_VERSION", HK_ID_VERSION_MASK << 4 | HK_ID_VERSION_VALUE, 0x000FF002u},
+#endif
     {"HK_ID_VARIANT", HK_ID_VARIANT_MASK << 8 | HK_VARIANT_FM32 << 4 | HK_VARIANT_LP64, 0x101u},
     {"HK_CONFIG_LOG_DEPTH", HK_CONFIG_LOG_DEPTH_MASK, 0xF0000000u},
     {"HK_CONFIG_RECALL_TRK", HK_CONFIG_RECALL_TRK_MASK, 0x0F000000u},
@@ -525,4 +537,304 @@ int hkm_maint_regs_check(void) {
   printf("REGS the software register header was not found\n");
   return -1;
 #endif
+}
+
+// ============================================================================
+// QoS registers, memory QoS and QoS statistics
+// ============================================================================
+
+enum {
+  R_QOS_MAP   = 0x100,
+  R_QOS_PART  = 0x110,
+  R_QOS_HELD  = 0x120,
+  R_QOS_CTRL  = 0x124,
+  R_QOS_RETRY = 0x130
+};
+
+#define QOS_CTRL_CLEAR   0x100u
+#define QOS_CTRL_MEM_QOS 0xfu
+#define QOS_RETRY_MAX    0xffff
+#define QOS_MEM_WINDOW   4096
+#define QOS_CLEAR_SLACK  64
+
+void hkm_qos_init(void) {
+  hkm_qos_model *q = &hkm.qos;
+  hkm_qos_regs *r;
+  q->cap_regs = 16;
+  q->regs = (hkm_qos_regs *)calloc((size_t)q->cap_regs, sizeof *q->regs);
+  q->n_regs = 1;
+  r = &q->regs[0];
+  r->cycle = -(1LL << 40);
+  for (int c = 0; c < HKM_NUM_CLS; c++) r->limit[c] = HKM_GEN_TRK;
+  q->gq_cap = hkm.num_agents * HKM_MAX_AGENT_REQ;
+  for (int c = 0; c < HKM_NUM_CLS; c++) {
+    q->gq[c] = (hkm_gq_entry *)calloc((size_t)q->gq_cap, sizeof *q->gq[c]);
+  }
+  q->clear_cycle = -(1LL << 40);
+  q->ub_cycle = -1;
+}
+
+const hkm_qos_regs *hkm_qos_now(void) {
+  return &hkm.qos.regs[hkm.qos.n_regs - 1];
+}
+
+static unsigned map_class(uint32_t map, int qos) {
+  return (map >> (2 * (qos & 0xf))) & 3u;
+}
+
+// The map a request accepted in this cycle takes: that of every write whose
+// access ended in an earlier cycle
+uint32_t hkm_qos_map_at(long long cycle) {
+  uint32_t map = hkm.qos.regs[0].map;
+  for (int i = 0; i < hkm.qos.n_regs && hkm.qos.regs[i].cycle < cycle; i++) map = hkm.qos.regs[i].map;
+  return map;
+}
+
+// Classes a request accepted in cycle accept may have: the map at its
+// acceptance or that of any later write
+int hkm_qos_class_set(int qos, long long accept) {
+  int mask = 1 << map_class(hkm_qos_map_at(accept), qos);
+  for (int i = 0; i < hkm.qos.n_regs; i++) {
+    if (hkm.qos.regs[i].cycle >= accept) mask |= 1 << map_class(hkm.qos.regs[i].map, qos);
+  }
+  return mask;
+}
+
+static hkm_qos_regs *regs_push(int cycle) {
+  hkm_qos_model *q = &hkm.qos;
+  if (q->n_regs == q->cap_regs) {
+    q->cap_regs *= 2;
+    q->regs = (hkm_qos_regs *)realloc(q->regs, (size_t)q->cap_regs * sizeof *q->regs);
+  }
+  q->regs[q->n_regs] = q->regs[q->n_regs - 1];
+  q->regs[q->n_regs].cycle = cycle;
+  return &q->regs[q->n_regs++];
+}
+
+// A QOS_PARTc write is refused for a zero limit, a reserve above the limit, a
+// limit above the general trackers or reserves summing past their maximum.
+static int part_refused(int c, unsigned value) {
+  int limit = (int)((value >> 16) & 0x3f);
+  int reserve = (int)(value & 0x3f);
+  int sum = reserve;
+  const hkm_qos_regs *r = hkm_qos_now();
+  for (int d = 0; d < HKM_NUM_CLS; d++) {
+    if (d != c) sum += r->reserve[d];
+  }
+  return limit == 0 || reserve > limit || limit > HKM_GEN_TRK || sum > HKM_RESERVE_SUM;
+}
+
+static int is_qos_reg(int addr) {
+  return addr == R_QOS_MAP || (addr >= R_QOS_PART && addr < R_QOS_PART + 4 * HKM_NUM_CLS) ||
+         addr == R_QOS_HELD || addr == R_QOS_CTRL ||
+         (addr >= R_QOS_RETRY && addr < R_QOS_RETRY + 4 * HKM_NUM_CLS);
+}
+
+// Quiet: no transaction live, nothing in flight and no event for 16 cycles,
+// so every count the registers hold has settled
+static int qos_idle(int cycle) {
+  if (hkm.in_flight != 0 || hkm.last_event > cycle - 16) return 0;
+  for (int i = 0; i < hkm.n_ev; i++) {
+    if (hkm.ev[i].cycle > cycle - 16) return 0;
+  }
+  for (int i = 0; i < hkm.cap_tx; i++) {
+    if (hkm.tx[i].state != H_FREE) return 0;
+  }
+  return 1;
+}
+
+static void reg_mismatch(const char *name, int cycle, unsigned want, unsigned seen_value) {
+  char w[48];
+  char s[96];
+  snprintf(w, sizeof w, "%s=%08x", name, want);
+  snprintf(s, sizeof s, "%s=%08x in cycle %d", name, seen_value, cycle);
+  hkm_error("QoS register read", w, s);
+}
+
+static void qos_read(int cycle, int addr, unsigned value) {
+  hkm_qos_model *q = &hkm.qos;
+  const hkm_qos_regs *r = hkm_qos_now();
+  char name[24];
+  if (addr == R_QOS_MAP) {
+    if (value != r->map) reg_mismatch("QOS_MAP", cycle, r->map, value);
+  } else if (addr >= R_QOS_PART && addr < R_QOS_PART + 4 * HKM_NUM_CLS) {
+    int c = (addr - R_QOS_PART) / 4;
+    unsigned want = (unsigned)r->limit[c] << 16 | (unsigned)r->reserve[c];
+    snprintf(name, sizeof name, "QOS_PART%d", c);
+    if (value != want) reg_mismatch(name, cycle, want, value);
+  } else if (addr == R_QOS_CTRL) {
+    if (value != (unsigned)r->mem_qos) reg_mismatch("QOS_CTRL", cycle, (unsigned)r->mem_qos, value);
+  } else if (addr == R_QOS_HELD) {
+    unsigned want = 0;
+    if (!qos_idle(cycle)) return;
+    // Idle: only grants promised and not yet spent are held
+    for (int c = 0; c < HKM_NUM_CLS; c++) {
+      int held = 0;
+      for (int a = 0; a < hkm.num_agents; a++) held += q->unspent[a][c];
+      want |= (unsigned)held << (8 * c);
+    }
+    if (value != want) reg_mismatch("QOS_HELD", cycle, want, value);
+  } else if (addr >= R_QOS_RETRY && addr < R_QOS_RETRY + 4 * HKM_NUM_CLS) {
+    int c = (addr - R_QOS_RETRY) / 4;
+    long long hi = q->retries_after_clear[c];
+    long long lo = hi - q->retries_near_clear[c];
+    if (!qos_idle(cycle)) return;
+    if (hi > QOS_RETRY_MAX) hi = QOS_RETRY_MAX;
+    if (lo > QOS_RETRY_MAX) lo = QOS_RETRY_MAX;
+    if ((long long)value < lo || (long long)value > hi) {
+      char w[96];
+      char s[64];
+      snprintf(w, sizeof w, "QOS_RETRY%d between %lld and %lld", c, lo, hi);
+      snprintf(s, sizeof s, "%u in cycle %d", value, cycle);
+      hkm_error("QoS register read", w, s);
+    }
+  }
+}
+
+int hkm_qos_apb(int cycle, int write, int addr, int data, int err) {
+  long long before = hkm.errors;
+  unsigned value = (unsigned)data;
+  char seen[96];
+  if (!is_qos_reg(addr)) return 0;
+  hkm.cycle = cycle;
+
+  if (write && addr >= R_QOS_PART && addr < R_QOS_PART + 4 * HKM_NUM_CLS) {
+    int c = (addr - R_QOS_PART) / 4;
+    int refused = part_refused(c, value);
+    if (refused != err) {
+      snprintf(seen, sizeof seen, "QOS_PART%d write of %08x %s", c, value, err ? "refused" : "accepted");
+      hkm_error("QoS partition write", refused ? "PSLVERR" : "no PSLVERR", seen);
+    }
+    if (!err) {
+      hkm_qos_regs *r = regs_push(cycle);
+      r->limit[c] = (int)((value >> 16) & 0x3f);
+      r->reserve[c] = (int)(value & 0x3f);
+      hkm_trace("QOS_PART%d reserve %d limit %d", c, r->reserve[c], r->limit[c]);
+    }
+    return (int)(hkm.errors - before);
+  }
+  // QOS_HELD and QOS_RETRYc are read-only: a write is refused
+  if (write && (addr == R_QOS_HELD || addr >= R_QOS_RETRY)) {
+    if (!err) {
+      snprintf(seen, sizeof seen, "write of %08x to read-only 0x%03x accepted", value, addr);
+      hkm_error("QoS register access", "PSLVERR", seen);
+    }
+    return (int)(hkm.errors - before);
+  }
+  if (err) {
+    snprintf(seen, sizeof seen, "PSLVERR on a %s of 0x%03x", write ? "write" : "read", addr);
+    hkm_error("QoS register access", "no PSLVERR", seen);
+    return (int)(hkm.errors - before);
+  }
+  if (!write) {
+    qos_read(cycle, addr, value);
+  } else if (addr == R_QOS_MAP) {
+    hkm_qos_regs *r = regs_push(cycle);
+    r->map = value;
+    hkm_trace("QOS_MAP %08x", value);
+  } else if (addr == R_QOS_CTRL) {
+    hkm_qos_regs *r = regs_push(cycle);
+    r->mem_qos = (int)(value & QOS_CTRL_MEM_QOS);
+    if (value & QOS_CTRL_CLEAR) {
+      hkm.qos.clear_cycle = cycle;
+      for (int c = 0; c < HKM_NUM_CLS; c++) {
+        hkm.qos.retries_after_clear[c] = 0;
+        hkm.qos.retries_near_clear[c] = 0;
+      }
+    }
+  }
+  return (int)(hkm.errors - before);
+}
+
+int hkm_apb_err(int cycle, int write, int addr, int data) {
+  return hkm_qos_apb(cycle, write, addr, data, 1);
+}
+
+// A Retry of class c left the home: counted, and marked as one that may
+// have been counted before a CLEAR that ended shortly before it
+void hkm_qos_retry_counted(int c) {
+  hkm_qos_model *q = &hkm.qos;
+  q->retries[c]++;
+  q->retries_after_clear[c]++;
+  if (hkm.cycle <= q->clear_cycle + QOS_CLEAR_SLACK) q->retries_near_clear[c]++;
+}
+
+// ---- Memory QoS -------------------------------------------------------------------
+void hkm_qos_released(int line, int qos, long long start) {
+  hkm_line *ln = &hkm.lines[line];
+  int k = ln->qh_next;
+  ln->qh_qos[k] = (int8_t)qos;
+  ln->qh_start[k] = start;
+  ln->qh_end[k] = hkm.cycle;
+  ln->qh_next = (k + 1) % 16;
+}
+
+// MEM_QOS values in effect at some cycle from from to now
+static int mem_qos_fits(int qos, long long from) {
+  const hkm_qos_model *q = &hkm.qos;
+  int in_effect = q->regs[0].mem_qos;
+  for (int i = 0; i < q->n_regs; i++) {
+    if (q->regs[i].cycle < from) {
+      in_effect = q->regs[i].mem_qos;
+    } else if (q->regs[i].mem_qos == qos) {
+      return 1;
+    }
+  }
+  return in_effect == qos;
+}
+
+// Every memory read or write carries the QoS value of a transaction on its
+// line: a live one, one that left the line lately (writes wait in the write
+// buffer), or MEM_QOS for a recall
+int hkm_qos_mem_check(hkm_event *e) {
+  int line = hkm_line_get(e->line);
+  hkm_line *ln = &hkm.lines[line];
+  int qos = e->state;
+  char seen[160];
+  hkm.qos.stat[HKM_QS_MEM]++;
+  for (int i = 0; i < hkm.cap_tx; i++) {
+    hkm_htxn *t = &hkm.tx[i];
+    if (t->state == H_FREE || t->line != line) continue;
+    if (t->kind == K_RECALL ? mem_qos_fits(qos, t->accept_cycle - 4) : t->qos == qos) return 1;
+  }
+  if (hkm_io_qos_on_line(line, qos)) return 1;
+  for (int k = 0; k < 16; k++) {
+    if (ln->qh_end[k] == 0 && ln->qh_start[k] == 0) continue;
+    if (ln->qh_end[k] < hkm.cycle - QOS_MEM_WINDOW) continue;
+    if (ln->qh_qos[k] < 0 ? mem_qos_fits(qos, ln->qh_start[k] - 4) : ln->qh_qos[k] == qos) return 1;
+  }
+  snprintf(seen, sizeof seen, "%sQOS=%d for line %llx", e->where ? "AW" : "AR", qos,
+           (unsigned long long)ln->addr);
+  hkm_error("memory QoS", "the QoS value of a transaction on the line, or MEM_QOS for a recall", seen);
+  return 1;
+}
+
+int hkm_mem_qos(int cycle, int write, long long line, int qos) {
+  hkm_event *e = hkm_event_add(EV_MEM_QOS, cycle);
+  e->line = (uint64_t)line;
+  e->where = write != 0;
+  e->state = qos;
+  return 0;
+}
+
+// ---- QoS statistics -----------------------------------------------------------------
+static const char *const qos_stat_names[HKM_QS_COUNT] = {
+  "retries_class0", "retries_class1", "retries_class2", "retries_class3",
+  "grants_class0", "grants_class1", "grants_class2", "grants_class3",
+  "max_retry_wait_cycles_class0", "max_retry_wait_cycles_class1",
+  "max_retry_wait_cycles_class2", "max_retry_wait_cycles_class3",
+  "max_grant_to_resend_class0", "max_grant_to_resend_class1",
+  "max_grant_to_resend_class2", "max_grant_to_resend_class3",
+  "max_tracker_life_class0", "max_tracker_life_class1",
+  "max_tracker_life_class2", "max_tracker_life_class3",
+  "max_tracker_life", "max_grant_to_resend", "credit_errors", "credit_error_spends",
+  "memory_qos_checked"
+};
+
+long long hkm_qos_stat(int id) {
+  return (id >= 0 && id < HKM_QS_COUNT) ? hkm.qos.stat[id] : 0;
+}
+
+const char *hkm_qos_stat_name(int id) {
+  return (id >= 0 && id < HKM_QS_COUNT) ? qos_stat_names[id] : "";
 }

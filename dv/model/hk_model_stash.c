@@ -179,6 +179,8 @@ int hkm_stash_data(hkm_event *e) {
   hkm_field(rule, "fwd_txn", 0, h->fwd_txn);
   hkm_field(rule, "state", ST_E, h->state);
   hkm_field(rule, "atom_op", 0, h->atom_op);
+  hkm_field(rule, "qos", 0, h->qos);
+  hkm_field(rule, "cls", 0, h->cls);
   hkm_field(rule, "poison", 0, h->poison);
   hkm_field(rule, "credit", 0, h->credit);
   hkm_field(rule, "err", 0, h->err);
@@ -299,6 +301,7 @@ static void count_check(int cycle, const char *name, int outcome, unsigned data)
 int hkm_apb(int cycle, int write, int addr, int data) {
   long long before = hkm.errors;
   unsigned value = (unsigned)data;
+  if (addr >= 0x100 && addr < 0x140) return hkm_qos_apb(cycle, write, addr, data, 0);
   hkm.cycle = cycle;
   if (write) {
     if (addr != R_STASH_CTRL) return 0;

@@ -28,7 +28,7 @@ enum { I = 0, S = 1, E = 2, M = 3 };
 typedef struct {
   unsigned op, src, dst, txn, htid;
   unsigned long long addr;
-  unsigned fwd_id, fwd_txn, state, atom_op, beat, poison, credit, err;
+  unsigned fwd_id, fwd_txn, state, atom_op, qos, cls, beat, poison, credit, err;
 } hdr_t;
 
 typedef struct {
@@ -54,6 +54,8 @@ static void pack(const hdr_t *h, svBitVecVal *v) {
   put(v, &pos, h->credit, 1);
   put(v, &pos, h->poison, 1);
   put(v, &pos, h->beat, 1);
+  put(v, &pos, h->cls, 2);
+  put(v, &pos, h->qos, 4);
   put(v, &pos, h->atom_op, 3);
   put(v, &pos, h->state, 2);
   put(v, &pos, h->fwd_txn, 8);
@@ -2382,11 +2384,11 @@ static void bad_random_snoop(void) { random_run(6, 2); }
 // ---- I/O port -------------------------------------------------------------------------------
 
 static void io_ar(int id, unsigned long long addr, int len, int size, int burst) {
-  errs += hkm_io_ar(cyc, id, (long long)addr, len, size, burst, 0);
+  errs += hkm_io_ar(cyc, id, (long long)addr, len, size, burst, 0, 0);
 }
 
 static void io_aw(int id, unsigned long long addr, int len, int size, int burst) {
-  errs += hkm_io_aw(cyc, id, (long long)addr, len, size, burst, 0, 0, 0);
+  errs += hkm_io_aw(cyc, id, (long long)addr, len, size, burst, 0, 0, 0, 0);
 }
 
 static void io_w(const uint64_t *beat, uint32_t strb, int last) {
@@ -3048,7 +3050,7 @@ static void stash_counts(int accepted, int declined, int dropped) {
 }
 
 static void io_aw_stash(int id, unsigned long long addr, int len, int size, int target) {
-  errs += hkm_io_aw(cyc, id, (long long)addr, len, size, 1, 0, 1, target);
+  errs += hkm_io_aw(cyc, id, (long long)addr, len, size, 1, 0, 1, target, 0);
 }
 
 static void stash_data(int a, int tid, unsigned long long line, const line_t *v) {
@@ -3390,6 +3392,396 @@ static void bad_stash_count(void) {
 
 // ---- Runner ---------------------------------------------------------------------------------
 
+// ---- QoS classes and the partition --------------------------------------------------------
+
+#define QOS_MAP_REG   0x100
+#define QOS_PART_REG  0x110
+#define QOS_HELD_REG  0x120
+#define QOS_CTRL_REG  0x124
+#define QOS_RETRY_REG 0x130
+
+static void qos_map(unsigned map) {
+  errs += hkm_apb(cyc, 1, QOS_MAP_REG, (int)map);
+  tick();
+}
+
+static void qos_part(int c, int reserve, int limit) {
+  errs += hkm_apb(cyc, 1, QOS_PART_REG + 4 * c, limit << 16 | reserve);
+  tick();
+}
+
+static hdr_t qos_req(unsigned op, int a, unsigned txn, unsigned long long line, unsigned qos) {
+  hdr_t h = mk(op, (unsigned)a, 0, txn, 0, line);
+  h.qos = qos;
+  return h;
+}
+
+static hdr_t qos_retry(int a, unsigned txn, unsigned long long line, unsigned cls) {
+  hdr_t h = mk(RETRY, 0, (unsigned)a, txn, 0, line);
+  h.cls = cls;
+  return h;
+}
+
+static hdr_t qos_grant(int a, unsigned cls) {
+  hdr_t h = mk(GRANT, 0, (unsigned)a, 0, 0, 0);
+  h.cls = cls;
+  return h;
+}
+
+static hdr_t qos_resend(unsigned op, int a, unsigned txn, unsigned long long line, unsigned qos,
+                        unsigned cls) {
+  hdr_t h = qos_req(op, a, txn, line, qos);
+  h.credit = 1;
+  h.cls = cls;
+  return h;
+}
+
+static void qos_mem(int write, unsigned long long line, int qos) {
+  errs += hkm_mem_qos(cyc, write, (long long)line, qos);
+}
+
+// A ReadShared miss served after its resend, with the memory read at qos
+static void qos_serve(int a, unsigned txn, int tid, unsigned long long line, int qos) {
+  line_t v = initial(line);
+  commit(line, E, 0, a, tid);
+  qos_mem(0, line, qos);
+  tick();
+  mem_read(line, &v, 0);
+  tick();
+  comp_data(a, txn, tid, line, E, &v);
+  comp_ack(a, txn, tid, line);
+}
+
+// QoS value 5 maps to class 2: the Retry names class 2, the grant of class
+// 2 is spent by the resend with its own QoS value, and memory sees that value.
+static void sc_qos_class_retry(void) {
+  unsigned long long l = lineaddr(70, 40);
+  qos_map(2u << 10);
+  tick();
+  msg(6, HOME, qos_req(RS, 6, 1, l, 5), NULL);
+  msg(HOME, 6, qos_retry(6, 1, l, 2), NULL);
+  msg(HOME, 6, qos_grant(6, 2), NULL);
+  msg(6, HOME, qos_resend(RS, 6, 1, l, 5, 2), NULL);
+  qos_serve(6, 1, 12, l, 5);
+  for (int i = 0; i < 20; i++) tick();
+  errs += hkm_apb(cyc, 0, QOS_RETRY_REG + 8, 1);
+  errs += hkm_apb(cyc, 0, QOS_RETRY_REG, 0);
+  errs += hkm_apb(cyc, 0, QOS_HELD_REG, 0);
+  errs += hkm_apb(cyc, 0, QOS_MAP_REG, (int)(2u << 10));
+  tick();
+}
+
+// The Retry names class 1 for a request whose QoS value maps to class 2
+static void bad_qos_retry_class(void) {
+  unsigned long long l = lineaddr(71, 40);
+  qos_map(2u << 10);
+  tick();
+  msg(6, HOME, qos_req(RS, 6, 1, l, 5), NULL);
+  msg(HOME, 6, qos_retry(6, 1, l, 1), NULL);
+  msg(HOME, 6, qos_grant(6, 1), NULL);
+  msg(6, HOME, qos_resend(RS, 6, 1, l, 5, 1), NULL);
+  qos_serve(6, 1, 12, l, 5);
+}
+
+// A request accepted in the cycle in which a map write ends may take either
+// map; one accepted later takes the new one only
+static void sc_qos_map_window(void) {
+  unsigned long long la = lineaddr(72, 40);
+  unsigned long long lb = lineaddr(73, 40);
+  flits(0, 6, HOME, qos_req(RS, 6, 1, la, 5), NULL);
+  tick();
+  errs += hkm_apb(cyc, 1, QOS_MAP_REG, (int)(3u << 10));
+  flits(1, 6, HOME, qos_req(RS, 6, 1, la, 5), NULL);
+  tick();
+  msg(7, HOME, qos_req(RS, 7, 1, lb, 5), NULL);
+  msg(HOME, 6, qos_retry(6, 1, la, 0), NULL);
+  msg(HOME, 7, qos_retry(7, 1, lb, 3), NULL);
+  msg(HOME, 6, qos_grant(6, 0), NULL);
+  msg(HOME, 7, qos_grant(7, 3), NULL);
+  msg(6, HOME, qos_resend(RS, 6, 1, la, 5, 0), NULL);
+  msg(7, HOME, qos_resend(RS, 7, 1, lb, 5, 3), NULL);
+  qos_serve(6, 1, 12, la, 5);
+  qos_serve(7, 1, 13, lb, 5);
+}
+
+// Two requests retried in class 0; the grant goes to the younger one
+static void bad_qos_grant_order_in_class(void) {
+  unsigned long long la = lineaddr(74, 40);
+  unsigned long long lb = lineaddr(75, 40);
+  msg(3, HOME, qos_req(RS, 3, 1, la, 0), NULL);
+  msg(4, HOME, qos_req(RS, 4, 1, lb, 0), NULL);
+  msg(HOME, 3, qos_retry(3, 1, la, 0), NULL);
+  msg(HOME, 4, qos_retry(4, 1, lb, 0), NULL);
+  msg(HOME, 4, qos_grant(4, 0), NULL);
+}
+
+// Grants in two classes: each class keeps its own order, and the younger
+// class-1 head may go first because class 0 has no reserve
+static void sc_qos_grants_two_classes(void) {
+  unsigned long long la = lineaddr(76, 40);
+  unsigned long long lb = lineaddr(77, 40);
+  qos_map(1u << 2);
+  tick();
+  msg(3, HOME, qos_req(RS, 3, 1, la, 0), NULL);
+  msg(4, HOME, qos_req(RS, 4, 1, lb, 1), NULL);
+  msg(HOME, 3, qos_retry(3, 1, la, 0), NULL);
+  msg(HOME, 4, qos_retry(4, 1, lb, 1), NULL);
+  msg(HOME, 4, qos_grant(4, 1), NULL);
+  msg(HOME, 3, qos_grant(3, 0), NULL);
+  msg(4, HOME, qos_resend(RS, 4, 1, lb, 1, 1), NULL);
+  msg(3, HOME, qos_resend(RS, 3, 1, la, 0, 0), NULL);
+  qos_serve(4, 1, 14, lb, 1);
+  qos_serve(3, 1, 15, la, 0);
+}
+
+// Class 1 holds a reserve of 4 and nothing, and its head is older, so the
+// grant to the class-0 head came first although class 1 kept a tracker
+static void bad_qos_grant_order_reserved(void) {
+  unsigned long long la = lineaddr(78, 40);
+  unsigned long long lb = lineaddr(79, 40);
+  qos_map(1u << 2);
+  qos_part(1, 4, 56);
+  tick();
+  msg(4, HOME, qos_req(RS, 4, 1, lb, 1), NULL);
+  msg(3, HOME, qos_req(RS, 3, 1, la, 0), NULL);
+  msg(HOME, 4, qos_retry(4, 1, lb, 1), NULL);
+  msg(HOME, 3, qos_retry(3, 1, la, 0), NULL);
+  msg(HOME, 3, qos_grant(3, 0), NULL);
+  msg(HOME, 4, qos_grant(4, 1), NULL);
+  msg(3, HOME, qos_resend(RS, 3, 1, la, 0, 0), NULL);
+  msg(4, HOME, qos_resend(RS, 4, 1, lb, 1, 1), NULL);
+  qos_serve(3, 1, 15, la, 0);
+  qos_serve(4, 1, 14, lb, 1);
+}
+
+// The same grants in age order
+static void sc_qos_grant_order_reserved(void) {
+  unsigned long long la = lineaddr(78, 40);
+  unsigned long long lb = lineaddr(79, 40);
+  qos_map(1u << 2);
+  qos_part(1, 4, 56);
+  tick();
+  msg(4, HOME, qos_req(RS, 4, 1, lb, 1), NULL);
+  msg(3, HOME, qos_req(RS, 3, 1, la, 0), NULL);
+  msg(HOME, 4, qos_retry(4, 1, lb, 1), NULL);
+  msg(HOME, 3, qos_retry(3, 1, la, 0), NULL);
+  msg(HOME, 4, qos_grant(4, 1), NULL);
+  msg(HOME, 3, qos_grant(3, 0), NULL);
+  msg(3, HOME, qos_resend(RS, 3, 1, la, 0, 0), NULL);
+  msg(4, HOME, qos_resend(RS, 4, 1, lb, 1, 1), NULL);
+  qos_serve(3, 1, 15, la, 0);
+  qos_serve(4, 1, 14, lb, 1);
+}
+
+// An agent sends a credited request that it holds no grant for, and no
+// fault was announced
+static void bad_qos_credit_no_grant(void) {
+  unsigned long long l = lineaddr(80, 40);
+  msg(5, HOME, qos_resend(RS, 5, 1, l, 0, 1), NULL);
+  msg(HOME, 5, mk(COMP, 0, 5, 1, 0, l), NULL);
+}
+
+static hdr_t comp_err(int a, unsigned txn, unsigned long long line) {
+  hdr_t h = mk(COMP, 0, (unsigned)a, txn, 0, line);
+  h.err = 1;
+  return h;
+}
+
+// The same request announced as a fault: the home answers with Comp err and
+// no tracker
+static void sc_qos_credit_fault(void) {
+  unsigned long long l = lineaddr(80, 40);
+  errs += hkm_expect_agent_fault(cyc, 5);
+  msg(5, HOME, qos_resend(RS, 5, 1, l, 0, 1), NULL);
+  msg(HOME, 5, comp_err(5, 1, l), NULL);
+  for (int i = 0; i < 20; i++) tick();
+  errs += hkm_apb(cyc, 0, QOS_HELD_REG, 0);
+  tick();
+}
+
+// A grant-less credited request that the home serves as if credited
+static void bad_qos_credit_served(void) {
+  unsigned long long l = lineaddr(80, 40);
+  errs += hkm_expect_agent_fault(cyc, 5);
+  msg(5, HOME, qos_resend(RS, 5, 1, l, 0, 1), NULL);
+  qos_serve(5, 1, 16, l, 0);
+}
+
+// The agent holds a class-1 grant and resends in class 2: the home answers
+// with Comp err and spends the class-1 grant, so nothing is held after.
+static void sc_qos_credit_wrong_class(void) {
+  unsigned long long l = lineaddr(81, 40);
+  qos_map(1u << 8 | 2u << 10);
+  tick();
+  msg(5, HOME, qos_req(RS, 5, 1, l, 4), NULL);
+  msg(HOME, 5, qos_retry(5, 1, l, 1), NULL);
+  msg(HOME, 5, qos_grant(5, 1), NULL);
+  errs += hkm_expect_agent_fault(cyc, 5);
+  msg(5, HOME, qos_resend(RS, 5, 1, l, 4, 2), NULL);
+  msg(HOME, 5, comp_err(5, 1, l), NULL);
+  for (int i = 0; i < 20; i++) tick();
+  errs += hkm_apb(cyc, 0, QOS_HELD_REG, 0);
+  errs += hkm_apb(cyc, 0, QOS_RETRY_REG + 4, 1);
+  tick();
+}
+
+// As above, but the spent grant is still counted as held
+static void bad_qos_error_spend(void) {
+  unsigned long long l = lineaddr(81, 40);
+  qos_map(1u << 8 | 2u << 10);
+  tick();
+  msg(5, HOME, qos_req(RS, 5, 1, l, 4), NULL);
+  msg(HOME, 5, qos_retry(5, 1, l, 1), NULL);
+  msg(HOME, 5, qos_grant(5, 1), NULL);
+  errs += hkm_expect_agent_fault(cyc, 5);
+  msg(5, HOME, qos_resend(RS, 5, 1, l, 4, 2), NULL);
+  msg(HOME, 5, comp_err(5, 1, l), NULL);
+  for (int i = 0; i < 20; i++) tick();
+  errs += hkm_apb(cyc, 0, QOS_HELD_REG, 1 << 8);
+  tick();
+}
+
+// After the error spent the class-1 grant, a second credited request of
+// class 1 from the agent is served as credited
+static void bad_qos_error_spend_reused(void) {
+  unsigned long long l = lineaddr(81, 40);
+  unsigned long long l2 = lineaddr(82, 40);
+  qos_map(1u << 8 | 2u << 10);
+  tick();
+  msg(5, HOME, qos_req(RS, 5, 1, l, 4), NULL);
+  msg(HOME, 5, qos_retry(5, 1, l, 1), NULL);
+  msg(HOME, 5, qos_grant(5, 1), NULL);
+  errs += hkm_expect_agent_fault(cyc, 5);
+  msg(5, HOME, qos_resend(RS, 5, 1, l, 4, 2), NULL);
+  msg(HOME, 5, comp_err(5, 1, l), NULL);
+  errs += hkm_expect_agent_fault(cyc, 5);
+  msg(5, HOME, qos_resend(RS, 5, 2, l2, 4, 1), NULL);
+  qos_serve(5, 2, 17, l2, 4);
+}
+
+// The memory read of a QoS-3 request goes out with ARQOS 0
+static void bad_qos_arqos(void) {
+  unsigned long long l = lineaddr(83, 40);
+  msg(2, HOME, qos_req(RS, 2, 1, l, 3), NULL);
+  qos_serve(2, 1, 18, l, 0);
+}
+
+static void sc_qos_arqos(void) {
+  unsigned long long l = lineaddr(83, 40);
+  line_t v1 = pattern(83);
+  msg(2, HOME, qos_req(RS, 2, 1, l, 3), NULL);
+  qos_serve(2, 1, 18, l, 3);
+  store(2, l, &v1);
+  tick();
+  msg(2, HOME, qos_req(WB, 2, 2, l, 9), NULL);
+  commit(l, I, 0, 0, 19);
+  tick();
+  home_comp(2, COMP_DBID, 2, 19, l);
+  write_data(2, 2, 19, l, M, &v1);
+  for (int i = 0; i < 10; i++) tick();
+  qos_mem(1, l, 9);
+  mem_write(l, &v1, 0);
+  tick();
+}
+
+// Partition writes: refused ones change nothing, and a read shows the rest
+static void sc_qos_part_writes(void) {
+  errs += hkm_apb_err(cyc, 1, QOS_PART_REG, 0);
+  tick();
+  errs += hkm_apb_err(cyc, 1, QOS_PART_REG + 4, 4 << 16 | 5);
+  tick();
+  errs += hkm_apb_err(cyc, 1, QOS_PART_REG + 8, 57 << 16 | 5);
+  tick();
+  qos_part(0, 26, 40);
+  qos_part(1, 26, 40);
+  errs += hkm_apb_err(cyc, 1, QOS_PART_REG + 8, 10 << 16 | 1);
+  tick();
+  qos_part(2, 0, 10);
+  errs += hkm_apb(cyc, 0, QOS_PART_REG, 40 << 16 | 26);
+  errs += hkm_apb(cyc, 0, QOS_PART_REG + 8, 10 << 16);
+  errs += hkm_apb(cyc, 0, QOS_PART_REG + 12, 56 << 16);
+  errs += hkm_apb(cyc, 1, QOS_CTRL_REG, 0x107);
+  tick();
+  errs += hkm_apb(cyc, 0, QOS_CTRL_REG, 7);
+  tick();
+  errs += hkm_apb_err(cyc, 1, QOS_HELD_REG, 5);
+  errs += hkm_apb_err(cyc, 1, QOS_RETRY_REG + 4, 5);
+  tick();
+}
+
+// A write to the read-only QOS_HELD is accepted
+static void bad_qos_held_written(void) {
+  errs += hkm_apb(cyc, 1, QOS_HELD_REG, 5);
+  tick();
+}
+
+// A write that breaks the reserve sum is accepted
+static void bad_qos_part_accepted(void) {
+  qos_part(0, 26, 40);
+  qos_part(1, 26, 40);
+  qos_part(2, 1, 10);
+}
+
+// A legal write refused
+static void bad_qos_part_refused(void) {
+  errs += hkm_apb_err(cyc, 1, QOS_PART_REG, 10 << 16 | 2);
+  tick();
+}
+
+// Class 0 limited to one tracker holds two unspent grants
+static void bad_qos_over_limit(void) {
+  unsigned long long la = lineaddr(84, 40);
+  unsigned long long lb = lineaddr(85, 40);
+  qos_part(0, 0, 1);
+  tick();
+  tick();
+  msg(3, HOME, qos_req(RS, 3, 1, la, 0), NULL);
+  msg(4, HOME, qos_req(RS, 4, 1, lb, 0), NULL);
+  msg(HOME, 3, qos_retry(3, 1, la, 0), NULL);
+  msg(HOME, 4, qos_retry(4, 1, lb, 0), NULL);
+  msg(HOME, 3, qos_grant(3, 0), NULL);
+  msg(HOME, 4, qos_grant(4, 0), NULL);
+  msg(3, HOME, qos_resend(RS, 3, 1, la, 0, 0), NULL);
+  msg(4, HOME, qos_resend(RS, 4, 1, lb, 0, 0), NULL);
+  qos_serve(3, 1, 15, la, 0);
+  qos_serve(4, 1, 14, lb, 0);
+}
+
+// The same with the limit raised before the second grant
+static void sc_qos_limit_raised(void) {
+  unsigned long long la = lineaddr(84, 40);
+  unsigned long long lb = lineaddr(85, 40);
+  qos_part(0, 0, 1);
+  tick();
+  tick();
+  msg(3, HOME, qos_req(RS, 3, 1, la, 0), NULL);
+  msg(4, HOME, qos_req(RS, 4, 1, lb, 0), NULL);
+  msg(HOME, 3, qos_retry(3, 1, la, 0), NULL);
+  msg(HOME, 4, qos_retry(4, 1, lb, 0), NULL);
+  msg(HOME, 3, qos_grant(3, 0), NULL);
+  qos_part(0, 0, 2);
+  tick();
+  tick();
+  msg(HOME, 4, qos_grant(4, 0), NULL);
+  msg(3, HOME, qos_resend(RS, 3, 1, la, 0, 0), NULL);
+  msg(4, HOME, qos_resend(RS, 4, 1, lb, 0, 0), NULL);
+  qos_serve(3, 1, 15, la, 0);
+  qos_serve(4, 1, 14, lb, 0);
+}
+
+// A Retry counted after CLEAR shows in QOS_RETRY0 while idle
+static void bad_qos_retry_count(void) {
+  unsigned long long l = lineaddr(86, 40);
+  msg(3, HOME, qos_req(RS, 3, 1, l, 0), NULL);
+  msg(HOME, 3, qos_retry(3, 1, l, 0), NULL);
+  msg(HOME, 3, qos_grant(3, 0), NULL);
+  msg(3, HOME, qos_resend(RS, 3, 1, l, 0, 0), NULL);
+  qos_serve(3, 1, 15, l, 0);
+  for (int i = 0; i < 20; i++) tick();
+  errs += hkm_apb(cyc, 0, QOS_RETRY_REG, 0);
+  tick();
+}
+
 typedef struct {
   const char *name;
   void (*run)(void);
@@ -3512,7 +3904,30 @@ static const scenario_t scenarios[] = {
   {"bad_stash_disabled_commit",     bad_stash_disabled_commit,        0, 32},
   {"bad_stash_accept_with_request", bad_stash_accept_with_request,    0, 32},
   {"bad_stash_data_value",          bad_stash_data_value,             0, 32},
-  {"bad_stash_count",               bad_stash_count,                  0, 32}
+  {"bad_stash_count",               bad_stash_count,                  0, 32},
+  {"qos_class_retry",               sc_qos_class_retry,               1, 32},
+  {"qos_map_window",                sc_qos_map_window,                1, 32},
+  {"qos_grants_two_classes",        sc_qos_grants_two_classes,        1, 32},
+  {"qos_grant_order_reserved",      sc_qos_grant_order_reserved,      1, 32},
+  {"qos_credit_fault",              sc_qos_credit_fault,              1, 32},
+  {"qos_credit_wrong_class",        sc_qos_credit_wrong_class,        1, 32},
+  {"qos_arqos",                     sc_qos_arqos,                     1, 32},
+  {"qos_part_writes",               sc_qos_part_writes,               1, 32},
+  {"qos_limit_raised",              sc_qos_limit_raised,              1, 32},
+  {"lp64_qos_class_retry",          sc_qos_class_retry,               1, 64},
+  {"bad_qos_retry_class",           bad_qos_retry_class,              0, 32},
+  {"bad_qos_grant_order_in_class",  bad_qos_grant_order_in_class,     0, 32},
+  {"bad_qos_grant_order_reserved",  bad_qos_grant_order_reserved,     0, 32},
+  {"bad_qos_credit_no_grant",       bad_qos_credit_no_grant,          0, 32},
+  {"bad_qos_credit_served",         bad_qos_credit_served,            0, 32},
+  {"bad_qos_error_spend",           bad_qos_error_spend,              0, 32},
+  {"bad_qos_error_spend_reused",    bad_qos_error_spend_reused,       0, 32},
+  {"bad_qos_arqos",                 bad_qos_arqos,                    0, 32},
+  {"bad_qos_part_accepted",         bad_qos_part_accepted,            0, 32},
+  {"bad_qos_part_refused",          bad_qos_part_refused,             0, 32},
+  {"bad_qos_over_limit",            bad_qos_over_limit,               0, 32},
+  {"bad_qos_retry_count",           bad_qos_retry_count,              0, 32},
+  {"bad_qos_held_written",          bad_qos_held_written,             0, 32}
 };
 
 int main(int argc, char **argv) {

@@ -20,6 +20,8 @@ typedef struct {
   cstate_e    state;
   tid_t       htid;
   int         start;
+  int         cls;
+  int         first_retry;
 } tb_req_t;
 
 // StashData beats gathered per home tracker
@@ -31,6 +33,8 @@ typedef struct {
   cstate_e    state;
 } tb_stash_rx_t;
 
+// A command with has_qos set sends its request with qos instead of the
+// agent's own value
 typedef struct {
   bit         store;
   opcode_e    op;
@@ -38,7 +42,15 @@ typedef struct {
   bit [2:0]   word;
   atom_op_e   atom_op;
   bit [127:0] operand;
+  bit         has_qos;
+  qos_t       qos;
 } tb_cmd_t;
+
+// Credited requests against rule 7, for the error tests: the next grant
+// spent with another class, or the next new request sent credited without one
+localparam int CREDIT_FAULT_OFF = 0;
+localparam int CREDIT_FAULT_CLASS = 1;
+localparam int CREDIT_FAULT_NONE = 2;
 
 class hk_tb_agent;
   int       id;
@@ -50,8 +62,17 @@ class hk_tb_agent;
   tb_req_t  reqs[int];
   int       line_txn[longint];
   int       retry_q           [$];
-  int       grants;
+  int       grants            [NUM_CLS];
   int       next_txn;
+
+  // ---- QoS -----------------------------------------------------------------------
+  // qos goes on every new request; next_qos, when not -1, on the next one
+  // only; with qos_random set each new request draws its own value.
+  qos_t     qos;
+  int       next_qos;
+  bit       qos_random;
+  int       credit_fault;
+  int       credit_fault_cls;
   tb_cmd_t  cmd_q             [$];
   longint   evict_q           [$];
   int       snoop_cycle       [longint];
@@ -62,6 +83,10 @@ class hk_tb_agent;
   int       retries;
   int       stores;
   int       max_wait;
+  int       retries_cls       [NUM_CLS];
+  int       grants_seen       [NUM_CLS];
+  int       credited_sent     [NUM_CLS];
+  int       max_retry_wait    [NUM_CLS];
 
   function new(int agent_id, int seed_value, hk_tb_net network);
     id  = agent_id;
@@ -79,12 +104,30 @@ class hk_tb_agent;
     retry_q.delete();
     cmd_q.delete();
     evict_q.delete();
-    grants   = 0;
     next_txn = 0;
     done     = 0;
     retries  = 0;
     stores   = 0;
     max_wait = 0;
+    foreach (grants[c]) begin
+      grants[c]         = 0;
+      retries_cls[c]    = 0;
+      grants_seen[c]    = 0;
+      credited_sent[c]  = 0;
+      max_retry_wait[c] = 0;
+    end
+    qos              = '0;
+    next_qos         = -1;
+    qos_random       = 1'b0;
+    credit_fault     = CREDIT_FAULT_OFF;
+    credit_fault_cls = 0;
+  endfunction
+
+  function int unspent_grants();
+    int n;
+    n = 0;
+    foreach (grants[c]) n += grants[c];
+    return n;
   endfunction
 
   function bit idle();
@@ -155,6 +198,8 @@ class hk_tb_agent;
     txn       = alloc_txn();
     f         = make(op, CH_REQ, HOME, line);
     f.hdr.txn = txn_t'(txn);
+    f.hdr.qos = next_qos >= 0 ? qos_t'(next_qos) : qos_random ? qos_t'(rng.range(0, NUM_QOS - 1)) : qos;
+    next_qos  = -1;
     if (op == OP_ATOMIC) begin
       f.hdr.addr[5:3] = word;
       f.hdr.atom_op   = atom_op;
@@ -170,6 +215,15 @@ class hk_tb_agent;
     r.state        = ST_I;
     r.htid         = '0;
     r.start        = cycle;
+    r.cls          = -1;
+    r.first_retry  = -1;
+    if (credit_fault == CREDIT_FAULT_NONE) begin
+      f.hdr.credit = 1'b1;
+      f.hdr.cls    = cls_t'(credit_fault_cls);
+      credit_fault = CREDIT_FAULT_OFF;
+      if (model_on) model_add(hkm_expect_agent_fault(cycle, id));
+    end
+    r.flit         = f;
     reqs[txn]      = r;
     line_txn[line] = txn;
     if ((op == OP_WRITE_BACK || op == OP_EVICT) && cache.exists(line)) cache[line].dropping = 1'b1;
@@ -235,31 +289,62 @@ class hk_tb_agent;
   endfunction
 
   // ---- Retry and grants ----------------------------------------------------------
-  // Each unspent grant goes to the oldest request retried so far, in the
-  // order the Retries arrived. A grant may come before its Retry.
+  // Each unspent grant of a class goes to the oldest request of that class
+  // retried so far, in the order the Retries arrived, resent with the class
+  // and its own QoS value. A grant may come before its Retry.
   function void spend_grants();
     int       txn;
+    int       index;
     tb_flit_t f;
-    while (grants > 0 && retry_q.size() > 0) begin
-      txn = retry_q.pop_front();
-      if (!reqs.exists(txn) || !reqs[txn].retried) continue;
-      reqs[txn].retried = 1'b0;
-      f = reqs[txn].flit;
-      f.hdr.credit = 1'b1;
-      send(f);
-      grants--;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      while (grants[c] > 0) begin
+        index = -1;
+        foreach (retry_q[i]) begin
+          txn = retry_q[i];
+          if (reqs.exists(txn) && reqs[txn].retried && reqs[txn].cls == c) begin
+            index = i;
+            break;
+          end
+        end
+        if (index < 0) break;
+        retry_q.delete(index);
+        reqs[txn].retried = 1'b0;
+        f = reqs[txn].flit;
+        f.hdr.credit = 1'b1;
+        f.hdr.cls = cls_t'(c);
+        if (credit_fault == CREDIT_FAULT_CLASS && credit_fault_cls != c) begin
+          f.hdr.cls = cls_t'(credit_fault_cls);
+          credit_fault = CREDIT_FAULT_OFF;
+          if (model_on) model_add(hkm_expect_agent_fault(cycle, id));
+        end
+        if (cycle - reqs[txn].first_retry > max_retry_wait[c])
+          max_retry_wait[c] = cycle - reqs[txn].first_retry;
+        credited_sent[c]++;
+        send(f);
+        grants[c]--;
+      end
     end
+    // Retried requests that left the queue on a Comp are dropped from it
+    while (retry_q.size() > 0 && !reqs.exists(retry_q[0])) void'(retry_q.pop_front());
   endfunction
 
-  function void on_retry(int txn);
+  function void on_retry(int txn, int c);
     if (!reqs.exists(txn)) begin
       tb_error($sformatf("agent %0d: Retry for txn %0d with no request", id, txn));
       return;
     end
     if (reqs[txn].retried) tb_error($sformatf("agent %0d: second Retry for txn %0d", id, txn));
     reqs[txn].retried = 1'b1;
+    reqs[txn].cls = c;
+    if (reqs[txn].first_retry < 0) reqs[txn].first_retry = cycle;
     retries++;
+    retries_cls[c]++;
     retry_q.push_back(txn);
+  endfunction
+
+  function void on_grant(int c);
+    grants[c]++;
+    grants_seen[c]++;
   endfunction
 
   // ---- Responses from the home ------------------------------------------------------
@@ -523,8 +608,8 @@ class hk_tb_agent;
     case (f.hdr.opcode)
       OP_SNP_INV, OP_SNP_FWD_SHARED, OP_SNP_FWD_UNIQUE, OP_SNP_COPY:
       snoop(f, longint'(addr_line(f.hdr.addr)));
-      OP_RETRY: on_retry(txn);
-      OP_CREDIT_GRANT: grants++;
+      OP_RETRY: on_retry(txn, int'(f.hdr.cls));
+      OP_CREDIT_GRANT: on_grant(int'(f.hdr.cls));
       OP_COMP, OP_COMP_DBID: on_comp(f, txn);
       OP_COMP_DATA, OP_FWD_DATA: on_data(f, txn);
       OP_ATOMIC_RESULT: on_atomic(f, txn);
@@ -674,6 +759,7 @@ class hk_tb_agent;
     if (reqs.size() >= agent_max_out || line_txn.exists(c.line)) return;
     if (cache.exists(c.line) && cache[c.line].dropping) return;
     void'(cmd_q.pop_front());
+    if (c.has_qos) next_qos = int'(c.qos);
     issue(c.op, c.line, c.word, c.atom_op, c.operand);
   endfunction
 

@@ -50,6 +50,7 @@ task automatic apb_transfer(bit write, int addr, bit [31:0] wdata, bit now, outp
   rdata = apb_prdata;
   err = apb_pslverr;
   if (model_on && !err) model_add(hkm_apb(cycle, int'(write), addr, int'(write ? wdata : rdata)));
+  if (model_on && err) model_add(hkm_apb_err(cycle, int'(write), addr, int'(write ? wdata : rdata)));
   last_progress = cycle;
   apb_last_wait = waited;
   if (waited > apb_wait_max) apb_wait_max = waited;
@@ -112,3 +113,57 @@ function automatic void apb_clear_counts();
   irq_rises    = 0;
   irq_first    = -1;
 endfunction
+
+// ---- QoS registers -------------------------------------------------------------------
+localparam int QOS_MAP = 'h100;
+localparam int QOS_HELD = 'h120;
+localparam int QOS_CTRL = 'h124;
+localparam bit [31:0] QOS_CTRL_CLEAR = 32'h100;
+
+function automatic int QOS_PART(int c);
+  return 'h110 + 4 * c;
+endfunction
+
+function automatic int QOS_RETRY(int c);
+  return 'h130 + 4 * c;
+endfunction
+
+// The class of each QoS value, value v in bits 2v+1:2v
+function automatic bit [31:0] qos_map_word(int classes[NUM_QOS]);
+  bit [31:0] w;
+  w = '0;
+  for (int v = 0; v < NUM_QOS; v++) w[2*v+:2] = 2'(classes[v]);
+  return w;
+endfunction
+
+task automatic qos_map_write(bit [31:0] map);
+  apb_write(QOS_MAP, map);
+endtask
+
+// A partition write, which the block may refuse with PSLVERR
+task automatic qos_part_write(int c, int reserve, int limit, output bit refused);
+  apb_write_err(QOS_PART(c), (32'(limit) << 16) | 32'(reserve), refused);
+endtask
+
+task automatic qos_part_read(int c, output int reserve, output int limit);
+  bit [31:0] data;
+  apb_read(QOS_PART(c), data);
+  reserve = int'(data[5:0]);
+  limit   = int'(data[21:16]);
+endtask
+
+task automatic qos_held_read(output int held[NUM_CLS]);
+  bit [31:0] data;
+  apb_read(QOS_HELD, data);
+  for (int c = 0; c < NUM_CLS; c++) held[c] = int'(data[8*c+:6]);
+endtask
+
+task automatic qos_ctrl_write(int mem_qos, bit clear);
+  apb_write(QOS_CTRL, (clear ? QOS_CTRL_CLEAR : 32'h0) | 32'(mem_qos & 'hf));
+endtask
+
+task automatic qos_retry_read(int c, output int count);
+  bit [31:0] data;
+  apb_read(QOS_RETRY(c), data);
+  count = int'(data[15:0]);
+endtask

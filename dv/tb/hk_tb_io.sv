@@ -61,7 +61,8 @@ module hk_tb_io
     input int len,
     input int size,
     input int burst,
-    input int lock
+    input int lock,
+    input int qos
   );
   import "DPI-C" function int hkm_io_aw(
     input int cycle,
@@ -72,7 +73,8 @@ module hk_tb_io
     input int burst,
     input int lock,
     input int stash_valid,
-    input int stash_target
+    input int stash_target,
+    input int qos
   );
   import "DPI-C" function int hkm_io_w(
     input int cycle,
@@ -117,6 +119,7 @@ module hk_tb_io
     bit     lock;
     int     strb_mode;
     int     stash;
+    qos_t   qos;
   } io_cmd_t;
 
   typedef struct {
@@ -154,6 +157,11 @@ module hk_tb_io
   int         valid_gap_pct = 0;
   bit         r_stall = 1'b0;
   longint     lines[$];
+
+  // AxQOS of the operations pushed from now on, or a random value per
+  // operation with random_qos set
+  qos_t       op_qos = '0;
+  bit         random_qos = 1'b0;
 
   // ---- State -------------------------------------------------------------------
   hk_tb_rng   rng;
@@ -224,6 +232,7 @@ module hk_tb_io
     c.lock      = lock;
     c.strb_mode = strb_mode;
     c.stash     = write ? target : -1;
+    c.qos       = random_qos ? qos_t'(rng.range(0, NUM_QOS - 1)) : op_qos;
     if (write) begin
       aw_q.push_back(c);
       wr_line.push_back(addr >> 6);
@@ -241,6 +250,27 @@ module hk_tb_io
 
   function automatic int write_line(int id, longint line);
     return push(1'b1, id, line << 6, 1, 5, int'(BURST_INCR), 1'b0, STRB_ALL);
+  endfunction
+
+  // Whole-line operations with their own AxQOS
+  function automatic int read_line_qos(int id, longint line, int qos);
+    qos_t saved;
+    int   seq_value;
+    saved     = op_qos;
+    op_qos    = qos_t'(qos);
+    seq_value = read_line(id, line);
+    op_qos    = saved;
+    return seq_value;
+  endfunction
+
+  function automatic int write_line_qos(int id, longint line, int qos);
+    qos_t saved;
+    int   seq_value;
+    saved     = op_qos;
+    op_qos    = qos_t'(qos);
+    seq_value = write_line(id, line);
+    op_qos    = saved;
+    return seq_value;
   endfunction
 
   function automatic int write_part(int id, longint line, int offset, int bytes);
@@ -470,7 +500,7 @@ module hk_tb_io
         last_progress = cycle;
         if (model_on)
           model_add(hkm_io_ar(cycle, int'(arid), longint'(araddr), int'(arlen), int'(arsize),
-                              int'(arburst), int'(arlock)));
+                              int'(arburst), int'(arlock), int'(arqos)));
         rd_out.push_back('{seq: c.seq, beat: 0, len: c.len, id: c.id, start: cycle, worst: 0});
         if (rd_out.size() > rd_outstanding_max) rd_outstanding_max = rd_out.size();
       end
@@ -481,7 +511,7 @@ module hk_tb_io
         if (model_on)
           model_add(hkm_io_aw(cycle, int'(awid), longint'(awaddr), int'(awlen), int'(awsize),
                               int'(awburst), int'(awlock), int'(awuser.valid),
-                              int'(awuser.target)));
+                              int'(awuser.target), int'(awqos)));
         wr_out.push_back('{seq: c.seq, beat: 0, len: c.len, id: c.id, start: cycle, worst: 0});
         for (int b = 0; b <= c.len; b++)
           w_q.push_back('{seq: c.seq, addr: c.addr, beat: b, len: c.len, size: c.size,
@@ -547,6 +577,7 @@ module hk_tb_io
           arsize  <= 3'(ar_q[0].size);
           arburst <= 2'(ar_q[0].burst);
           arlock  <= ar_q[0].lock;
+          arqos   <= ar_q[0].qos;
           arcache <= 4'b0010;
         end else arvalid <= 1'b0;
       end
@@ -559,6 +590,7 @@ module hk_tb_io
           awsize  <= 3'(aw_q[0].size);
           awburst <= 2'(aw_q[0].burst);
           awlock  <= aw_q[0].lock;
+          awqos   <= aw_q[0].qos;
           awcache <= 4'b0010;
           awuser  <= aw_q[0].stash >= 0 ? '{valid: 1'b1, target: agent_t'(aw_q[0].stash)} : '0;
         end else awvalid <= 1'b0;

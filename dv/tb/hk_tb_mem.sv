@@ -17,6 +17,7 @@ module hk_tb_mem
     input  logic  [         7:0] awlen,
     input  logic  [         2:0] awsize,
     input  logic  [         1:0] awburst,
+    input  qos_t                 awqos,
     input  logic                 wvalid,
     output logic                 wready,
     input  beat_t                wdata,
@@ -36,6 +37,7 @@ module hk_tb_mem
     input  logic  [7:0] arlen,
     input  logic  [2:0] arsize,
     input  logic  [1:0] arburst,
+    input  qos_t        arqos,
     output logic        rvalid,
     input  logic        rready,
     output logic  [4:0] rid,
@@ -190,6 +192,7 @@ module hk_tb_mem
         rd_t r;
         int  kind;
         last_progress = cycle;
+        if (model_on) model_add(hkm_mem_qos(cycle, 0, longint'(araddr >> LINE_OFS_W), int'(arqos)));
         if (arlen != 8'(BEATS - 1) || arsize != SIZE_BEAT || arburst != BURST_INCR || araddr[LINE_OFS_W-1:0] != '0)
           tb_error($sformatf(
                    "memory: read burst addr %0h len %0d size %0d burst %0d",
@@ -269,6 +272,7 @@ module hk_tb_mem
       // ---- Write address and data ----
       if (awvalid && awready) begin
         last_progress = cycle;
+        if (model_on) model_add(hkm_mem_qos(cycle, 1, longint'(awaddr >> LINE_OFS_W), int'(awqos)));
         if (meas_on) meas_aw++;
         if (awlen != 8'(BEATS - 1) || awsize != SIZE_BEAT || awburst != BURST_INCR || awaddr[LINE_OFS_W-1:0] != '0)
           tb_error($sformatf(

@@ -74,6 +74,18 @@ package hk_tb_pkg;
     input int addr,
     input int data
   );
+  import "DPI-C" function int hkm_apb_err(
+    input int cycle,
+    input int write,
+    input int addr,
+    input int data
+  );
+  import "DPI-C" function int hkm_mem_qos(
+    input int cycle,
+    input int write,
+    input longint line,
+    input int qos
+  );
 
   // ---- Nodes and flits -------------------------------------------------------
   localparam int HOME = NUM_AGENTS;
@@ -346,10 +358,10 @@ package hk_tb_pkg;
 
   function automatic void trace_flit(int where, tb_flit_t f);
     $display(
-        "%8d %s %2d->%2d %s txn %3d htid %2d line %h fwd %2d/%3d st %0d b%0d p%0d c%0d e%0d d %h",
+        "%8d %s %2d->%2d %s txn %3d htid %2d line %h fwd %2d/%3d st %0d q%0d/%0d b%0d p%0d c%0d e%0d d %h",
         cycle, where != 0 ? "rx" : "tx", f.src, f.dst, f.hdr.opcode.name(), f.hdr.txn, f.hdr.htid,
-        addr_line(f.hdr.addr), f.hdr.fwd_id, f.hdr.fwd_txn, f.hdr.state, f.hdr.beat, f.hdr.poison,
-        f.hdr.credit, f.hdr.err, f.data[63:0]);
+        addr_line(f.hdr.addr), f.hdr.fwd_id, f.hdr.fwd_txn, f.hdr.state, f.hdr.qos, f.hdr.cls,
+        f.hdr.beat, f.hdr.poison, f.hdr.credit, f.hdr.err, f.data[63:0]);
   endfunction
 
   function automatic void report_flit(int where, tb_flit_t f);
@@ -365,7 +377,7 @@ package hk_tb_pkg;
   // A model statistic by name, -1 when the model has none of that name
   function automatic longint model_stat(string name);
     string found;
-    for (int id = 0; id < 256; id++) begin
+    for (int id = 0; id < 1024; id++) begin
       found = hkm_stat_name(id);
       if (found == "") break;
       if (found == name) return hkm_stat(id);

@@ -28,6 +28,7 @@ module hk_tb_port_chk
     input logic                 mem_awlock,
     input logic  [         3:0] mem_awcache,
     input logic  [         2:0] mem_awprot,
+    input qos_t                 mem_awqos,
     input logic                 mem_wvalid,
     input logic                 mem_wready,
     input beat_t                mem_wdata,
@@ -47,6 +48,7 @@ module hk_tb_port_chk
     input logic                 mem_arlock,
     input logic  [         3:0] mem_arcache,
     input logic  [         2:0] mem_arprot,
+    input qos_t                 mem_arqos,
     input logic                 mem_rvalid,
     input logic                 mem_rready,
     input logic  [         4:0] mem_rid,
@@ -223,6 +225,22 @@ module hk_tb_port_chk
   ))
   else begin
     $error("AW dropped or changed before AWREADY");
+    tb_errors++;
+  end
+
+  a_ar_qos_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_arvalid && !mem_arready |=> $stable(mem_arqos))
+  else begin
+    $error("ARQOS changed before ARREADY");
+    tb_errors++;
+  end
+
+  a_aw_qos_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_awvalid && !mem_awready |=> $stable(mem_awqos))
+  else begin
+    $error("AWQOS changed before AWREADY");
     tb_errors++;
   end
 

@@ -35,6 +35,7 @@ module tb_top;
       .awlen  (mem_awlen),
       .awsize (mem_awsize),
       .awburst(mem_awburst),
+      .awqos  (mem_awqos),
       .wvalid (mem_wvalid),
       .wready (mem_wready),
       .wdata  (mem_wdata),
@@ -52,6 +53,7 @@ module tb_top;
       .arlen  (mem_arlen),
       .arsize (mem_arsize),
       .arburst(mem_arburst),
+      .arqos  (mem_arqos),
       .rvalid (mem_rvalid),
       .rready (mem_rready),
       .rid    (mem_rid),
@@ -324,10 +326,12 @@ module tb_top;
   `include "hk_tb_tests_reset.svh"
   `include "hk_tb_tests_coarse.svh"
   `include "hk_tb_tests_stash.svh"
+  `include "hk_tb_tests_qos.svh"
 
   bit io_test;
   bit stash_test;
   bit reset_test;
+  bit qos_test;
 
   initial begin
     set_defaults();
@@ -358,7 +362,8 @@ module tb_top;
     run_test_io(test_name, io_test);
     if (!io_test) run_test_stash(test_name, stash_test);
     if (!io_test && !stash_test) run_test_reset(test_name, reset_test);
-    if (!io_test && !stash_test && !reset_test) begin
+    if (!io_test && !stash_test && !reset_test) run_test_qos(test_name, qos_test);
+    if (!io_test && !stash_test && !reset_test && !qos_test) begin
       if (maint_test(test_name)) run_maint_test(test_name);
       else run_test(test_name);
     end

@@ -100,8 +100,204 @@ endtask
 
 task automatic run_random(int cycles);
   random_on = 1'b1;
-  repeat (cycles) @(negedge clk);
+  qos_wait(cycles);
   random_on = 1'b0;
+endtask
+
+// ---- Random classes ------------------------------------------------------------------
+// The _qos variants of the random tests set a random map, random legal
+// reserves and limits and a random MEM_QOS before the traffic, and the agents
+// and the I/O master draw a QoS value per request. Without qos_mix nothing
+// here runs, so the default runs keep their traffic cycle for cycle.
+localparam int QOS_LIMIT_MAX = NUM_GEN_TRK;
+localparam int QOS_SAMPLE_GAP = 500;
+localparam int QOS_COUNT_MAX = 'hFFFF;
+
+bit       qos_mix;
+qos_map_t qos_map_now;
+int       qos_reserve_now[NUM_CLS];
+int       qos_limit_now  [NUM_CLS];
+int       qos_faults;
+
+// Class traffic at the link: Retries and CreditGrants sent per class, and
+// credited requests taken per class
+int       qos_retries     [NUM_CLS];
+int       qos_grants      [NUM_CLS];
+int       qos_credited    [NUM_CLS];
+int       qos_held_peak   [NUM_CLS];
+
+task automatic qos_fault(string msg);
+  qos_faults++;
+  $display("TB ERROR cycle=%0d %s", cycle, msg);
+endtask
+
+function automatic void qos_watch_clear();
+  foreach (qos_retries[c]) begin
+    qos_retries[c]   = 0;
+    qos_grants[c]    = 0;
+    qos_credited[c]  = 0;
+    qos_held_peak[c] = 0;
+  end
+endfunction
+
+// A Retry names the class the map gives the request's QoS value, since the
+// map stands still while a _qos test runs its traffic
+always @(posedge clk) begin
+  if (rst_n && qos_mix && lnk_out_valid) begin
+    flit_hdr_t h;
+    int        dst;
+    int        txn;
+    h = flit_hdr_t'(lnk_out_hdr);
+    dst = int'(h.dst);
+    txn = int'(h.txn);
+    if (h.opcode == OP_RETRY && int'(h.cls) < NUM_CLS) begin
+      qos_retries[h.cls]++;
+      if (dst < NUM_AGENTS && agents[dst].reqs.exists(txn) &&
+          h.cls != qos_map_now[agents[dst].reqs[txn].flit.hdr.qos])
+        qos_fault($sformatf("Retry to agent %0d txn %0d in class %0d, QoS %0d maps to class %0d",
+                            dst, txn, h.cls, agents[dst].reqs[txn].flit.hdr.qos,
+                            qos_map_now[agents[dst].reqs[txn].flit.hdr.qos]));
+    end
+    if (h.opcode == OP_CREDIT_GRANT && int'(h.cls) < NUM_CLS) qos_grants[h.cls]++;
+    if ((h.opcode == OP_RETRY || h.opcode == OP_CREDIT_GRANT) && int'(h.cls) >= NUM_CLS)
+      qos_fault($sformatf("%s in class %0d", h.opcode.name(), h.cls));
+  end
+  if (rst_n && qos_mix && lnk_in_valid && lnk_in_ch == CH_REQ) begin
+    flit_hdr_t h;
+    h = flit_hdr_t'(lnk_in_hdr);
+    if (h.credit && int'(h.cls) < NUM_CLS) qos_credited[h.cls]++;
+  end
+end
+
+localparam bit [31:0] QOS_PART_RESET = 32'(QOS_LIMIT_MAX) << 16;
+
+// Refused writes are counted, so that the traffic still runs and the test
+// fails at its end
+task automatic qos_write(int addr, bit [31:0] value, string what);
+  bit err;
+  apb_write_err(addr, value, err);
+  if (err) qos_fault($sformatf("%s: write of %08h to 0x%03h refused", what, value, addr));
+endtask
+
+task automatic qos_set_map(qos_map_t map);
+  part_map_write(32'(map));
+  qos_map_now = map;
+endtask
+
+task automatic qos_set_part(int c, int limit, int reserve);
+  bit refused;
+  part_write(c, reserve, limit, refused);
+  if (refused) qos_fault($sformatf("QOS_PART%0d: limit %0d reserve %0d refused", c, limit, reserve));
+  qos_limit_now[c]   = limit;
+  qos_reserve_now[c] = reserve;
+endtask
+
+// Random map, reserves with a sum of at most RESERVE_SUM_MAX, each under its
+// limit, and a random MEM_QOS. Some classes keep the whole pool as limit.
+task automatic qos_random_setup(hk_tb_rng rng);
+  qos_map_t map;
+  int       left;
+  int       order[NUM_CLS];
+  foreach (map[v]) map[v] = cls_t'(rng.range(0, NUM_CLS - 1));
+  qos_set_map(map);
+  // Reserves are drawn in a random class order so that no class is always
+  // the one left short by the sum
+  foreach (order[c]) order[c] = c;
+  for (int c = NUM_CLS - 1; c > 0; c--) begin
+    int j;
+    int t;
+    j        = rng.range(0, c);
+    t        = order[c];
+    order[c] = order[j];
+    order[j] = t;
+  end
+  left = RESERVE_SUM_MAX;
+  foreach (order[k]) begin
+    int c;
+    int limit;
+    int reserve;
+    c       = order[k];
+    limit   = rng.pct(30) ? QOS_LIMIT_MAX : rng.range(1, QOS_LIMIT_MAX);
+    reserve = rng.pct(25) ? 0 : rng.range(0, limit < left ? limit : left);
+    left -= reserve;
+    qos_set_part(c, limit, reserve);
+  end
+  qos_write(QOS_CTRL, 32'(rng.range(0, NUM_QOS - 1)), "QOS_CTRL");
+  $display("tb_top: QoS map %08h, limits %p, reserves %p", 32'(qos_map_now), qos_limit_now,
+           qos_reserve_now);
+endtask
+
+// Agents and the I/O master draw a QoS value per request
+function automatic void qos_traffic_on(bit on);
+  foreach (agents[a]) agents[a].qos_random = on;
+  u_io.random_qos = on;
+endfunction
+
+// Called by the random tests after start(). The agents and the I/O master
+// draw their QoS values only under qos_mix.
+task automatic qos_mix_start();
+  hk_tb_rng rng;
+  if (!qos_mix) return;
+  rng = new(seed, 3300);
+  qos_faults = 0;
+  qos_watch_clear();
+  qos_random_setup(rng);
+  qos_traffic_on(1'b1);
+endtask
+
+// Waits some cycles; under qos_mix QOS_HELD is read every QOS_SAMPLE_GAP
+// cycles meanwhile, and no class may hold more than its limit, which is
+// never lowered in these runs
+task automatic qos_wait(int cycles);
+  int stop;
+  if (!qos_mix) begin
+    repeat (cycles) @(negedge clk);
+    return;
+  end
+  stop = cycle + cycles;
+  while (cycle < stop) begin
+    int held[NUM_CLS];
+    int total;
+    repeat (stop - cycle < QOS_SAMPLE_GAP ? stop - cycle : QOS_SAMPLE_GAP) @(negedge clk);
+    if (cycle >= stop) break;
+    qos_held_read(held);
+    total = 0;
+    foreach (held[c]) begin
+      total += held[c];
+      if (held[c] > qos_held_peak[c]) qos_held_peak[c] = held[c];
+      if (held[c] > qos_limit_now[c])
+        qos_fault($sformatf("QOS_HELD%0d reads %0d over the limit %0d", c, held[c],
+                            qos_limit_now[c]));
+    end
+    if (total > NUM_GEN_TRK) qos_fault($sformatf("QOS_HELD sums to %0d", total));
+  end
+endtask
+
+// At the end, idle: nothing held, and each Retry count equals the Retries
+// of its class seen at the link
+task automatic qos_mix_end();
+  int        held[NUM_CLS];
+  bit [31:0] value;
+  if (!qos_mix) return;
+  random_on = 1'b0;
+  wait_idle();
+  repeat (300) @(negedge clk);
+  wait_idle();
+  qos_held_read(held);
+  foreach (held[c]) if (held[c] != 0) qos_fault($sformatf("QOS_HELD%0d reads %0d idle", c, held[c]));
+  for (int c = 0; c < NUM_CLS; c++) begin
+    int want;
+    apb_read(QOS_RETRY(c), value);
+    want = qos_retries[c] > QOS_COUNT_MAX ? QOS_COUNT_MAX : qos_retries[c];
+    if (int'(value[15:0]) != want)
+      qos_fault($sformatf("QOS_RETRY%0d reads %0d, %0d Retries of the class sent", c, value[15:0],
+                          want));
+    target($sformatf("class%0d_retries %0d none", c, qos_retries[c]), "INFO");
+    target($sformatf("class%0d_grants %0d none", c, qos_grants[c]), "INFO");
+    target($sformatf("class%0d_held_peak %0d %0d", c, qos_held_peak[c], qos_limit_now[c]), "INFO");
+  end
+  qos_traffic_on(1'b0);
+  if (qos_faults != 0) fail($sformatf("%0d QoS checks failed", qos_faults));
 endtask
 
 function automatic int total_retries();
@@ -368,7 +564,9 @@ task automatic t_random_small();
   net_delay_max = 40;
   issue_pm      = 60;
   start();
+  qos_mix_start();
   run_random(20000);
+  qos_mix_end();
   finish_test();
 endtask
 
@@ -379,7 +577,9 @@ task automatic t_random_large();
   net_delay_max = 20;
   issue_pm      = 10;
   start();
+  qos_mix_start();
   run_random(20000);
+  qos_mix_end();
   finish_test();
 endtask
 
@@ -389,7 +589,9 @@ task automatic t_random_overload();
   net_delay_max = 20;
   issue_pm      = 150;
   start();
+  qos_mix_start();
   run_random(15000);
+  qos_mix_end();
   finish_test();
 endtask
 
@@ -1831,6 +2033,18 @@ task automatic run_test(string name);
     "random_small":       t_random_small();
     "random_large":       t_random_large();
     "random_overload":    t_random_overload();
+    "random_small_qos":   begin
+      qos_mix = 1'b1;
+      t_random_small();
+    end
+    "random_large_qos":   begin
+      qos_mix = 1'b1;
+      t_random_large();
+    end
+    "random_overload_qos": begin
+      qos_mix = 1'b1;
+      t_random_overload();
+    end
     "backpressure":       t_backpressure();
     "mem_errors":         t_mem_errors();
     "reset_mid":          t_reset_mid();

@@ -126,6 +126,7 @@ task automatic t_io_random();
   if ($value$plusargs("stash_pct=%d", stash_pct)) $display("tb_top: stash_pct %0d", stash_pct);
   need("io_dirty_merges");
   start();
+  qos_mix_start();
   if (stash_pct > 0) stash_enable(1'b1);
   random_on = 1'b1;
   for (int k = 0; k < 10; k++) begin
@@ -134,7 +135,7 @@ task automatic t_io_random();
     int     started;
     line  = mk_line(300 + k, (k * 211 + 17) % NUM_SETS);
     agent = (k * 7 + seed) % NUM_AGENTS;
-    repeat (1000) @(negedge clk);
+    qos_wait(1000);
     send_cmd(agent, OP_READ_UNIQUE, line);
     send_store(agent, line);
     started = cycle;
@@ -144,12 +145,13 @@ task automatic t_io_random();
     end
     void'(u_io.write_part(u_io.num_ids, line, 8 * (k % 8), 8));
   end
-  repeat (5000) @(negedge clk);
+  qos_wait(5000);
   if (stash_pct > 0) begin
     random_on = 1'b0;
     wait_idle();
     stash_counts(accepted, declined, dropped);
   end
+  qos_mix_end();
   finish_test();
 endtask
 
@@ -878,6 +880,10 @@ task automatic run_test_io(string name, output bit found);
   case (name)
     "io_smoke":        t_io_smoke();
     "io_random":       t_io_random();
+    "io_random_qos":   begin
+      qos_mix = 1'b1;
+      t_io_random();
+    end
     "io_backpressure": t_io_backpressure();
     "io_write_ru":     t_io_write_ru();
     "io_partial_dirty": t_io_partial_dirty();

@@ -382,7 +382,7 @@ endtask
 // cycle 0 with lead 1 and in cycle 1 with lead 0, and the port gate alone
 // keeps that PSLVERR off the port. With lead 2 the access completes at edge 0,
 // refused. A held access ends in cycle 2 of the deassertion, refused.
-localparam int APB_HOLE = 'h100;
+localparam int APB_HOLE = 'h200;
 
 task automatic t_reset_apb_error();
   int leads[10] = '{1, 0, 2, 1, 0, 2, 1, 0, 1, 0};
@@ -712,6 +712,181 @@ task automatic t_io_turns();
   finish_test();
 endtask
 
+// ---- Reset of the partition -----------------------------------------------------------------
+// Overload traffic of every class under a map and reserves set by the test,
+// with I/O traffic beside it, until CreditGrants are sent and not yet spent in
+// at least two classes at once. Then a reset, with an APB read of QOS_MAP set
+// up in cycle 0, I/O accesses and agent requests presented from the first
+// cycle after it, and every QoS register read during the initialization.
+// After the reset the partition is that of release 1.0: every Retry and
+// CreditGrant is of class 0 and no other class holds a tracker.
+localparam int QOS_RESET_WAIT = 20000;
+localparam int QOS_RESET_RUN = 4000;
+localparam int QOS_RESET_CLASSES = 2;
+
+function automatic int qos_classes_owed();
+  int owed;
+  owed = 0;
+  for (int c = 0; c < NUM_CLS; c++) if (qos_grants[c] > qos_credited[c]) owed++;
+  return owed;
+endfunction
+
+// Every QoS register against its reset value
+task automatic qos_reset_values(string what);
+  reg_expect(QOS_MAP, 32'hFFFF_FFFF, 32'h0, {what, " QOS_MAP"});
+  for (int c = 0; c < NUM_CLS; c++)
+    reg_expect(QOS_PART(c), 32'hFFFF_FFFF, QOS_PART_RESET,
+               $sformatf("%s QOS_PART%0d", what, c));
+  reg_expect(QOS_HELD, 32'hFFFF_FFFF, 32'h0, {what, " QOS_HELD"});
+  reg_expect(QOS_CTRL, 32'hFFFF_FFFF, 32'h0, {what, " QOS_CTRL"});
+  for (int c = 0; c < NUM_CLS; c++)
+    reg_expect(QOS_RETRY(c), 32'hFFFF_FFFF, 32'h0,
+               $sformatf("%s QOS_RETRY%0d", what, c));
+endtask
+
+// The partition of a pass: value v in class (v + pass) % 4, reserves that
+// leave class 3 - pass without one, and limits below the pool for the others
+task automatic qos_reset_partition(int pass);
+  qos_map_t map;
+  int       reserves[4] = '{6, 10, 4, 8};
+  int       limits  [4] = '{QOS_LIMIT_MAX, 24, 16, 12};
+  foreach (map[v]) map[v] = cls_t'((v + pass) % NUM_CLS);
+  qos_set_map(map);
+  for (int c = 0; c < NUM_CLS; c++)
+    qos_set_part(c, limits[(c + pass) % 4], c == NUM_CLS - 1 - pass ? 0 : reserves[c % 4]);
+  qos_write(QOS_CTRL, 32'(5 + pass), "QOS_CTRL");
+endtask
+
+task automatic t_reset_qos();
+  int edges[2] = '{2, 5};
+  pool_large(2048);
+  net_delay_max = 20;
+  issue_pm      = 150;
+  qos_mix       = 1'b1;
+  qos_faults    = 0;
+  start();
+  io_pool_from(pool[0:63]);
+  u_io.random_io = 1'b1;
+  u_io.issue_pm  = 40;
+  u_io.write_pct = 50;
+  u_io.full_pct  = 30;
+  u_io.num_ids   = 6;
+  for (int pass = 0; pass < 2; pass++) begin
+    int        waited;
+    int        held   [NUM_CLS];
+    int        r;
+    int        w;
+    int        apb_setup;
+    int        apb_done;
+    int        ar_at;
+    int        aw_at;
+    int        credit_at;
+    int        flit_at;
+    bit [31:0] value;
+    bit        err;
+
+    // Traffic under the partition until grants are owed in several classes.
+    // The partition is written with the block idle, so every Retry has the
+    // class of the new map.
+    random_on = 1'b0;
+    wait_idle();
+    qos_reset_partition(pass);
+    qos_watch_clear();
+    qos_traffic_on(1'b1);
+    random_on = 1'b1;
+    waited    = 0;
+    while (qos_classes_owed() < QOS_RESET_CLASSES) begin
+      @(negedge clk);
+      if (++waited > QOS_RESET_WAIT)
+        fail($sformatf("pass %0d: CreditGrants owed in at most %0d class at once after %0d cycles, Retries %p, grants %p",
+                       pass, qos_classes_owed(), QOS_RESET_WAIT, qos_retries, qos_grants));
+    end
+    $display("tb_top: reset_qos pass %0d: reset with grants owed in %0d classes, grants %p, credited %p",
+             pass, qos_classes_owed(), qos_grants, qos_credited);
+
+    // Reset, and the first accesses after it
+    reset_assert(edges[pass]);
+    part_shadow_reset();
+    qos_traffic_on(1'b1);
+    qos_watch_clear();
+    foreach (qos_map_now[v]) qos_map_now[v] = '0;
+    foreach (qos_limit_now[c]) begin
+      qos_limit_now[c]   = QOS_LIMIT_MAX;
+      qos_reserve_now[c] = 0;
+    end
+    r         = u_io.read_line_qos(1, pool[100 + pass], 7 + pass);
+    w         = u_io.write_line_qos(2, pool[102 + pass], 9 + pass);
+    apb_setup = -2;
+    apb_done  = -2;
+    ar_at     = -2;
+    aw_at     = -2;
+    credit_at = -2;
+    flit_at   = -2;
+    fork
+      begin
+        apb_transfer(1'b0, QOS_MAP, '0, 1'b0, value, err);
+        if (err || value != 0)
+          fail($sformatf("QOS_MAP read in the first cycle after reset: %08h, PSLVERR %0d", value,
+                         err));
+        qos_reset_values("after reset");
+        if (aw_at >= -1 || ar_at >= -1)
+          fail("an I/O access was accepted before the QoS registers were read");
+      end
+      begin
+        reset_model_start();
+        for (int a = 0; a < 8; a++)
+          send_cmd(a, a % 2 != 0 ? OP_READ_UNIQUE : OP_READ_SHARED, pool[104 + a]);
+      end
+      while (flit_at < -1 || ar_at < -1 || aw_at < -1 || apb_done < -1) begin
+        @(posedge clk);
+        if (reset_cycle() >= RST_STEADY_CYCLE)
+          fail($sformatf("an access was not taken within %0d cycles of reset", RST_STEADY_CYCLE));
+        if (apb_setup < -1 && apb_psel && !apb_penable) apb_setup = reset_cycle();
+        if (apb_done < -1 && apb_psel && apb_penable && apb_pready) apb_done = reset_cycle();
+        if (ar_at < -1 && io_arvalid && io_arready) ar_at = reset_cycle();
+        if (aw_at < -1 && io_awvalid && io_awready) aw_at = reset_cycle();
+        if (credit_at < -1 && lnk_in_crd_rtn[CH_REQ]) credit_at = reset_cycle();
+        if (flit_at < -1 && lnk_in_valid) flit_at = reset_cycle();
+      end
+    join
+    $display("tb_top: reset_qos pass %0d, %0d low edges: APB setup in cycle %0d ends in %0d, AR in %0d, AW in %0d, first request in %0d",
+             pass, edges[pass], apb_setup, apb_done, ar_at, aw_at, flit_at);
+    if (apb_setup != 0 || apb_done != 2)
+      fail($sformatf("APB access set up in cycle %0d ended in cycle %0d, expected 0 and 2",
+                     apb_setup, apb_done));
+    if (ar_at != RST_IO_CYCLE || aw_at != RST_IO_CYCLE)
+      fail($sformatf("AR accepted in cycle %0d and AW in cycle %0d, expected %0d", ar_at, aw_at,
+                     RST_IO_CYCLE));
+    if (credit_at != RST_CRD_CYCLE || flit_at != RST_CRD_CYCLE + 1)
+      fail($sformatf("first credit in cycle %0d and first request in cycle %0d, expected %0d and %0d",
+                     credit_at, flit_at, RST_CRD_CYCLE, RST_CRD_CYCLE + 1));
+    io_expect(r, IO_OKAY, "read presented at reset");
+    io_expect(w, IO_OKAY, "write presented at reset");
+
+    // Traffic again under the reset partition
+    random_on = 1'b1;
+    for (int k = 0; k < QOS_RESET_RUN / QOS_SAMPLE_GAP; k++) begin
+      repeat (QOS_SAMPLE_GAP) @(negedge clk);
+      qos_held_read(held);
+      for (int c = 1; c < NUM_CLS; c++)
+        if (held[c] != 0) qos_fault($sformatf("pass %0d: QOS_HELD%0d reads %0d after reset", pass, c,
+                                              held[c]));
+    end
+    for (int c = 1; c < NUM_CLS; c++)
+      if (qos_retries[c] != 0 || qos_grants[c] != 0)
+        qos_fault($sformatf("pass %0d: %0d Retries and %0d CreditGrants of class %0d after reset",
+                            pass, qos_retries[c], qos_grants[c], c));
+    if (qos_retries[0] == 0) qos_fault($sformatf("pass %0d: no Retry after reset", pass));
+    for (int c = 1; c < NUM_CLS; c++)
+      reg_expect(QOS_RETRY(c), 32'hFFFF_FFFF, 32'h0,
+                 $sformatf("pass %0d QOS_RETRY%0d after reset", pass, c));
+    reg_expect(QOS_MAP, 32'hFFFF_FFFF, 32'h0, "QOS_MAP under traffic after reset");
+  end
+  u_io.random_io = 1'b0;
+  qos_mix_end();
+  finish_test();
+endtask
+
 // ---- Dispatch --------------------------------------------------------------------------------
 task automatic run_test_reset(string name, output bit found);
   found = 1'b1;
@@ -722,6 +897,7 @@ task automatic run_test_reset(string name, output bit found);
     "reset_first":      t_reset_first();
     "reset_apb_error":  t_reset_apb_error();
     "io_turns":         t_io_turns();
+    "reset_qos":        t_reset_qos();
     default:            found = 1'b0;
   endcase
 endtask

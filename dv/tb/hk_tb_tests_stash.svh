@@ -1889,6 +1889,171 @@ task automatic t_stash_reset();
   stash_finish();
 endtask
 
+// ---- Upset before the release pass ---------------------------------------------------------------
+// A declined stash whose way takes a double-bit upset after the lookup commit
+// and before the release pass. The pass finds the error, so it fences the way
+// instead of writing it I: no second commit, one UNCORR record, and the
+// write's tracker is released. An ordinary miss in another set first fences
+// an empty way with the same two bits flipped, which gives the expected
+// syndrome and the fence entry word (stamp 0 in both, since FLUSH_DONE is
+// never written). StashData is held in the network to open the window.
+localparam int UPSET_TARGET = 9;
+localparam int UPSET_HOLDER = 3;
+localparam int UPSET_READER = 12;
+localparam int UPSET_DATA_HOLD = 300;
+localparam int UPSET_SETTLE = 200;
+
+function automatic bit upset_fence_entry(logic [ENTRY_RAW_W-1:0] word);
+  dir_entry_t want;
+  want       = '0;
+  want.state = DIR_X;
+  return word[ENTRY_RAW_W-1:ECC_W] == want;
+endfunction
+
+// A read miss in the fenced set is poisoned with state I and not installed
+task automatic upset_fenced_read(int agent, longint line, string what);
+  data_watch(agent, line);
+  run_cmd(agent, OP_READ_SHARED, line);
+  expect_field({what, " CompData beats"}, data_watch_beats, 2);
+  expect_field({what, " poisoned beats"}, data_watch_poisoned, 2);
+  expect_field({what, " beats with state I"}, data_watch_state_i, 2);
+  if (agents[agent].state_of(line) != ST_I)
+    fail($sformatf("%s: line %0h was installed at agent %0d", what, line, agent));
+endtask
+
+task automatic upset_reference(int set, output int syndrome,
+                               output logic [ENTRY_RAW_W-1:0] fence_word);
+  logic      [RAM_W-1:0] rows[WAY_GROUPS];
+  err_head_t             r;
+  bit                    have;
+  int                    way;
+  read_set(set, rows);
+  way = -1;
+  for (int w = 0; w < WAYS && way < 0; w++) if (way_word(rows, w) == '0) way = w;
+  if (way < 0) fail($sformatf("reference set %0d has no empty way", set));
+  inject(set, way, 2);
+  model_add(hkm_fence(cycle - 1, stash_fresh(2400, set)));
+  upset_fenced_read(UPSET_READER, stash_fresh(2401, set), "reference miss");
+  log_take(EC_UNCORR, '0, 2000, r, have);
+  expect_field("reference UNCORR set", r.set, set);
+  expect_field("reference UNCORR way", r.way, way);
+  expect_field("reference UNCORR line", r.line, set_line(set));
+  expect_field("reference UNCORR location valid", r.loc_valid, 1);
+  if (r.syndrome == 0) log_fault("reference UNCORR record with syndrome 0");
+  syndrome = r.syndrome;
+  read_set(set, rows);
+  fence_word = way_word(rows, way);
+  if (!upset_fence_entry(fence_word))
+    fail($sformatf("reference way %0d of set %0d holds %h, not a fence entry", way, set,
+                   fence_word));
+endtask
+
+task automatic t_stash_upset_release();
+  logic      [      RAM_W-1:0] rows_before [WAY_GROUPS];
+  logic      [      RAM_W-1:0] rows_after  [WAY_GROUPS];
+  logic      [ENTRY_RAW_W-1:0] fence_word;
+  err_head_t                   r;
+  bit                          have;
+  int                          syndrome;
+  int                          set;
+  int                          way;
+  int                          mark;
+  int                          upset_at;
+  int                          commit;
+  int                          count;
+  int                          s;
+  int                          k;
+  int                          found     [$];
+  longint                      line;
+  longint                      neighbour;
+  longint                      fresh;
+  bit        [           31:0] value;
+  int                          uncorr_before;
+  net_delay_max       = 4;
+  stash_decline_force = 64'(1) << UPSET_TARGET;
+  need("fenced_miss");
+  stash_start();
+  upset_reference(1610, syndrome, fence_word);
+  apb_read(R_ERR_COUNT0 + 4 * EC_UNCORR, value);
+  uncorr_before = int'(value[15:0]);
+
+  // Stashing write into a set with one other valid entry
+  set       = 1620;
+  line      = stash_fresh(2410, set);
+  neighbour = stash_fresh(2411, set);
+  run_cmd(UPSET_HOLDER, OP_READ_SHARED, neighbour);
+  settle(4);
+  net_extra[OP_STASH_DATA] = UPSET_DATA_HOLD;
+  mark = cycle;
+  s    = u_io.write_line_stash(2, line, UPSET_TARGET);
+  stash_wait_commit(line, mark, 2000, commit);
+  if (commit < 0 || commit_log[commit].state != int'(DIR_E) ||
+      commit_log[commit].owner != UPSET_TARGET)
+    fail($sformatf("the stashing write to line %0h did not commit E for agent %0d", line,
+                   UPSET_TARGET));
+  repeat (2) @(negedge clk);
+  if (stash_data_count(line, mark) != 0) fail("StashData left before the upset");
+
+  // Upset in the committed way
+  find_way(set, line, way);
+  if (way < 0) fail($sformatf("line %0h not found in set %0d after its commit", line, set));
+  read_set(set, rows_before);
+  inject(set, way, 2);
+  upset_at = cycle;
+  model_add(hkm_fence(cycle - 1, line));
+  log_count(count);
+  if (count != 0) fail($sformatf("%0d log records before the release pass", count));
+
+  // Refusal, then the release pass
+  io_expect(s, IO_OKAY, "stashing write with an upset in its way");
+  stash_wait_ack(line, mark, "upset before the release", k);
+  net_extra[OP_STASH_DATA] = 0;
+  if (stash_acks[k].state == int'(ST_E)) fail("the target accepted a stash it always declines");
+  stash_want_declined++;
+  repeat (UPSET_SETTLE) @(negedge clk);
+  stash_commits(line, upset_at, found);
+  if (found.size() != 0)
+    fail($sformatf("the release pass committed line %0h in state %0d over the fenced way", line,
+                   commit_log[found[0]].state));
+  read_set(set, rows_after);
+  for (int w = 0; w < WAYS; w++) begin
+    if (w == way) continue;
+    if (way_word(rows_after, w) !== way_word(rows_before, w))
+      fail($sformatf("way %0d of set %0d changed from %h to %h", w, set, way_word(rows_before, w),
+                     way_word(rows_after, w)));
+  end
+  if (way_word(rows_after, way) !== fence_word)
+    fail($sformatf("way %0d of set %0d holds %h after the release pass, expected the fence entry %h",
+                   way, set, way_word(rows_after, way), fence_word));
+
+  // One UNCORR record, with the reference syndrome
+  log_take(EC_UNCORR, '0, 2000, r, have);
+  expect_field("UNCORR set", r.set, set);
+  expect_field("UNCORR way", r.way, way);
+  expect_field("UNCORR line", r.line, set_line(set));
+  expect_field("UNCORR location valid", r.loc_valid, 1);
+  expect_field("UNCORR syndrome", r.syndrome, syndrome);
+  log_count(count);
+  if (count != 0) fail($sformatf("%0d more log records after the UNCORR record", count));
+  apb_read(R_ERR_COUNT0 + 4 * EC_UNCORR, value);
+  expect_field("ERR_COUNT1 rise", int'(value[15:0]) - uncorr_before, 1);
+
+  // The set behaves as fenced: misses poisoned, hits served, I/O misses
+  // refused, and a stash there dropped
+  upset_fenced_read(UPSET_READER + 1, line, "read of the stashed line");
+  fresh = stash_fresh(2412, set);
+  upset_fenced_read(UPSET_READER + 2, fresh, "read of a new line");
+  run_cmd(UPSET_READER + 3, OP_READ_SHARED, neighbour);
+  if (agents[UPSET_READER + 3].state_of(neighbour) != ST_S)
+    fail("a hit in the fenced set was not served");
+  io_expect(u_io.write_line(3, line), IO_SLVERR, "I/O write of the stashed line");
+  mark = cycle;
+  s    = u_io.write_line_stash(3, fresh, UPSET_TARGET);
+  stash_expect(s, fresh, UPSET_TARGET, STASH_DROP, IO_SLVERR, mark, "stash into the fenced set");
+  log_faults_end();
+  stash_finish();
+endtask
+
 // ---- LP64 ---------------------------------------------------------------------------------------------
 // Stashing writes on coarse entries with every group set: all 64 agents are
 // snooped, the target included whether or not it shares, and the target
@@ -1969,6 +2134,7 @@ task automatic run_test_stash(string name, output bit found);
     "stash_ack_held":          t_stash_ack_held();
     "stash_same_id":           t_stash_same_id();
     "stash_stray_ack":         t_stash_stray_ack();
+    "stash_upset_release":     t_stash_upset_release();
     "stash_reset":             t_stash_reset();
     "stash_coarse":            t_stash_coarse();
     "stash_high_target":       t_stash_high_target();

@@ -108,7 +108,8 @@ mutant-prove:
 # ---- Formal proofs ------------------------------------------------------------------
 # One SymbiYosys task per property group. A failed, undecided or timed-out task
 # exits nonzero and fails the target. abc needs a short TMPDIR.
-FORMAL_TRACKER = alloc grant_wait grant_order order head issue issue_pass queue_order queue_prompt queue_pass queue_count queue_round queue_wait queue_wake
+FORMAL_TRACKER = alloc grant_wait grant_order order head issue issue_pass queue_order queue_prompt queue_pass queue_count queue_round queue_wait queue_wake \
+                 part_limit part_counts part_grant part_order part_credit part_wait part_io part_cover
 FORMAL_ENTRY   = fm32 lp64
 FORMAL_RACE    = drop
 FORMAL_MAINT   = fm32 small

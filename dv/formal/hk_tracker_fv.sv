@@ -17,6 +17,7 @@ module hk_tracker_fv
     input agent_t   req_src,
     input logic     req_line_sel,
     input logic     req_credit,
+    input cls_t     req_cls,
 
     // Pipeline
     input logic       q_take,
@@ -49,11 +50,23 @@ module hk_tracker_fv
     input logic       io_line_sel,
     input logic [1:0] io_kind_sel,
     input logic       io_stash_sel,
+    input cls_t       io_cls,
     input logic       io_free_valid,
     input tid_t       io_free_tid,
 
     // Outbound responses
-    input logic rsp_ready
+    input logic rsp_ready,
+
+    // QoS registers
+    input logic     qos_wr,
+    input cls_t     qos_wr_cls,
+    input trk_cnt_t qos_wr_reserve,
+    input trk_cnt_t qos_wr_limit,
+    input qos_map_t qos_map,
+    input qos_t     qos_mem,
+
+    // Watched Retry
+    input logic watch_sel
 );
 
   // ---- Reset ------------------------------------------------------------------
@@ -70,6 +83,8 @@ module hk_tracker_fv
   hk_atom_if   atom ();
   hk_io_trk_if io ();
   hk_msg_if    rsp_out ();
+  hk_qos_if    qos_bus ();
+  hk_err_if    err_bus ();
 
   logic alloc_valid;
   tid_t alloc_tid;
@@ -83,7 +98,9 @@ module hk_tracker_fv
       .trk        (trk.trk),
       .atom       (atom.trk),
       .io         (io.trk),
+      .qos        (qos_bus.trk),
       .rsp_out    (rsp_out.src),
+      .err        (err_bus.src),
       .alloc_valid(alloc_valid),
       .alloc_tid  (alloc_tid)
   );
@@ -108,6 +125,7 @@ module hk_tracker_fv
     req_hdr.src     = req_src;
     req_hdr.addr    = line_addr(line_t'(req_line_sel));
     req_hdr.credit  = req_credit;
+    req_hdr.cls     = req_cls;
   end
 
   assign req.valid = req_valid;
@@ -169,12 +187,59 @@ module hk_tracker_fv
                          (io_kind_sel == 2'd1) ? OP_IO_FULL : OP_IO_PART;
   assign io.req_slot   = '0;
   assign io.req_stash  = '{valid: io_stash_sel && io_kind_sel != 2'd0, target: '0};
+  assign io.req_qos    = '0;
+  assign io.req_cls    = io_cls;
   assign io.free_valid = io_free_valid;
   assign io.free_tid   = io_free_tid;
 
   assign rsp_out.ready    = rsp_ready;
   assign rsp_out.done     = 1'b0;
   assign rsp_out.done_tid = '0;
+
+  // ---- QoS registers ----------------------------------------------------------
+  // Reset values, then any write the register block accepts, one class at a
+  // time and in any cycle. The map and the memory QoS value are free.
+  trk_cnt_t reserve_q[NUM_CLS];
+  trk_cnt_t limit_q  [NUM_CLS];
+  logic     qos_wr_ok;
+
+  always_comb begin
+    int sum;
+    sum = int'(qos_wr_reserve);
+    for (int c = 0; c < NUM_CLS; c++) if (cls_t'(c) != qos_wr_cls) sum += int'(reserve_q[c]);
+`ifdef FV_QOS_RESET
+    qos_wr_ok = 1'b0;
+`else
+    qos_wr_ok = qos_wr && int'(qos_wr_cls) < NUM_CLS && qos_wr_limit != '0
+                && qos_wr_reserve <= qos_wr_limit && int'(qos_wr_limit) <= NUM_GEN_TRK
+                && sum <= RESERVE_SUM_MAX;
+`endif
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (!rst_n) begin
+        reserve_q[c] <= '0;
+        limit_q[c]   <= trk_cnt_t'(NUM_GEN_TRK);
+      end else if (qos_wr_ok && qos_wr_cls == cls_t'(c)) begin
+        reserve_q[c] <= qos_wr_reserve;
+        limit_q[c]   <= qos_wr_limit;
+      end
+    end
+  end
+
+  assign qos_bus.map     = qos_map;
+  assign qos_bus.mem_qos = qos_mem;
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      qos_bus.reserve[c] = reserve_q[c];
+      qos_bus.limit[c]   = limit_q[c];
+    end
+  end
+
+  // The error report and the Retry pulse are observed only
+  logic unused_obs;
+  assign unused_obs = ^{err_bus.valid, err_bus.rec, qos_bus.retry_valid, qos_bus.retry_cls};
 
   // ---- Reference --------------------------------------------------------------
   logic ok_alloc;
@@ -196,6 +261,7 @@ module hk_tracker_fv
       .req_ready     (req.ready),
       .req_bad       (req.bad),
       .req_credit    (req.hdr.credit),
+      .req_cls       (req.hdr.cls),
       .req_src       (req.hdr.src),
       .rsp_valid     (rsp_out.valid),
       .rsp_ready     (rsp_out.ready),
@@ -259,7 +325,9 @@ module hk_tracker_fv
   agent_t  req_src_q;
   logic    req_line_q;
   logic    req_credit_q;
+  cls_t    req_cls_q;
   logic    io_wait_q;
+  cls_t    io_cls_q;
   logic    io_line_q;
   opcode_e io_opcode_q;
   logic    io_stash_q;
@@ -270,6 +338,8 @@ module hk_tracker_fv
     req_src_q    <= req_src;
     req_line_q   <= req_line_sel;
     req_credit_q <= req_credit;
+    req_cls_q    <= req_cls;
+    io_cls_q     <= io_cls;
     io_wait_q    <= rst_n && io.req_valid && !io.admit;
     io_line_q    <= io_line_sel;
     io_opcode_q  <= io.req_opcode;
@@ -279,17 +349,23 @@ module hk_tracker_fv
   m_req_hold :
   assume property (@(posedge clk)
     !req_wait_q || (req.valid && req_opcode == req_opcode_q && req_src == req_src_q
-                    && req_line_sel == req_line_q && req_credit == req_credit_q));
+                    && req_line_sel == req_line_q && req_credit == req_credit_q
+                    && req_cls == req_cls_q));
   m_io_hold :
   assume property (@(posedge clk)
     !io_wait_q || (io.req_valid && io_line_sel == io_line_q && io.req_opcode == io_opcode_q
-                   && io.req_stash.valid == io_stash_q));
+                   && io.req_stash.valid == io_stash_q && io_cls == io_cls_q));
+  m_cls :
+  assume property (@(posedge clk) int'(req_cls) < NUM_CLS && int'(io_cls) < NUM_CLS);
   m_q_take :
   assume property (@(posedge clk) !lookup.q_take || lookup.q_valid);
   m_n_take :
   assume property (@(posedge clk) !lookup.n_take || (lookup.n_valid && !lookup.q_take));
+`ifndef FV_PART
   m_req :
   assume property (@(posedge clk) !rst_n || env_req);
+`endif
+`ifndef FV_PART
   m_decide :
   assume property (@(posedge clk) !rst_n || env_decide);
   m_release :
@@ -304,11 +380,44 @@ module hk_tracker_fv
   assume property (@(posedge clk) !rst_n || env_recall);
   m_io_free :
   assume property (@(posedge clk) !rst_n || env_io_free);
+`else
+  // The partition depends on when trackers are taken and freed, not on the
+  // wait lists or the pipeline's decisions. So the pipeline decides nothing,
+  // and any valid tracker may be released in any cycle, which covers every
+  // order the wait lists allow.
+  logic part_rel_ok;
+  logic part_free_ok;
+
+  always_comb begin
+    part_rel_ok  = !(trk.rel_valid[0] && trk.rel_valid[1] && trk.rel_tid[0] == trk.rel_tid[1]);
+    part_free_ok = 1'b1;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (trk.rel_valid[k] && trk.rel_tid[k] == tid_t'(i) && !trk.ent_valid[i])
+          part_rel_ok = 1'b0;
+      end
+      if (io.free_valid && io.free_tid == tid_t'(i) && (!u_trk.io_keep[i] || trk.ent_valid[i]))
+        part_free_ok = 1'b0;
+    end
+  end
+
+  m_part_decide :
+  assume property (@(posedge clk)
+    !trk.hold_valid && !trk.replay_valid && !trk.park_valid && !trk.inst_valid
+    && !trk.rel_pass_valid);
+  m_part_release :
+  assume property (@(posedge clk) !rst_n || part_rel_ok);
+  m_part_recall :
+  assume property (@(posedge clk) 2'(rc_valid) + 2'(cl_valid) + 2'(wk_valid) <= 2'd1);
+  m_part_io_free :
+  assume property (@(posedge clk) !rst_n || part_free_ok);
+`endif
 
   // ---- Properties ---------------------------------------------------------------
   // Each task proves one group; the others stay assertions of the simulation.
   logic [TID_W:0] free_gen;
   int             free_rsv;
+  logic [TID_W:0] promised_sum;
 
   always_comb begin
     free_gen = '0;
@@ -317,6 +426,8 @@ module hk_tracker_fv
       if (!trk.ent_valid[i] && !u_trk.io_keep[i]) free_gen = free_gen + 1'b1;
     end
     for (int i = NUM_GEN_TRK; i < NUM_TRK; i++) if (!trk.ent_valid[i]) free_rsv++;
+    promised_sum = '0;
+    for (int c = 0; c < NUM_CLS; c++) promised_sum = promised_sum + u_trk.u_retry.promised[c];
   end
 
   // The alloc task proves these properties. The other tasks take them as
@@ -333,9 +444,8 @@ module hk_tracker_fv
   `FV_ALLOC_CHECK property (@(posedge clk) !rst_n || ok_alloc);
   p_gen_free :
   `FV_ALLOC_CHECK property (@(posedge clk) !rst_n || u_trk.gen_free == free_gen);
-  p_resv :
-  `FV_ALLOC_CHECK property (@(posedge clk)
-    !rst_n || u_trk.u_retry.resv_cnt <= u_trk.u_retry.gen_free);
+  p_promised :
+  `FV_ALLOC_CHECK property (@(posedge clk) !rst_n || promised_sum <= free_gen);
   // No pass reaches the recall queue here, so it stays empty and its spare
   // count is the free reserved trackers.
   p_queue_idle :
@@ -347,48 +457,27 @@ module hk_tracker_fv
 `endif
 
 `ifdef FV_GRANT_WAIT
+  // Cycles in which a queue head may take a free unpromised tracker and the
+  // response channel is ready, since the last grant or the last cycle with
+  // every grant queue empty.
   localparam int GW_W = $clog2(GRANT_WAIT_MAX + 2);
 
   logic [GW_W-1:0] grant_wait;
+  logic            gw_queued;
+
+  always_comb begin
+    gw_queued = 1'b0;
+    for (int c = 0; c < NUM_CLS; c++) if (u_trk.u_retry.queued[c] != '0) gw_queued = 1'b1;
+  end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || u_trk.u_retry.grant || u_trk.u_retry.fifo_empty) grant_wait <= '0;
-    else if (u_trk.u_retry.unreserved && rsp_out.ready && int'(grant_wait) <= GRANT_WAIT_MAX)
+    if (!rst_n || u_trk.u_retry.grant || !gw_queued) grant_wait <= '0;
+    else if (u_trk.u_retry.elig_any && rsp_out.ready && int'(grant_wait) <= GRANT_WAIT_MAX)
       grant_wait <= grant_wait + 1'b1;
   end
 
   p_grant_wait :
   assert property (@(posedge clk) !rst_n || int'(grant_wait) <= GRANT_WAIT_MAX);
-
-  // ---- Grant wait invariants ------------------------------------------------
-  // Only a waiting I/O operation's turn holds the FIFO head for long. During
-  // the turn every counted cycle also advances the I/O wait, except one
-  // behind a pending request pulse, and each such pulse has spent a
-  // reservation. A full response queue has just taken a grant. Outside a
-  // turn the head is granted at the next counted cycle, so the wait stays
-  // within a full I/O wait, the reservations and one cycle.
-  localparam int IO_WAIT_LIMIT = 15;
-  localparam int RSP_QUEUE_DEPTH = 4;
-  localparam int GW_BOUND = IO_WAIT_LIMIT + NUM_GEN_TRK + 1;
-
-  a_gw_pend :
-  assert property (@(posedge clk)
-    !rst_n || !u_trk.pend_v
-    || (trk.ent_valid[u_trk.pend_tid] && int'(u_trk.pend_tid) < NUM_GEN_TRK));
-  a_gw_turn :
-  assert property (@(posedge clk) !rst_n || !u_trk.u_retry.io_turn || io_wait_q);
-  a_gw_full :
-  assert property (@(posedge clk)
-    !rst_n || int'(u_trk.u_retry.rspq_count) < RSP_QUEUE_DEPTH || grant_wait == '0);
-  a_gw_empty :
-  assert property (@(posedge clk) !rst_n || !u_trk.u_retry.fifo_empty || grant_wait == '0);
-  a_gw_io :
-  assert property (@(posedge clk)
-    !rst_n || !u_trk.u_retry.io_turn
-    || int'(grant_wait) + int'(u_trk.u_retry.resv_cnt) + int'(u_trk.pend_v)
-       <= int'(u_trk.io_wait) + NUM_GEN_TRK);
-  a_gw_bound :
-  assert property (@(posedge clk) !rst_n || int'(grant_wait) <= GW_BOUND);
 `endif
 
 `ifdef FV_GRANT_ORDER
@@ -555,76 +644,6 @@ module hk_tracker_fv
                && inv_pass));
 `endif
 
-`ifdef FV_GRANT_QUEUE
-  // ---- Grant queue invariants -----------------------------------------------
-  // The reference queue of unanswered Retries is the grants waiting in the
-  // response queue, oldest first, followed by the grant FIFO. Each agent's
-  // retried requests are its queued Retries and its unspent grants.
-  localparam int GQ_DEPTH = NUM_AGENTS * MAX_AGENT_REQ;
-  localparam int GQ_W = $clog2(GQ_DEPTH);
-  localparam int RQ_DEPTH = 4;
-  localparam int RQ_W = $clog2(RQ_DEPTH);
-
-  logic [GQ_W:0] rq_grants;
-  logic          gq_match;
-  logic          gq_agents;
-
-  always_comb begin
-    logic [GQ_W:0] queued;
-    logic [RQ_W-1:0] slot;
-    logic [GQ_W-1:0] pos;
-
-    rq_grants = '0;
-    gq_match  = 1'b1;
-    for (int k = 0; k < RQ_DEPTH; k++) begin
-      slot = u_trk.u_retry.rspq_rd + RQ_W'(k);
-      pos  = u_ref.gq_rd + GQ_W'(rq_grants);
-      if (k < int'(u_trk.u_retry.rspq_count)
-          && u_trk.u_retry.rspq_mem[slot].opcode == OP_CREDIT_GRANT) begin
-        if (u_trk.u_retry.rspq_mem[slot].dst != u_ref.gq[pos]) gq_match = 1'b0;
-        rq_grants = rq_grants + 1'b1;
-      end
-    end
-    for (int j = 0; j < GQ_DEPTH; j++) begin
-      pos = u_ref.gq_rd + GQ_W'(rq_grants) + GQ_W'(j);
-      if (j < int'(u_trk.u_retry.fifo_count)
-          && u_trk.u_retry.fifo_mem[u_trk.u_retry.fifo_rd + GQ_W'(j)] != u_ref.gq[pos])
-        gq_match = 1'b0;
-    end
-
-    gq_agents = 1'b1;
-    for (int a = 0; a < NUM_AGENTS; a++) begin
-      queued = '0;
-      for (int j = 0; j < GQ_DEPTH; j++) begin
-        pos = u_ref.gq_rd + GQ_W'(j);
-        if (j < int'(u_ref.gq_count) && u_ref.gq[pos] == agent_t'(a)) queued = queued + 1'b1;
-      end
-      if (int'(u_ref.retried[a]) != int'(queued) + int'(u_ref.unspent[a])) gq_agents = 1'b0;
-      if (int'(u_ref.retried[a]) > MAX_AGENT_REQ) gq_agents = 1'b0;
-    end
-  end
-
-  a_gq_ptr :
-  assert property (@(posedge clk)
-    !rst_n || (u_ref.gq_wr == u_ref.gq_rd + GQ_W'(u_ref.gq_count)
-               && int'(u_ref.gq_count) <= GQ_DEPTH));
-  a_fifo_ptr :
-  assert property (@(posedge clk)
-    !rst_n || (u_trk.u_retry.fifo_wr == u_trk.u_retry.fifo_rd + GQ_W'(u_trk.u_retry.fifo_count)
-               && int'(u_trk.u_retry.fifo_count) <= GQ_DEPTH));
-  a_rspq_ptr :
-  assert property (@(posedge clk)
-    !rst_n || (u_trk.u_retry.rspq_wr == u_trk.u_retry.rspq_rd + RQ_W'(u_trk.u_retry.rspq_count)
-               && int'(u_trk.u_retry.rspq_count) <= RQ_DEPTH));
-  a_gq_count :
-  assert property (@(posedge clk)
-    !rst_n || int'(u_ref.gq_count) == int'(u_trk.u_retry.fifo_count) + int'(rq_grants));
-  a_gq_match :
-  assert property (@(posedge clk) !rst_n || gq_match);
-  a_gq_agents :
-  assert property (@(posedge clk) !rst_n || gq_agents);
-`endif
-
 `ifdef FV_ORDER
   p_order :
   assert property (@(posedge clk) !rst_n || ok_order);
@@ -678,6 +697,485 @@ module hk_tracker_fv
 
   a_issue_env :
   assert property (@(posedge clk) !rst_n || (is_ok && is_valid == u_trk.ent_v && is_below));
+`endif
+
+`ifdef FV_PART
+  // ---- Partition reference ------------------------------------------------------
+  // The counts of the partition rebuilt from the tracker entries and the port
+  // events: the kind and class of each general tracker as taken at its
+  // allocation, the unspent grants of each agent and class, and the grant
+  // queues of each class in Retry order. Each entry keeps, for every other
+  // class, how many of that class's entries are older than it.
+  localparam int PQ_DEPTH = NUM_AGENTS * MAX_AGENT_REQ;
+  localparam int PQ_W = $clog2(PQ_DEPTH);
+  localparam int RSP_DEPTH = 4;
+
+  typedef logic [PQ_W:0] pq_cnt_t;
+  typedef logic [TID_W+2:0] psum_t;
+
+  logic        rec_ev;
+  logic        rec_gen_ev;
+  logic        admit_ev;
+  logic        req_fire_ev;
+  logic        retry_ev;
+  logic        answer_ev;
+  logic        spend_ev;
+  logic        grant_ev;
+  agent_t      grant_src;
+  cls_t        grant_cls;
+
+  assign rec_ev      = trk.rc_ok | trk.cl_ok | trk.wk_ok;
+  assign rec_gen_ev  = rec_ev && int'(trk.rc_tid) < NUM_GEN_TRK;
+  assign req_fire_ev = req.valid & req.ready;
+  assign admit_ev    = req_fire_ev & lookup.n_valid;
+  assign retry_ev    = req_fire_ev & ~req.bad & ~req.hdr.credit & ~lookup.n_valid;
+  assign answer_ev   = req_fire_ev & ~lookup.n_valid;
+  assign spend_ev    = req_fire_ev & req.hdr.credit;
+  assign grant_ev    = u_trk.u_retry.grant;
+  assign grant_src   = u_trk.u_retry.pick_src;
+  assign grant_cls   = u_trk.u_retry.pick_cls;
+
+  // Kind and class of each tracker, from the tags the trackers keep. The
+  // counts read them, and p_part_tag checks each tag as it is written.
+  logic tag_new_q;
+  tid_t tag_new_tid_q;
+  logic tag_new_io_q;
+  cls_t tag_new_cls_q;
+  logic tag_rec_q;
+  tid_t tag_rec_tid_q;
+  logic tag_ok;
+
+  always_ff @(posedge clk) begin
+    tag_new_q     <= rst_n && lookup.n_valid;
+    tag_new_tid_q <= lookup.n_op.tid;
+    tag_new_io_q  <= lookup.n_op.kind == LK_IO;
+    tag_new_cls_q <= (lookup.n_op.kind == LK_IO) ? io.req_cls : req.hdr.cls;
+    tag_rec_q     <= rst_n && rec_ev;
+    tag_rec_tid_q <= trk.rc_tid;
+  end
+
+  always_comb begin
+    tag_ok = 1'b1;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (tag_new_q && tag_new_tid_q == tid_t'(i)
+          && (!u_trk.part_q[i] || u_trk.io_q[i] != tag_new_io_q || u_trk.cls_q[i] != tag_new_cls_q))
+        tag_ok = 1'b0;
+      if (tag_rec_q && tag_rec_tid_q == tid_t'(i) && u_trk.part_q[i]) tag_ok = 1'b0;
+    end
+  end
+
+`ifdef FV_PART_COUNTS
+  p_part_tag :
+  assert property (@(posedge clk) !rst_n || tag_ok);
+`endif
+
+  // Unspent grants: a credited request spends one of its class, or else the
+  // lowest class in which its agent holds one
+  grant_cnt_t grants_ref[NUM_AGENTS][NUM_CLS];
+  logic       spend_own;
+  logic       spend_other;
+  cls_t       spend_low;
+
+  always_comb begin
+    spend_own   = grants_ref[req.hdr.src][req.hdr.cls] != '0;
+    spend_other = 1'b0;
+    spend_low   = '0;
+    for (int d = NUM_CLS - 1; d >= 0; d--) begin
+      if (grants_ref[req.hdr.src][d] != '0) begin
+        spend_other = 1'b1;
+        spend_low   = cls_t'(d);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      for (int c = 0; c < NUM_CLS; c++) begin
+        if (!rst_n) grants_ref[a][c] <= '0;
+        else
+          grants_ref[a][c] <= grants_ref[a][c]
+              + grant_cnt_t'(grant_ev && grant_src == agent_t'(a) && grant_cls == cls_t'(c))
+              - grant_cnt_t'(spend_ev && req.hdr.src == agent_t'(a)
+                             && (spend_own ? req.hdr.cls == cls_t'(c)
+                                           : spend_other && spend_low == cls_t'(c)));
+      end
+    end
+  end
+
+  // Grant queues
+  agent_t  pq_src  [NUM_CLS][PQ_DEPTH];
+  pq_cnt_t pq_older[NUM_CLS][PQ_DEPTH][NUM_CLS];
+  logic    [PQ_W-1:0] pq_rd[NUM_CLS];
+  pq_cnt_t pq_cnt  [NUM_CLS];
+  logic    pq_push [NUM_CLS];
+  logic    pq_pop  [NUM_CLS];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      pq_push[c] = retry_ev && req.hdr.cls == cls_t'(c);
+      pq_pop[c]  = grant_ev && grant_cls == cls_t'(c) && pq_cnt[c] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (!rst_n) begin
+        pq_rd[c]  <= '0;
+        pq_cnt[c] <= '0;
+      end else begin
+        pq_cnt[c] <= pq_cnt[c] + pq_cnt_t'(pq_push[c]) - pq_cnt_t'(pq_pop[c]);
+        if (pq_pop[c]) pq_rd[c] <= pq_rd[c] + 1'b1;
+      end
+      for (int k = 0; k < PQ_DEPTH; k++) begin
+        for (int d = 0; d < NUM_CLS; d++) begin
+          if (pq_pop[d] && pq_older[c][k][d] != '0)
+            pq_older[c][k][d] <= pq_older[c][k][d] - 1'b1;
+        end
+      end
+      if (pq_push[c]) begin
+        pq_src[c][pq_rd[c] + PQ_W'(pq_cnt[c])] <= req.hdr.src;
+        for (int d = 0; d < NUM_CLS; d++) begin
+          pq_older[c][pq_rd[c] + PQ_W'(pq_cnt[c])][d] <=
+              (d == c) ? '0 : pq_cnt[d] - pq_cnt_t'(pq_pop[d]);
+        end
+      end
+    end
+  end
+
+  // Response queue fill and the I/O unit's turn
+  logic [$clog2(RSP_DEPTH):0] rq_cnt;
+  logic                       rq_room;
+  logic                       turn_ref;
+  logic                       io_waits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rq_cnt   <= '0;
+      turn_ref <= 1'b0;
+    end else begin
+      rq_cnt <= rq_cnt + ($bits(rq_cnt))'(answer_ev) + ($bits(rq_cnt))'(grant_ev)
+                - ($bits(rq_cnt))'(rsp_out.valid && rsp_out.ready);
+      if (io.admit) turn_ref <= 1'b0;
+      else if (grant_ev && io_waits) turn_ref <= 1'b1;
+    end
+  end
+
+  assign rq_room = int'(rq_cnt) < RSP_DEPTH;
+
+  // Reserves and limits as the permissions of this cycle use them
+  trk_cnt_t res_used [NUM_CLS];
+  trk_cnt_t lim_used [NUM_CLS];
+  trk_cnt_t res_prev [NUM_CLS];
+  trk_cnt_t lim_prev [NUM_CLS];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (!rst_n) begin
+        res_used[c] <= '0;
+        lim_used[c] <= trk_cnt_t'(NUM_GEN_TRK);
+        res_prev[c] <= '0;
+        lim_prev[c] <= trk_cnt_t'(NUM_GEN_TRK);
+      end else begin
+        res_used[c] <= reserve_q[c];
+        lim_used[c] <= limit_q[c];
+        res_prev[c] <= res_used[c];
+        lim_prev[c] <= lim_used[c];
+      end
+    end
+  end
+
+  // Counts
+  psum_t ha_trk  [NUM_CLS];
+  psum_t p_ref   [NUM_CLS];
+  psum_t ha_ref  [NUM_CLS];
+  psum_t hio_ref [NUM_CLS];
+  psum_t kept_ref[NUM_CLS];
+  psum_t hk_ref  [NUM_CLS];
+  psum_t hk_prv  [NUM_CLS];
+  psum_t p_total;
+  psum_t f_ref;
+  psum_t k_ref;
+  psum_t shared_ref;
+  logic  kept_ok_ref  [NUM_CLS];
+  logic  shared_ok_ref[NUM_CLS];
+  logic  elig_ref     [NUM_CLS];
+  logic  alloc_ok_ref [NUM_CLS];
+  logic  elig_any_ref;
+
+  always_comb begin
+    p_total = '0;
+    k_ref   = '0;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      ha_trk[c]  = '0;
+      hio_ref[c] = '0;
+      p_ref[c]   = '0;
+      for (int i = 0; i < NUM_GEN_TRK; i++) begin
+        if (trk.ent_valid[i] && u_trk.part_q[i] && !u_trk.io_q[i] && u_trk.cls_q[i] == cls_t'(c))
+          ha_trk[c] = ha_trk[c] + 1'b1;
+        if ((trk.ent_valid[i] || u_trk.io_keep[i]) && u_trk.part_q[i] && u_trk.io_q[i]
+            && u_trk.cls_q[i] == cls_t'(c))
+          hio_ref[c] = hio_ref[c] + 1'b1;
+      end
+      for (int a = 0; a < NUM_AGENTS; a++) p_ref[c] = p_ref[c] + psum_t'(grants_ref[a][c]);
+      ha_ref[c]   = ha_trk[c] + p_ref[c];
+      kept_ref[c] = psum_t'(res_used[c]) > ha_ref[c] ? psum_t'(res_used[c]) - ha_ref[c] : '0;
+      hk_ref[c]   = ha_ref[c] + hio_ref[c] + kept_ref[c];
+      hk_prv[c]   = ha_ref[c] + hio_ref[c]
+                    + (psum_t'(res_prev[c]) > ha_ref[c] ? psum_t'(res_prev[c]) - ha_ref[c] : '0);
+      p_total     = p_total + p_ref[c];
+      k_ref       = k_ref + kept_ref[c];
+    end
+    f_ref        = psum_t'(free_gen) > p_total ? psum_t'(free_gen) - p_total : '0;
+    shared_ref   = f_ref > k_ref ? f_ref - k_ref : '0;
+    elig_any_ref = 1'b0;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      kept_ok_ref[c]   = kept_ref[c] != '0 && f_ref != '0;
+      shared_ok_ref[c] = shared_ref != '0 && hk_ref[c] < psum_t'(lim_used[c]);
+      elig_ref[c]      = pq_cnt[c] != '0 && (kept_ok_ref[c] || shared_ok_ref[c]);
+      elig_any_ref     = elig_any_ref | elig_ref[c];
+    end
+    for (int c = 0; c < NUM_CLS; c++) begin
+      alloc_ok_ref[c] = pq_cnt[c] == '0 && (kept_ok_ref[c] || shared_ok_ref[c]) && !elig_any_ref;
+    end
+  end
+
+  assign io_waits = io.req_valid && shared_ok_ref[io.req_cls];
+
+  // ---- Partition environment --------------------------------------------------------
+  // An agent keeps at most MAX_AGENT_REQ requests retried and not yet resent
+  // with a grant. A credited request may name any class and need not hold a
+  // grant at all, so faulty agents are covered.
+  logic [$clog2(MAX_AGENT_REQ + 1):0] open_ref[NUM_AGENTS];
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (!rst_n) open_ref[a] <= '0;
+      else
+        open_ref[a] <= open_ref[a] + ($bits(open_ref[a]))'(retry_ev && req.hdr.src == agent_t'(a))
+            - ($bits(open_ref[a]))'(spend_ev && req.hdr.src == agent_t'(a)
+                                    && (spend_own || spend_other));
+    end
+  end
+
+  logic open_ok;
+
+  always_comb begin
+    open_ok = 1'b1;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      if (req.hdr.src == agent_t'(a) && int'(open_ref[a]) >= MAX_AGENT_REQ) open_ok = 1'b0;
+    end
+  end
+
+  m_part_req :
+  assume property (@(posedge clk) !rst_n || !req.valid || req.hdr.credit || open_ok);
+
+  // ---- Partition properties -------------------------------------------------------
+`ifdef FV_PART_LIMIT
+  // Held plus kept, with the reserve of the previous decision, grows only to
+  // at most the limit that decision used
+  logic limit_ok;
+  psum_t hk_last[NUM_CLS];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLS; c++) hk_last[c] <= hk_ref[c];
+  end
+
+  always_comb begin
+    limit_ok = 1'b1;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (hk_prv[c] > hk_last[c] && hk_prv[c] > psum_t'(lim_prev[c])) limit_ok = 1'b0;
+    end
+  end
+
+  logic rst_q;
+  always_ff @(posedge clk) rst_q <= rst_n;
+
+  p_part_limit :
+  assert property (@(posedge clk) !rst_n || !rst_q || limit_ok);
+`endif
+
+`ifdef FV_PART_COUNTS
+  logic counts_ok;
+  logic perm_ok;
+
+  always_comb begin
+    counts_ok = u_trk.gen_free == free_gen;
+    perm_ok   = u_trk.u_retry.elig_any == elig_any_ref
+                && u_trk.u_retry.shared_gt0 == (shared_ref > psum_t'(0))
+                && u_trk.u_retry.shared_gt1 == (shared_ref > psum_t'(1));
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (psum_t'(u_trk.u_retry.held_agent[c]) != ha_ref[c]
+          || psum_t'(u_trk.u_retry.held_io[c]) != hio_ref[c]
+          || psum_t'(qos_bus.held[c]) != ha_ref[c] + hio_ref[c]
+          || int'(u_trk.u_retry.queued[c]) != int'(pq_cnt[c]))
+        counts_ok = 1'b0;
+      if (u_trk.u_retry.shared_ok[c] != shared_ok_ref[c] || u_trk.u_retry.elig[c] != elig_ref[c]
+          || u_trk.u_retry.alloc_ok[c] != alloc_ok_ref[c] || io.cls_ok[c] != shared_ok_ref[c])
+        perm_ok = 1'b0;
+    end
+  end
+
+  p_part_counts :
+  assert property (@(posedge clk) !rst_n || (counts_ok && perm_ok));
+`endif
+
+`ifdef FV_PART_GRANT
+  p_part_grant :
+  assert property (@(posedge clk)
+    !rst_n || grant_ev == (elig_any_ref && rq_room && !(turn_ref && io_waits)));
+
+  // An uncredited request is allocated exactly when its queue is empty, its
+  // class may take a tracker and no class is eligible, and retried otherwise
+  p_part_admit :
+  assert property (@(posedge clk)
+    !rst_n || !req_fire_ev || req.hdr.credit || req.bad
+    || (admit_ev == alloc_ok_ref[req.hdr.cls] && retry_ev == !admit_ev));
+`endif
+
+`ifdef FV_PART_ORDER
+  logic order_ok;
+
+  always_comb begin
+    logic [PQ_W-1:0] h;
+    order_ok = 1'b1;
+    if (grant_ev) begin
+      h = pq_rd[grant_cls];
+      if (pq_cnt[grant_cls] == '0 || !elig_ref[grant_cls] || grant_src != pq_src[grant_cls][h])
+        order_ok = 1'b0;
+      for (int d = 0; d < NUM_CLS; d++) begin
+        if (cls_t'(d) != grant_cls && elig_ref[d] && pq_older[grant_cls][h][d] != '0)
+          order_ok = 1'b0;
+      end
+    end
+  end
+
+  p_part_order :
+  assert property (@(posedge clk) !rst_n || order_ok);
+  p_grant_order :
+  assert property (@(posedge clk) !rst_n || ok_grant_order);
+`endif
+
+`ifdef FV_PART_CREDIT
+  logic credit_ok;
+
+  always_comb begin
+    credit_ok = p_total <= psum_t'(free_gen) && u_trk.gen_free == free_gen;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (psum_t'(u_trk.u_retry.promised[c]) != p_ref[c]) credit_ok = 1'b0;
+      for (int a = 0; a < NUM_AGENTS; a++) begin
+        if (u_trk.u_retry.unspent[a][c] != grants_ref[a][c]) credit_ok = 1'b0;
+      end
+    end
+  end
+
+  p_part_credit :
+  assert property (@(posedge clk) !rst_n || credit_ok);
+
+  // A credited request takes a tracker exactly when its agent holds a grant
+  // of its class and it is well formed, and a protocol error is reported
+  // exactly when it holds none
+  logic cred_err_q;
+
+  always_ff @(posedge clk) cred_err_q <= rst_n && spend_ev && !spend_own;
+
+  p_part_spend :
+  assert property (@(posedge clk)
+    !rst_n || ((!spend_ev || admit_ev == (spend_own && !req.bad)) && err_bus.valid == cred_err_q));
+`endif
+
+`ifdef FV_PART_IO
+  // An I/O operation takes a shared tracker on its turn or with no class
+  // eligible, and nothing else takes one in that cycle. A recall on a general
+  // tracker takes one of the shared trackers left after the request port.
+  p_part_io :
+  assert property (@(posedge clk)
+    !rst_n || !io.admit
+    || (shared_ok_ref[io.req_cls] && (!elig_any_ref || turn_ref) && !grant_ev));
+  p_part_recall :
+  assert property (@(posedge clk)
+    !rst_n || !rec_gen_ev
+    || (!elig_any_ref && !grant_ev
+        && shared_ref > psum_t'((admit_ev && !req.hdr.credit) || io.admit)));
+`endif
+
+`ifdef FV_PART_WAIT
+  // One Retry, picked at random, is watched. It is answered within n + m - 1
+  // cycles, not counting its own grant's, in which its class is eligible, the
+  // response queue has room and the I/O unit does not hold the turn, where n
+  // is its place in its class's queue and m the older entries of the other
+  // classes.
+  localparam int WCNT_W = PQ_W + 2;
+
+  logic              w_act;
+  cls_t              w_cls;
+  pq_cnt_t           w_ahead;
+  logic [WCNT_W-1:0] w_bound;
+  logic [WCNT_W-1:0] w_cnt;
+  logic              w_start;
+  logic              w_done;
+  logic              w_count;
+
+  assign w_start = retry_ev && !w_act && watch_sel;
+  assign w_done  = w_act && pq_pop[w_cls] && w_ahead == '0;
+  assign w_count = w_act && !w_done && elig_ref[w_cls] && rq_room && !(turn_ref && io_waits);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_act <= 1'b0;
+      w_cnt <= '0;
+    end else if (w_start) begin
+      logic [WCNT_W-1:0] m;
+      m = '0;
+      for (int d = 0; d < NUM_CLS; d++) begin
+        if (cls_t'(d) != req.hdr.cls) m = m + WCNT_W'(pq_cnt[d] - pq_cnt_t'(pq_pop[d]));
+      end
+      w_act   <= 1'b1;
+      w_cls   <= req.hdr.cls;
+      w_ahead <= pq_cnt[req.hdr.cls] - pq_cnt_t'(pq_pop[req.hdr.cls]);
+      w_bound <= WCNT_W'(pq_cnt[req.hdr.cls] - pq_cnt_t'(pq_pop[req.hdr.cls])) + m;
+      w_cnt   <= '0;
+    end else if (w_act) begin
+      if (w_done) w_act <= 1'b0;
+      if (pq_pop[w_cls] && w_ahead != '0) w_ahead <= w_ahead - 1'b1;
+      if (w_count && w_cnt <= w_bound) w_cnt <= w_cnt + 1'b1;
+    end
+  end
+
+  p_part_wait :
+  assert property (@(posedge clk) !rst_n || !w_act || w_cnt <= w_bound);
+
+  // With a reserve, every cycle in which the class holds fewer agent trackers
+  // than its reserve and some tracker is free and unpromised is counted
+  logic w_kept_ok;
+
+  always_comb begin
+    w_kept_ok = 1'b1;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (w_cls == cls_t'(c) && psum_t'(res_used[c]) > ha_ref[c] && f_ref != '0
+          && !u_trk.u_retry.elig[c])
+        w_kept_ok = 1'b0;
+    end
+  end
+
+  p_part_wait_kept :
+  assert property (@(posedge clk) !rst_n || !w_act || w_kept_ok);
+`endif
+`ifdef FV_PART_COVER
+  // ---- Reach ------------------------------------------------------------------------
+  // The partition tasks are not vacuous: each of these is reached.
+  logic cov_reserve;
+
+  assign cov_reserve = reserve_q[0] != '0 || reserve_q[1] != '0;
+
+  c_grant_cls1 :
+  cover property (@(posedge clk) rst_n && grant_ev && grant_cls == cls_t'(1));
+  c_give_up :
+  cover property (@(posedge clk) rst_n && spend_ev && !spend_own && spend_other);
+  c_io_reserve :
+  cover property (@(posedge clk) rst_n && io.admit && cov_reserve);
+  c_kept_grant :
+  cover property (@(posedge clk) rst_n && grant_ev && cov_reserve && shared_ref == '0);
+`endif
 `endif
 
 endmodule

@@ -1038,8 +1038,9 @@ class.
 
 A recall that takes a general tracker under the rules of section 10.1 takes a
 shared one. It may do so only in a cycle in which no class is eligible and
-shared exceeds the number of trackers that an agent request or I/O operation
-takes in the same cycle.
+shared exceeds the number of trackers that a request sent without a credit
+or an I/O operation takes in the same cycle. A credited request takes the
+tracker promised to it and does not count.
 
 Register writes
 ~~~~~~~~~~~~~~~

@@ -226,6 +226,9 @@ enum {
 #define HKM_GEN_TRK       56
 #define HKM_RESERVE_SUM   52
 
+// Cycles from a request's acceptance to its commit, at the least
+#define HKM_COMMIT_MIN    5
+
 // ---- Values and headers -------------------------------------------------------
 // A line value: word w holds bytes 8w..8w+7, so beat 0 is words 0 to 3.
 typedef struct {
@@ -428,14 +431,15 @@ typedef struct {
   int       cls_mask;
   int       cls_regs;
 
-  // Stashing write: its phase, target, the line it sends and the write's
-  // sequence number on the I/O port
+  // Stashing write: its phase, target, the line it sends, the write's
+  // sequence number on the I/O port, and whether its way was fenced
   int       stash_phase;
   int       stash_target;
   int       stash_rec;
   int       stash_known;
   hkm_val   stash_val;
   long long stash_seq;
+  int       stash_fenced;
 } hkm_htxn;
 
 // ---- Lines ----------------------------------------------------------------------
@@ -739,6 +743,8 @@ int         hkm_stash_data(hkm_event *e);
 void        hkm_stash_ack(int a, const hkm_hdr *h, int line);
 int         hkm_stash_expects(int a, const hkm_hdr *h, int line);
 int         hkm_stash_commit(int line, const hkm_entry *seen, int tid);
+int         hkm_io_open(void);
+void        hkm_stash_fenced(int line);
 void        hkm_stash_final(void);
 long long   hkm_stash_stat(int id);
 const char *hkm_stash_stat_name(int id);

@@ -1773,25 +1773,31 @@ int hkm_home_commit(hkm_event *e) {
     return 0;
   }
 
-  for (int c = ln->qhead; c >= 0; c = hkm.tx[c].qnext) {
-    hkm_dec dc;
-    if (!waiting(&hkm.tx[c])) continue;
-    decide(&hkm.tx[c], &dc);
-    if (dc.changed && entry_eq(&dc.entry, &seen_e) && !hkm_maint_atomic_or_walk(&hkm.tx[c])) {
-      found = c;
-      d = dc;
-      break;
+  // A request accepted too recently to have looked up is tried only after
+  // the walk, I/O and stash commits, which an equal entry may also be.
+  for (int pass = 0; pass < 2 && found < 0; pass++) {
+    for (int c = ln->qhead; c >= 0; c = hkm.tx[c].qnext) {
+      hkm_dec dc;
+      if (!waiting(&hkm.tx[c])) continue;
+      if (pass == 0 && hkm.cycle - hkm.tx[c].accept_cycle < HKM_COMMIT_MIN) continue;
+      decide(&hkm.tx[c], &dc);
+      if (dc.changed && entry_eq(&dc.entry, &seen_e) && !hkm_maint_atomic_or_walk(&hkm.tx[c])) {
+        found = c;
+        d = dc;
+        break;
+      }
+      if (hkm.tx[c].credit) break;
     }
-    if (hkm.tx[c].credit) break;
-  }
-  if (found < 0 && hkm_maint_walk_commit(e)) return 1;
-  if (found < 0 && hkm_io_commit_bind(line, &seen_e, e->tid)) return 1;
-  if (found < 0 && hkm_io_stash_commit_bind(line, &seen_e, e->tid)) {
-    if (seen_e.st == DIR_E && ln->active >= 0 && hkm.tx[ln->active].pre.st == DIR_I) {
-      hkm.installs[hkm_set_of(line)]++;
-      touch_set(hkm_set_of(line));
+    if (pass > 0 || found >= 0) continue;
+    if (hkm_maint_walk_commit(e)) return 1;
+    if (hkm_io_commit_bind(line, &seen_e, e->tid)) return 1;
+    if (hkm_io_stash_commit_bind(line, &seen_e, e->tid)) {
+      if (seen_e.st == DIR_E && ln->active >= 0 && hkm.tx[ln->active].pre.st == DIR_I) {
+        hkm.installs[hkm_set_of(line)]++;
+        touch_set(hkm_set_of(line));
+      }
+      return 1;
     }
-    return 1;
   }
   if (found < 0) {
     int c = ln->qhead;
@@ -2016,6 +2022,7 @@ int hkm_home_fence(hkm_event *e) {
   int set = hkm_set_of(line);
   hkm.fenced[set]++;
   hkm_maint_fenced(line);
+  hkm_stash_fenced(line);
   if (ln->dir.st != DIR_I) {
     hkm_entry empty;
     entry_clear(&empty);

@@ -1393,6 +1393,13 @@ void hkm_io_end_cycle(void) {
   }
 }
 
+// I/O bursts accepted and not yet answered, which may still hold trackers
+int hkm_io_open(void) {
+  int n = 0;
+  for (int i = 0; i < n_ops; i++) n += ops[i].used != 0;
+  return n;
+}
+
 void hkm_io_final(void) {
   char seen[200];
   for (int i = 0; i < n_ops; i++) {

@@ -630,10 +630,10 @@ static int is_qos_reg(int addr) {
          (addr >= R_QOS_RETRY && addr < R_QOS_RETRY + 4 * HKM_NUM_CLS);
 }
 
-// Quiet: no transaction live, nothing in flight and no event for 16 cycles,
-// so every count the registers hold has settled
+// Quiet: no transaction live, no I/O burst open, nothing in flight and no
+// event for 16 cycles, so every count the registers hold has settled
 static int qos_idle(int cycle) {
-  if (hkm.in_flight != 0 || hkm.last_event > cycle - 16) return 0;
+  if (hkm.in_flight != 0 || hkm.last_event > cycle - 16 || hkm_io_open() != 0) return 0;
   for (int i = 0; i < hkm.n_ev; i++) {
     if (hkm.ev[i].cycle > cycle - 16) return 0;
   }

@@ -238,7 +238,27 @@ void hkm_stash_ack(int a, const hkm_hdr *h, int line) {
     t->stash_phase = SP_RELEASE;
     hkm_trace("home takes StashAck declined from agent %d line=%llx", a,
               (unsigned long long)hkm_line_addr(line));
+    if (t->stash_fenced) {
+      t->stash_phase = SP_DONE;
+      hkm_tx_release(ti);
+    }
   }
+}
+
+// A release pass that finds its way fenced writes nothing, so the write ends
+// there without a second commit. A fence met before the decline ends the
+// write at the decline.
+void hkm_stash_fenced(int line) {
+  int ti = stash_tx(line);
+  hkm_htxn *t;
+  if (ti < 0) return;
+  t = &hkm.tx[ti];
+  t->stash_fenced = 1;
+  if (t->stash_phase != SP_RELEASE) return;
+  t->stash_phase = SP_DONE;
+  hkm_trace("home release pass finds line=%llx fenced, tid=%d", (unsigned long long)hkm_line_addr(line),
+            t->tid);
+  hkm_tx_release(ti);
 }
 
 // The release pass: the second commit of a stashing write, entry I. A line

@@ -1251,7 +1251,10 @@ task automatic t_qos_io_classes();
     part_agents_qos(8 + c, 1, qos);
     line = part_fresh_line(qos);
     run_cmd(8 + c, OP_READ_SHARED, line);
-    wait_idle();
+
+    // A stashing write releases its tracker a few cycles after its StashAck,
+    // which the specification does not fix
+    settle(64);
     part_held_read(held, sampled);
     foreach (held[k])
       if (held[k] != 0)

@@ -2226,7 +2226,9 @@ The directory pipeline has a port ``commit`` (interface ``hk_commit_if``) that a
 bound monitor can watch. It pulses ``valid`` for every write of an operation's
 entry, with the line, the new entry and the tracker, and ``vic_valid`` with the
 line and recall tracker of a victim that leaves the filter in the same write.
-Two consecutive commits of the same entry for one line count as one. A walk
+Two consecutive commits of the same entry for one line count as one. The
+commit of a request's lookup comes no earlier than the fifth cycle after the
+cycle in which its header was accepted at the inbound port. A walk
 recall commits the recalled line with an entry of state I and the recall
 tracker, in the pass that moves the entry into the tracker. A stashing write
 commits its E entry with its own tracker at its lookup, and a release pass

@@ -85,6 +85,36 @@ WriteBack pending, when StashData arrived. None of these runs drops a stash at
 the lookup. The drop cases are reached by the directed ``stash_drop_*``
 tests.
 
+The targets above are unchanged by the QoS partition: ``fairness``,
+``stream`` and ``latency`` run with the reset partition, one class, and
+measure the figures of the stash release. The requirements give no figure for
+the partition. Its directed tests print their waits in ``TARGET`` lines with
+the bound that the specification derives (section 10.2.8 of the interface
+specification), evaluated from quantities the test measures. The table below
+gives the waits from a Retry to the CreditGrant that answers it.
+
+.. table:: Grant waits under the partition (``make test``)
+
+   =======================================================  ============  ============
+   Run and class                                            FM32          LP64
+   =======================================================  ============  ============
+   ``qos_flood``: class 2 (reserve 8) against class 1       318 of 1,580  864 of 5,306
+   flooding at its limit, worst wait against bound (a)
+   ``qos_reserve_full``: class 0 (no reserve) beside        984 of        2,251 of
+   reserves that sum to 52, worst wait against bound (b)    71,424        254,928
+   ``qos_deep``: 64 agents in four classes, 460 queue       not run       22,504 of
+   entries at the peak, class 0 worst wait against (b)                    93,357
+   ``qos_limit_raise``: first grant after a raised limit    2 of 8        2 of 8
+   with the block idle, cycles
+   =======================================================  ============  ============
+
+In ``qos_flood`` class 1 is retried 2,335 times (FM32) while class 2 keeps its
+reserve, and in ``qos_limit`` a class whose limit is lowered from 20 to 6 in
+mid-traffic drains to its new limit in 105 cycles and takes no tracker until
+then. ``qos_recall_shared`` keeps 40 trackers in one class's reserve while
+victim recalls run, and 6 of its recalls take a shared general tracker without
+a Retry of that class.
+
 Synthesis
 =========
 
@@ -98,12 +128,12 @@ constraints of ``syn/hk_top.sdc``. The table below gives the figures of both.
    ==================================================  ======================  ======================
    Figure                                              FM32                    LP64
    ==================================================  ======================  ======================
-   Cells                                               304,951                 315,189
-   Registers                                           76,665                  78,527
-   Area (square micrometres)                           137,240                 138,382
+   Cells                                               322,091                 345,631
+   Registers                                           79,144                  82,289
+   Area (square micrometres)                           139,211                 141,710
    Area of the macros (square micrometres)             95,647                  95,647
-   Clock at the layout estimate                        Met, 3 ps to spare      Met, 58 ps to spare
-   Worst endpoint before repair                        -613 ps                 -591 ps
+   Clock at the layout estimate                        Met, 11 ps to spare     Met, 68 ps to spare
+   Worst endpoint before repair                        -608 ps                 -533 ps
    Timed paths from an input port to an output port    None                    None
    ==================================================  ======================  ======================
 
@@ -116,23 +146,28 @@ the clock is met.
 The worst endpoints before repair are timed with ideal clocks, wires by
 fan-out and high fan-out nets not yet buffered, so they measure how much repair
 has to do rather than a path that the layout estimate misses. Release 1.0
-measured -501 ps in FM32 and -586 ps in LP64. The table below gives the worst
-path of each variant with the I/O stash. Both builds were laid out from these
-netlists (section 3).
+measured -501 ps in FM32 and -586 ps in LP64, and the I/O stash -613 ps and
+-591 ps. The table below gives the worst path of each variant with the QoS
+partition. Both builds were laid out from these netlists (section 3).
 
 .. table:: Worst paths before repair
 
    =======  ==============================================================  ==========
    Variant  Path                                                            Slack (ps)
    =======  ==============================================================  ==========
-   FM32     Current line of the maintenance walk (hk_maint_walk,            -613
+   FM32     Current line of the maintenance walk (hk_maint_walk,            -608
             cur_line) to its next-line register (next_line)
-   LP64     The same path                                                   -591
+   LP64     Snoop unit's selection register (hk_snoop, sel_q) to its        -533
+            pick register (bit_after)
    =======  ==============================================================  ==========
 
-The walk's next-line path was not changed by the stash, and no register that
-the stash added is among the worst ten endpoints of either build
-(``worst_endpoints.rpt`` of ``make synth``).
+Neither path was changed by the partition, and no register that the
+partition added is among the worst ten endpoints before repair of either
+build (``worst_endpoints.rpt`` of ``make synth``). At the layout estimate the
+latest path of both builds is in the Retry unit, from a registered class
+eligibility flag (``elig``) through the next-state counts to the registered
+admission flags (``alloc_ok``, FM32) and the flag that any class is eligible
+(``elig_any``, LP64), and it meets the clock.
 
 ``make synth`` fails on either build when any timed path runs from an input
 port to an output port. The synthesis script reports every output that an
@@ -172,45 +207,47 @@ edge and each unit takes its reset from a register of its own, so the reset
 port feeds one register rather than every register of the block.
 
 The table below gives the sign-off figures of the final run of each build,
-on the RTL with the I/O stash, as ``syn/pnr_report.py`` read them. Each run
-used four threads, and the two builds ran at the same time.
+on the RTL with the QoS partition, as ``syn/pnr_report.py`` read them. Each
+run used four threads, and the two builds ran at the same time while tests
+and proofs shared the machine.
 
 .. table:: Layout sign-off figures (``make pnr-fm32``, ``make pnr-lp64``)
 
    ================================  ==================================  ==================================
-   Figure                            FM32, stash attempt 2               LP64, stash attempt 2
+   Figure                            FM32, QoS attempt 1                 LP64, QoS attempt 1
    ================================  ==================================  ==================================
-   Signal nets                       509,528                             525,412
+   Signal nets                       539,009                             564,679
    Unrouted signal nets              0                                   0
    Router DRC violations             0                                   0
-   Worst setup slack, WC             +130.7 ps                           +135.3 ps
-   Worst hold slack, WC              +69.8 ps                            +70.3 ps
-   Worst setup slack, BC             +753.1 ps                           +782.0 ps
-   Worst hold slack, BC              +6.8 ps                             +2.0 ps
-   Clock insertion delay, WC         423.2 to 560.3 ps                   478.5 to 642.8 ps
-   Clock skew, WC                    137.1 ps                            164.3 ps
-   Clock insertion delay, BC         255.1 to 336.3 ps                   292.7 to 386.4 ps
-   Clock skew, BC                    81.2 ps                             93.7 ps
-   Standard cells                    535,337                             551,174
-   Standard cell area                59,518 um2                          61,015 um2
+   Worst setup slack, WC             +120.0 ps                           +71.8 ps
+   Worst hold slack, WC              +80.6 ps                            +73.5 ps
+   Worst setup slack, BC             +735.0 ps                           +706.6 ps
+   Worst hold slack, BC              +5.1 ps                             +11.4 ps
+   Clock insertion delay, WC         506.7 to 657.4 ps                   458.1 to 606.2 ps
+   Clock skew, WC                    150.7 ps                            148.0 ps
+   Clock insertion delay, BC         318.3 to 402.5 ps                   280.3 to 363.6 ps
+   Clock skew, BC                    84.1 ps                             83.3 ps
+   Standard cells                    562,780                             590,254
+   Standard cell area                62,708 um2                          65,340 um2
    Macros and their area             37, 97,156 um2                      37, 97,156 um2
-   Core area                         346,577 um2                         349,444 um2
-   Utilization                       45.2%                               45.3%
-   Flow time, four threads           1,396 s                             1,485 s
+   Core area                         351,426 um2                         357,793 um2
+   Utilization                       45.5%                               45.4%
+   Flow time, four threads           1,705 s                             1,746 s
    ================================  ==================================  ==================================
 
-Both builds meet every sign-off figure. The worst paths are these. At WC,
-setup is worst from the P5 operation register of the filter pipeline into the
-snoop unit's job register on FM32, and from the I/O turn of the Retry unit into
-a wait-list link register of the trackers on LP64. Hold is worst from
-``io_araddr`` into an I/O slot's line register on FM32 and from the atomic
-unit's operand macro to its output register on LP64. At BC, hold is worst into
-a macro: the atomic operand macro from the inbound header register on FM32, and
-a filter macro from the P6 row register on LP64. The timing of the final report
-is taken on the parasitics extracted from the routed wires. The BC hold slack
-of LP64, 2.0 ps, is the smallest of any run so far (section 6).
+Both builds meet every sign-off figure in the first attempt. The worst paths
+are these. At WC, setup is worst from the P4 operation register of the filter
+pipeline into the trackers' victim match register on FM32, and from a taken
+flag of the post queue in hk_race into its line register on LP64. Hold is
+worst from a filter macro into the P3 row register on FM32 and from a data
+buffer macro into its read register on LP64. At BC, hold is worst into a
+filter macro from the P6 row register on both builds. No path of the Retry
+unit is among the worst. The timing of the final report is taken on the
+parasitics extracted from the routed wires. ``make equiv`` proved the routed
+FM32 netlist equal to its RTL (the LP64 result is in section 6).
 
-The attempts before these are given in the table below. Stash attempt 1 took
+The attempts before these, on the RTL with the I/O stash and release 1.0, are
+given in the table below. Stash attempt 1 took
 the RTL with the I/O stash before the stash's poison was taken from the I/O
 unit (one flop and its source changed in hk_race_slot and hk_io). The FM32 run
 of that attempt was stopped once by the machine's memory limit during global
@@ -223,6 +260,8 @@ netlists equal to that RTL. The release 1.0 attempts are kept below them.
    ==============  ====================  ==================  ==================  ============================
    Attempt         RTL                   Setup WC / BC       Hold WC / BC        Result
    ==============  ====================  ==================  ==================  ============================
+   FM32, stash 2   stash                 +130.7 / +753.1 ps  +69.8 / +6.8 ps     Met
+   LP64, stash 2   stash                 +135.3 / +782.0 ps  +70.3 / +2.0 ps     Met
    FM32, stash 1   stash, first poison   +109.0 / +742.2 ps  +71.0 / +6.6 ps     Met
    LP64, stash 1   stash, first poison   +94.1 / +742.3 ps   +58.3 / +7.0 ps     Met
    FM32, 1.0 #3    release 1.0           +221.5 / +783.5 ps  +64.4 / +12.4 ps    Met
@@ -753,31 +792,74 @@ build, with the P5 drop, the drop requests and the read progress free, and
 checks the assertions of its bound checker
 (``rtl/chk/hk_race_effect_chk.sv``).
 
-Every task proves its property for every depth from reset. The alloc, issue,
-queue and drop tasks use the property-directed reachability engine of abc. The
-other tracker tasks use k-induction at depth 2, with strengthening invariants
+Most tasks prove their property for every depth from reset. The issue, queue
+and drop tasks use the property-directed reachability engine of abc, and the
+order and head tasks k-induction at depth 2, with strengthening invariants
 written as assertions in the harness and proved together with the property.
-The table below gives each property, its method and its result. Each time is
-the wall-clock time of the task in the run of ``.ci/run`` of section 4, where
-``make -j 4 formal`` runs four tasks at a time beside ``make test``.
+With the QoS partition, the alloc and grant tasks and the partition tasks no
+longer finish as proofs for every depth within the time limit, so they are
+bounded model checks from reset to the depth given, with abc's bmc3. Only
+part_credit is proved for every depth (known issue 45). The partition tasks run
+in the reduced build with two classes, the QoS registers starting at their
+reset values and taking any write that the register block accepts, agents free
+to send a credited request of any class with or without a grant, and any valid
+tracker free to be released in any cycle. The table below gives each property,
+its method and its result. The times of the unchanged tasks are those of the
+run of ``.ci/run`` of the stash release, where ``make -j 4 formal`` runs four
+tasks at a time beside ``make test``. The times of the changed and new tasks
+were taken in single runs of their tasks on a machine shared with other work.
 
 .. table:: Formal properties
 
    ================  ==========================================================  ==================  ======  ========
    Task              Property                                                    Method              Result  Time
    ================  ==========================================================  ==================  ======  ========
-   tracker alloc     Every allocation takes a free tracker of its class, the     abc pdr             Proved  45 s
-                     two allocations of a cycle differ, and each is announced
+   tracker alloc     Every allocation takes a free tracker of its class, the     abc bmc3,           Holds   26 s
+                     two allocations of a cycle differ, and each is announced    depth 12
                      once. The valid trackers and their lines equal the
                      reference's, so no tracker is lost or held twice. The free
                      general count equals the free general trackers, and the
-                     reservations never exceed it
-   tracker           The head of the grant FIFO receives its CreditGrant within  k-induction         Proved  83 s
-   grant_wait        20 cycles in which a general tracker is free beyond the     (bitwuzla)
-                     reservations and the response channel is ready
-   tracker           Every CreditGrant goes to the requester of the oldest       k-induction         Proved  55 s
-   grant_order       Retry not yet answered, and no grant is sent without a      (bitwuzla)
-                     Retry
+                     promised trackers never exceed it
+   tracker           The head of a class's grant queue receives its CreditGrant  abc bmc3,           Holds   17 s
+   grant_wait        within 20 cycles in which its class is eligible and the     depth 10
+                     response channel is ready
+   tracker           Every CreditGrant goes to the requester of the oldest       abc bmc3,           Holds   19 s
+   grant_order       Retry of its class not yet answered, and no grant is sent   depth 10
+                     without a Retry
+   tracker           Held plus kept of a class grows only while below the limit  abc bmc3,           Holds   140 s
+   part_limit        that the deciding cycle used                                depth 10
+   tracker           held, the I/O held count, QOS_HELD, the queue entries per   abc bmc3,           Holds   62 s
+   part_counts       class, the free general count and every registered          depth 10
+                     permission equal a recount from the tracker entries and
+                     the port events, and each tracker's class tag is right
+   tracker           A grant is sent exactly when a class is eligible, the       abc bmc3,           Holds   33 s
+   part_grant        response queue has room and the I/O turn does not hold it   depth 7
+                     back, and a request without a credit is allocated exactly
+                     under the rule of section 10.2.4
+   tracker           Each grant goes to its class's head, and no eligible class  abc bmc3,           Holds   99 s
+   part_order        has an older head                                           depth 8
+   tracker           Promised trackers of each class equal the sum of the        abc pdr             Proved  81 s
+   part_credit       unspent grants, which never exceed the free general
+                     trackers. A credited request takes a tracker exactly when
+                     its agent holds an unspent grant of its class and the
+                     request is well formed, and a credit error is reported
+                     exactly when it holds none
+   tracker           A Retry at position n with m older entries of the other     abc bmc3,           Holds   24 s
+   part_wait         class is answered within n + m - 1 cycles in which its      depth 8
+                     class is eligible and no other cause holds grants back, and
+                     a class short of its reserve is eligible while a tracker
+                     is free and unpromised
+   tracker part_io   An I/O operation takes a tracker only when its class may    abc bmc3,           Holds   35 s
+                     take a shared one, no class is eligible or the I/O unit     depth 7
+                     has the turn, and a recall takes a general tracker only
+                     when no class is eligible and enough trackers are shared
+   tracker           Grants of both classes, kept grants, I/O allocations        smtbmc yices,       Reached 77 s
+   part_cover        beside a reserve and a grant given up by a wrong-class      cover, depth 16
+                     request are reached
+   maint fm32,       Each stash count and QOS_RETRYc count is its previous       k-induction,        Proved  45 s, 11 s
+   maint small       value plus the previous cycle's events, held at FFFF, or 0  depth 4
+                     after a clear. A refused QOS_PARTc write changes nothing
+                     and every write is refused exactly as section 16.2 gives
    tracker order     Only a tracker with nothing ahead of it on its line looks   k-induction         Proved  158 s
                      up. Requests are queued in arrival order and a queued       (yices)
                      recall directly behind the line's active transaction. An
@@ -988,7 +1070,7 @@ a weakness found by review, with its reason.
    3    LP64 misses the fairness target: ``top64/fairness``, with all 64 agents, measures 62
         against the required 32. With one request per agent on the line and grants in age
         order, the specification's bound for 64 agents is 63, so the design is not changed.
-   4    The layouts meet sign-off with 6.8 ps (FM32) and 2.0 ps (LP64) of hold
+   4    The layouts meet sign-off with 5.1 ps (FM32) and 11.4 ps (LP64) of hold
         slack at BC (``make pnr``). Hold is repaired on estimated wires before detailed
         routing and not again after it, so the margin of 40 ps stands in for a repair on
         routed wires. The macros have one Liberty view, used at both corners. No DRC or
@@ -1200,8 +1282,10 @@ a weakness found by review, with its reason.
         pipeline by ``dir_pipe/stash``, and each drop reason has a cover point in
         ``hk_stash_chk`` that ``make coverage`` requires hit.
    37   A release pass that finds its way fenced by a double-bit error writes nothing, so
-        that transaction has no second commit (specification, I/O stash section). No test
-        injects an upset into a stashed way before its release pass.
+        that transaction has no second commit (specification, I/O stash section).
+        ``stash_upset_release`` injects such an upset on both builds, and the reference
+        model now ends the write at the fence. An upset found by a scrub pass before the
+        decline is handled by the same model rule but has no test.
    38   A second StashAck that arrives after its tracker has been given to a later
         stashing write of the same line and target is taken as that write's answer. The
         sender check cannot tell the two apart. Only an agent that breaks the protocol
@@ -1214,7 +1298,8 @@ a weakness found by review, with its reason.
         leaves out the recall queue: a refused pass drops the stash there.
    40   The STASH_* counts are exact only while no stash is in progress, because their
         update is not timed against the events that decide them. The tests read them once
-        the block is idle. A count that saturates at FFFF is not tested.
+        the block is idle. Their saturation at FFFF, and that of QOS_RETRYc, is proved by
+        the maintenance tasks of ``make formal`` and not reached in simulation.
    41   The I/O unit reports the poison of a merged line from the data buffer's line
         poison, which it writes into both beats of the line. A data buffer with poison per
         beat would need the merged poison taken from both beats.
@@ -1230,4 +1315,68 @@ a weakness found by review, with its reason.
         eight cores, past both the 45 minutes and the half-hour aim, with other jobs on the
         machine (section 4). The mutant stage, 84 rows, is most of it. No run alone was
         measured.
+   45   The alloc, grant_wait and grant_order tasks, and every partition task but
+        part_credit and part_cover, are bounded (depths 7 to 12, section 5). The
+        partition's counts and queues made the state too large for a proof for every
+        depth within the time limit of ``make formal``, and no strengthening invariants
+        for k-induction were written. The order and head tasks take the allocation
+        properties as given, which now hold only to the depth of the alloc task.
+   46   The bound of 31 completions within a class (specification, section 10.2.8)
+        assumes that the interval from a request's CreditGrant to its resend does not
+        let a newer request of another agent be allocated on the line. Between the grant
+        and the resend the queue can be empty with a free tracker, and a request sent
+        without a credit is then allocated ahead of the resend. The fairness test keeps
+        the trackers full, so it does not reach this case. Release 1.0 had the same gap.
+   47   A class with no reserve is not protected from its own I/O operations. With a
+        limit of 8, eight I/O reads whose master stalls R hold every tracker the class
+        may take, and its agent requests wait for the stall. The bound for a class with
+        no reserve holds only for a limit of at least N (specification, section 10.2.8).
+   48   A faulty agent can keep trackers promised: one that never spends its grants
+        keeps them promised for ever, one that breaks the limit of 8 requests can wrap
+        its unspent-grant count of 4 bits, and a wrong-class resend that names a class
+        whose grant is still in flight to the agent is taken as that grant's resend, so
+        the grant that arrives later stays promised until the agent's next Retry in that
+        class.
+   49   The protocol model checks the classes with one line, two requests outstanding in
+        all, ReadShared and Evict only, no stores and one ordinary I/O write (Hokitika-HN
+        Protocol Models, section 2.4). The wrong-class credited request is written in
+        the model but was not run. The two class runs took 156 s and 221 s of processor
+        time but 548 s and 900 s elapsed on a machine shared with other work, so the
+        five-minute limit of ``make model`` was met in processor time only, and
+        ``make model`` as a whole was not run. The four other protocol runs were not
+        run again on the new source.
+   50   The reference model cannot see the free tracker count, so it accepts either an
+        allocation or a Retry for a request without a credit, and it checks the
+        cross-class order of grants only where a class's reserve shows that the older
+        head must have been eligible. It does not follow the trackers held by I/O
+        operations, and it checks QOS_HELD and QOS_RETRYc only while the block is idle.
+        The exact rules are checked by ``hk_retry_chk`` and by the partition tasks.
+   51   ``a_grant_wait`` in ``hk_retry_chk`` bounds a queue head's wait by (A + 1) x 20
+        cycles in which its class is eligible and the response channel is ready, A being
+        the older entries when it became head. The specification's bounds in cycles are
+        checked only by the directed tests, which take T(c) and Tmax from the model's
+        longest tracker life and grant-to-resend time plus 32 cycles, and bound the I/O
+        turn and a full response queue loosely from the port.
+   52   The I/O unit's choice among classes was tested, with ``cls_ok`` forced, in a
+        unit bench that is not in the project. The project's tests reach it only at the
+        top level (``qos_io_reserve``, ``qos_io_classes``, ``io_random_qos``).
+   53   ``top64/reset_live_stall`` seed 14, which passed on the stash release, fails:
+        the design gives tracker 9 to a new request while the reference model still holds
+        it for an Atomic on a coarse line whose 40 invalidation acks are in and whose
+        AtomicResult has not been sent. No assertion of the tracker checkers fires. The
+        cause, in the design or in the model, was not found. The test is marked known in
+        ``dv/tests.list``.
+   54   ``top/io_random_qos`` seed 2 fails in the model: the model gives each SnpCopy of a
+        line to the oldest I/O read of that line (issue 13), but reads of different classes
+        may now enter the trackers out of AR order (specification, I/O port ordering), so
+        a younger read's SnpCopy data is taken as the older read's. The design's read
+        returns the newer line, which the specification allows. Marked known.
+   55   ``top64/io_random_qos`` seeds 1 and 2 stop at the random I/O stimulus's own goal
+        that an agent makes a chosen line dirty, which the class traffic does not reach in
+        time. No model error or assertion precedes it. Marked known.
+   56   Mutant row 90 survives: it changes the reset value of the I/O unit's read-write
+        turn, which only picks whether a read or a write that wait together first after
+        reset goes to the trackers first. The specification allows either, so no check
+        at the ports can tell. It is marked known in the mutant table, and no proof of
+        equivalence was tried.
    ===  ====================================================================================

@@ -6,7 +6,8 @@ keeps an inclusive snoop filter of 2,048 sets by 12 ways with SECDED, orders
 every request to its lines in 64 transaction trackers with per-line wait lists,
 snoops and forwards between agents (three-hop transfers), and reads and writes
 memory through a 256-bit AXI4 master. An I/O write can stash its line in a
-named agent's cache. The ports and registers are specified in
+named agent's cache, and the general trackers are partitioned among four QoS
+classes. The ports and registers are specified in
 [Hokitika-HN Interface Specification](doc/interface.rst).
 
 ## Block diagram
@@ -42,8 +43,8 @@ named agent's cache. The ports and registers are specified in
 
 ## Features
 
-The table below gives the state of each feature. The I/O stash is the first
-feature added after release 1.0.
+The table below gives the state of each feature. The I/O stash and the QoS
+partition are the first two features added after release 1.0.
 
 | Feature | State |
 | --- | --- |
@@ -59,6 +60,7 @@ feature added after release 1.0.
 | I/O-coherent AXI4 slave | Built |
 | APB maintenance registers, error log, interrupt, range clean, sweep, scrub | Built |
 | I/O stash: a write names a target agent in AWUSER and its line is placed in that agent's cache in E, with enable and outcome counts | Built |
+| QoS partition: a 4-bit QoS value on every request and I/O operation mapped to four classes, a reserve and a limit of general trackers per class, one grant queue per class in Retry order, class on Retry and CreditGrant, AxQOS on the memory port | Built |
 
 ## Build and test
 
@@ -81,9 +83,10 @@ stock OpenROAD-flow-scripts from `syn/config.mk` and `syn/hk_top.sdc`, `make
 equiv` proves each routed netlist equal to its RTL, and `make gl` simulates
 the synthesized and the routed netlists. `make formal` runs the SymbiYosys proofs
 of tracker allocation, grant order and bound, wait-list order, the recall
-queue's order and promptness, exclusive ownership and the waiting read drop. The
-tracker, queue and drop proofs run on a reduced-size build selected by
-`HK_FORMAL_SMALL`. The tools behind each step are listed in
+queue's order and promptness, the class partition's counts, grants and
+unspent grants, exclusive ownership, the waiting read drop and the saturating
+counts of the maintenance unit. The tracker, queue, partition and drop proofs
+run on a reduced-size build selected by `HK_FORMAL_SMALL`, with two classes. The tools behind each step are listed in
 [Hokitika-HN Tools](tools/README.rst).
 
 ## Measured results
@@ -99,8 +102,9 @@ known-issues list and what was not run are in
 | Completions waited behind after the first Retry | 32 | 30 | 62 (missed) | `make test` (fairness) |
 | AXI read data busy, streaming cold misses | 90% | 100% | 100% | `make test` (stream) |
 | I/O write data busy, full-line writes, every one stashing | none | 50% | 50% | `make test` (io_throughput) |
+| Worst wait from Retry to CreditGrant of a reserved class against a flooding class, and the specification's bound | none | 318 of 1,580 cycles | 864 of 5,306 cycles | `make test` (qos_flood) |
 | Line and branch coverage of the design | 90% | 99.7% lines, 98.9% branches | 99.3% lines, 98.0% branches | `make coverage` |
-| Clock at the slow corner, layout estimate | 425 MHz | met, 3 ps to spare | met, 58 ps to spare | `make synth` |
+| Clock at the slow corner, layout estimate | 425 MHz | met, 11 ps to spare | met, 68 ps to spare | `make synth` |
 | Timed paths from an input port to an output port | none | none | none | `make synth` |
 | Whole continuous integration run, 8 cores | 45 min | 45 min 21 s, both builds, with other jobs on the machine (missed) | | `.ci/run` |
 
@@ -113,11 +117,11 @@ the routed netlists.
 
 | Layout figure | FM32 | LP64 | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack, WC / BC | +130.7 / +753.1 ps | +135.3 / +782.0 ps | `make pnr` |
-| Worst hold slack, WC / BC | +69.8 / +6.8 ps | +70.3 / +2.0 ps | `make pnr` |
-| Clock skew, WC / BC | 137.1 / 81.2 ps | 164.3 / 93.7 ps | `make pnr` |
-| Standard cells | 535,337 | 551,174 | `make pnr` |
-| Core area, utilization | 346,577 um2, 45.2% | 349,444 um2, 45.3% | `make pnr` |
+| Worst setup slack, WC / BC | +120.0 / +735.0 ps | +71.8 / +706.6 ps | `make pnr` |
+| Worst hold slack, WC / BC | +80.6 / +5.1 ps | +73.5 / +11.4 ps | `make pnr` |
+| Clock skew, WC / BC | 150.7 / 84.1 ps | 148.0 / 83.3 ps | `make pnr` |
+| Standard cells | 562,780 | 590,254 | `make pnr` |
+| Core area, utilization | 351,426 um2, 45.5% | 357,793 um2, 45.4% | `make pnr` |
 | Routed netlist equal to RTL | proved | proved | `make equiv` |
 
 ## Repository

@@ -243,8 +243,8 @@ worst from a filter macro into the P3 row register on FM32 and from a data
 buffer macro into its read register on LP64. At BC, hold is worst into a
 filter macro from the P6 row register on both builds. No path of the Retry
 unit is among the worst. The timing of the final report is taken on the
-parasitics extracted from the routed wires. ``make equiv`` proved the routed
-FM32 netlist equal to its RTL (the LP64 result is in section 6).
+parasitics extracted from the routed wires. ``make equiv`` proved both routed
+netlists equal to their RTL.
 
 The attempts before these, on the RTL with the I/O stash and release 1.0, are
 given in the table below. Stash attempt 1 took
@@ -438,8 +438,9 @@ hand was caught by this comparison. ``make gl-routed-smoke-fm32`` and ``make
 gl-routed-smoke-lp64`` run the same comparison with the routed netlist.
 
 The table below gives the results of these runs, and of the equivalence check
-of each routed netlist with its RTL (section 3), on the netlists of this
-release.
+of each routed netlist with its RTL (section 3), on the netlists of the QoS
+partition. The equivalence checks ran beside tests and layouts on the same
+machine, so their times are wall-clock times under that load.
 
 .. table:: Netlist checks
 
@@ -450,12 +451,12 @@ release.
    ``make gl-smoke-fm32``           FM32, synthesized             Passed, 0 mismatches
    ``make gl-routed-reset-fm32``    FM32, routed                  Passed
    ``make gl-routed-smoke-fm32``    FM32, routed                  Passed, 0 mismatches
-   ``make equiv-fm32``              FM32, routed against RTL      Equivalent, exit 0, 1,258 s on two threads
+   ``make equiv-fm32``              FM32, routed against RTL      Equivalent, exit 0, about 250 s
    ``make gl-reset-lp64``           LP64, synthesized             Passed
    ``make gl-smoke-lp64``           LP64, synthesized             Passed, 0 mismatches
    ``make gl-routed-reset-lp64``    LP64, routed                  Passed
    ``make gl-routed-smoke-lp64``    LP64, routed                  Passed, 0 mismatches
-   ``make equiv-lp64``              LP64, routed against RTL      Equivalent, exit 0, 332 s on two threads
+   ``make equiv-lp64``              LP64, routed against RTL      Equivalent, exit 0, about 720 s
    ===============================  ============================  ================================
 
 The table below lists the runs that were not made on the tree of this

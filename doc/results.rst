@@ -304,29 +304,33 @@ gives what each one covers and its result on this release.
    ``make test``      The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
                       and of hk_dir_pipe, and the top-level testbench against the C reference model on
                       both builds, on fixed seeds under Verilator, with a subset also under the second
-                      simulator. The list holds 271 entries, 315 runs, all passing. The new tests of
-                      this release are the stash tests (``stash_*``, 22 on FM32 and 24 on LP64, unit
-                      ``dir_pipe/stash``), ``reset_apb_error``, unit ``tracker/wake`` and
-                      ``top64/reset_live`` seed 14
+                      simulator. The list holds 318 entries, 367 runs: 363 pass and 4 fail as listed
+                      known issues (53 to 55). The new tests of the QoS partition are the ``qos_*``
+                      tests (12 on FM32, 13 on LP64), ``stash_upset_release``, ``reset_qos``, the
+                      ``random_*_qos`` and ``io_random_qos`` runs on two seeds and unit
+                      ``tracker/partition``
    ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
                       the Verilator runs of ``make test`` on both builds (section 4.1). FM32 reaches
-                      99.7% of lines and 98.7% of branches, LP64 99.4% and 97.8%. Every cover point
-                      is hit on both builds, the stash's accept, decline, drop and release-pass points
-                      among them. The stage also fails when a run printed a ``TARGET`` line with PASS
+                      99.7% of lines and 98.8% of branches, LP64 99.4% and 97.9%. Every cover point
+                      is hit on both builds, the partition's kept and shared allocations per class,
+                      refusal reasons, grant after a register write, wrong-class credit and shared
+                      recall among them, but the point of a Retry count at FFFF, which is waived with
+                      its reason. The stage also fails when a run printed a ``TARGET`` line with PASS
                       and failed, or printed one it cannot read
-   ``make formal``    SymbiYosys proofs of tracker allocation, credit grants, wait-list order, the
+   ``make formal``    SymbiYosys tasks of tracker allocation, credit grants, wait-list order, the
                       issue and head bounds, the recall queue's order, promptness, one-pass and wake
-                      rules, the committed directory entry and the read drop port (section 5), each
-                      for every depth. All seventeen tasks passed
-   ``make mutants``   84 one-line deliberate faults applied to copies of the RTL
+                      rules, the class partition, the committed directory entry, the read drop port
+                      and the maintenance unit's saturating counts (section 5). All 27 tasks passed,
+                      in 458 s beside ``make test``. Ten of them are bounded (known issue 45)
+   ``make mutants``   93 one-line deliberate faults applied to copies of the RTL
                       (``dv/mutants/mutants.tsv``). Rows 1 to 67 were drawn so that each unit's
                       share of them is within one row of its share of the logic lines, rows 68
-                      to 78 were written by hand after the draws, and rows 79 to 88 were drawn
-                      on the lines that the I/O stash added or changed (``dv/mutants/README.rst``).
-                      78 are killed, 75 by their tests, row 46 by the drop proof and rows 68 and
-                      69 by the queue count proof, 4 are proved equal to their unit from reset
-                      (rows 28, 31 and 44 by the equivalence check, row 52 by the open-tool proof
-                      of ``make mutant-prove``), 2 are waived (rows 2 and 3), and none is open.
+                      to 78 were written by hand after the draws, rows 79 to 88 were drawn
+                      on the lines that the I/O stash added or changed, and rows 89 to 98 on
+                      those of the QoS partition (``dv/mutants/README.rst``). Row 12 left the
+                      table because the partition rewrote its line. Of rows 89 to 98, run alone,
+                      9 are killed and row 90 survives as a listed known issue (56). The result
+                      of the whole table is that of the ``.ci/run`` of section 4.
                       Each mutant copy holds the register header of ``sw/``, which the
                       maintenance tests need
    =================  ==================================================================================
@@ -805,106 +809,104 @@ in the reduced build with two classes, the QoS registers starting at their
 reset values and taking any write that the register block accepts, agents free
 to send a credited request of any class with or without a grant, and any valid
 tracker free to be released in any cycle. The table below gives each property,
-its method and its result. The times of the unchanged tasks are those of the
-run of ``.ci/run`` of the stash release, where ``make -j 4 formal`` runs four
-tasks at a time beside ``make test``. The times of the changed and new tasks
-were taken in single runs of their tasks on a machine shared with other work.
+its method and its result. Each time is the wall-clock time of the task in a
+clean-clone run of ``.ci/run`` of the partition (section 4), where ``make -j 4
+formal`` runs four tasks at a time beside ``make test``.
 
 .. table:: Formal properties
 
    ================  ==========================================================  ==================  ======  ========
    Task              Property                                                    Method              Result  Time
    ================  ==========================================================  ==================  ======  ========
-   tracker alloc     Every allocation takes a free tracker of its class, the     abc bmc3,           Holds   26 s
+   tracker alloc     Every allocation takes a free tracker of its class, the     abc bmc3,           Holds   18 s
                      two allocations of a cycle differ, and each is announced    depth 12
                      once. The valid trackers and their lines equal the
                      reference's, so no tracker is lost or held twice. The free
                      general count equals the free general trackers, and the
                      promised trackers never exceed it
-   tracker           The head of a class's grant queue receives its CreditGrant  abc bmc3,           Holds   17 s
+   tracker           The head of a class's grant queue receives its CreditGrant  abc bmc3,           Holds   13 s
    grant_wait        within 20 cycles in which its class is eligible and the     depth 10
                      response channel is ready
-   tracker           Every CreditGrant goes to the requester of the oldest       abc bmc3,           Holds   19 s
+   tracker           Every CreditGrant goes to the requester of the oldest       abc bmc3,           Holds   14 s
    grant_order       Retry of its class not yet answered, and no grant is sent   depth 10
                      without a Retry
-   tracker           Held plus kept of a class grows only while below the limit  abc bmc3,           Holds   140 s
+   tracker           Held plus kept of a class grows only while below the limit  abc bmc3,           Holds   240 s
    part_limit        that the deciding cycle used                                depth 10
-   tracker           held, the I/O held count, QOS_HELD, the queue entries per   abc bmc3,           Holds   62 s
+   tracker           held, the I/O held count, QOS_HELD, the queue entries per   abc bmc3,           Holds   94 s
    part_counts       class, the free general count and every registered          depth 10
                      permission equal a recount from the tracker entries and
                      the port events, and each tracker's class tag is right
-   tracker           A grant is sent exactly when a class is eligible, the       abc bmc3,           Holds   33 s
+   tracker           A grant is sent exactly when a class is eligible, the       abc bmc3,           Holds   31 s
    part_grant        response queue has room and the I/O turn does not hold it   depth 7
                      back, and a request without a credit is allocated exactly
                      under the rule of section 10.2.4
-   tracker           Each grant goes to its class's head, and no eligible class  abc bmc3,           Holds   99 s
+   tracker           Each grant goes to its class's head, and no eligible class  abc bmc3,           Holds   84 s
    part_order        has an older head                                           depth 8
-   tracker           Promised trackers of each class equal the sum of the        abc pdr             Proved  81 s
+   tracker           Promised trackers of each class equal the sum of the        abc pdr             Proved  133 s
    part_credit       unspent grants, which never exceed the free general
                      trackers. A credited request takes a tracker exactly when
                      its agent holds an unspent grant of its class and the
                      request is well formed, and a credit error is reported
                      exactly when it holds none
-   tracker           A Retry at position n with m older entries of the other     abc bmc3,           Holds   24 s
+   tracker           A Retry at position n with m older entries of the other     abc bmc3,           Holds   27 s
    part_wait         class is answered within n + m - 1 cycles in which its      depth 8
-                     class is eligible and no other cause holds grants back, and
-                     a class short of its reserve is eligible while a tracker
+                     class is eligible and no other cause holds grants back,
+                     and a class short of its reserve is eligible while a
+                     tracker
                      is free and unpromised
-   tracker part_io   An I/O operation takes a tracker only when its class may    abc bmc3,           Holds   35 s
+   tracker part_io   An I/O operation takes a tracker only when its class may    abc bmc3,           Holds   20 s
                      take a shared one, no class is eligible or the I/O unit     depth 7
                      has the turn, and a recall takes a general tracker only
                      when no class is eligible and enough trackers are shared
-   tracker           Grants of both classes, kept grants, I/O allocations        smtbmc yices,       Reached 77 s
+   tracker           Grants of both classes, kept grants, I/O allocations        smtbmc yices,       Hit     114 s
    part_cover        beside a reserve and a grant given up by a wrong-class      cover, depth 16
                      request are reached
-   maint fm32,       Each stash count and QOS_RETRYc count is its previous       k-induction,        Proved  45 s, 11 s
+   maint fm32,       Each stash count and QOS_RETRYc count is its previous       k-induction,        Proved  14 s, 5 s
    maint small       value plus the previous cycle's events, held at FFFF, or 0  depth 4
                      after a clear. A refused QOS_PARTc write changes nothing
                      and every write is refused exactly as section 16.2 gives
-   tracker order     Only a tracker with nothing ahead of it on its line looks   k-induction         Proved  158 s
+   tracker order     Only a tracker with nothing ahead of it on its line looks   k-induction         Proved  124 s
                      up. Requests are queued in arrival order and a queued       (yices)
                      recall directly behind the line's active transaction. An
                      early lookup is killed exactly when its request is not the
                      head, and every lookup carries its tracker's line and kind
-   tracker head      A head that waits for its lookup is taken within            k-induction         Proved  143 s
+   tracker head      A head that waits for its lookup is taken within            k-induction         Proved  182 s
                      2 x NUM_TRK + 4 cycles (12 here) in which the pipeline      (yices)
                      takes the offered lookup
-   tracker issue     A ready tracker is taken within 12 cycles in which the      abc pdr             Proved  189 s
+   tracker issue     A ready tracker is taken within 12 cycles in which the      abc pdr             Proved  71 s
                      offer moves
-   tracker           At most 2 x NUM_TRK lookups (8 here) are issued past a      abc pdr             Proved  105 s
+   tracker           At most 2 x NUM_TRK lookups (8 here) are issued past a      abc pdr             Proved  231 s
    issue_pass        ready tracker
    entry fm32,       An entry written in E has the requester as its only owner   k-induction,        Proved  2 s, 2 s
    entry lp64        and an empty sharer field, an S entry has sharers and no    depth 1
                      owner, an I entry is empty, and the LP64 field stays well   (no state)
                      formed, given a well-formed hit entry
-   race drop         A P5 drop is sent in the next cycle. A waiting drop whose   abc pdr             Proved  1 s
+   race drop         A P5 drop is sent in the next cycle. A waiting drop whose   abc pdr             Proved  0 s
                      read is still live leaves only by being sent, and a drop
                      is sent from the wait register only for a read that is
                      live and not finishing in that cycle
-   tracker           While a ticket that can proceed waits, no more trackers     abc pdr             Proved  83 s
+   tracker           While a ticket that can proceed waits, no more trackers     abc pdr             Proved  99 s
    queue_order       go to older tickets than the places ahead of it, and none
                      to a younger one
-   tracker           A reserved tracker free beyond those given is given within  abc pdr             Proved  44 s
+   tracker           A reserved tracker free beyond those given is given within  abc pdr             Proved  36 s
    queue_prompt      3 cycles while a ticket that can proceed holds none
-   tracker           A ticket whose pass enters P3 holding a tracker uses it or  abc pdr             Proved  101 s
+   tracker           A ticket whose pass enters P3 holding a tracker uses it or  abc pdr             Proved  56 s
    queue_pass        passes it on in the cycle after that pass's decision, and
                      no ticket holds a tracker for more than 7 cycles
-   tracker           The spare count equals the free reserved trackers less the  abc pdr             Proved  7 s
+   tracker           The spare count equals the free reserved trackers less the  abc pdr             Proved  6 s
    queue_count       tickets holding one, and every unused gift is a free
                      tracker. A pass takes a reserved tracker only when it is
                      free, and it is given a tracker exactly when section 10.1
                      of the specification gives it one
-   tracker           While a ticket waits, a tracker is given to it or to an     abc pdr             Proved  13 s
+   tracker           While a ticket waits, a tracker is given to it or to an     abc pdr             Proved  17 s
    queue_round       older ticket within 17 cycles of the start of the wait or
                      of the last gift
-   tracker           A ticket in position k is given a tracker within k rounds   abc pdr             Proved  22 s
+   tracker           A ticket in position k is given a tracker within k rounds   abc pdr             Proved  38 s
    queue_wait        of 17 cycles of the start of its wait
-   tracker           A held ticket whose miss is woken can proceed in the next   abc pdr             Proved  2 s
+   tracker           A held ticket whose miss is woken can proceed in the next   abc pdr             Proved  3 s
    queue_wake        cycle, and in that cycle no pass without a ticket is
                      given a recall tracker
    ================  ==========================================================  ==================  ======  ========
-
-The wake task was timed alone, outside the run of ``.ci/run``.
 
 The invariants state the design in the specification's terms. For the grant
 tasks, the reference queue of unanswered Retries equals the grants waiting in

@@ -350,36 +350,34 @@ files that its line changes. Lint, elaboration and the proofs run beside
 ``make test``.
 
 Each stage of ``.ci/run`` prints its wall-clock time in a line that begins
-with ``==``. The table below gives the stage times of the run of the stash
-release on eight cores, and the time of the whole run. Lint, elaboration and
-the proofs run beside ``make test`` and ``make coverage``, so the whole run is
-shorter than the sum of the stages.
+with ``==``. The table below gives the stage times of the clean-clone run of
+the QoS partition on eight cores, with no other job on the machine. Lint,
+elaboration and the proofs run beside ``make test`` and ``make coverage``, so
+the whole run is shorter than the sum of the stages.
 
 .. table:: Stage times of ``.ci/run``
 
    ==================  ========  ==================================================
    Stage               Time      Note
    ==================  ========  ==================================================
-   ``make test``       634 s     Both testbenches built, then every listed run
-   ``make coverage``   4 s       After ``make test``
-   ``make lint``       78 s      Beside ``make test``
-   ``make elab``       3 s       Beside ``make test``, after ``make lint``
-   ``make formal``     220 s     Beside ``make test``, four tasks at a time
-   ``make mutants``    2,083 s   After the others, eight mutants at a time
-   Whole run           2,721 s   45 minutes 21 seconds
+   ``make test``       821 s     Both testbenches built, then every listed run
+   ``make coverage``   5 s       After ``make test``
+   ``make lint``       79 s      Beside ``make test``
+   ``make elab``       2 s       Beside ``make test``, after ``make lint``
+   ``make formal``     330 s     Beside ``make test``, four tasks at a time
+   ``make mutants``    over      After the others, eight mutants at a time; 59 of
+                       2,000 s   93 rows had run after 34 minutes
+   Whole run           about     Missed (known issue 44)
+                       1 hour
    ==================  ========  ==================================================
 
-The run was made on a clean clone of the stash release on eight cores while
-other jobs shared the machine: three mutant rows were run again beside its
-mutant stage, and a test of row 79 was built and run. Its time is therefore
-longer than that of a run alone, and it ends 21 seconds past the 45 minutes.
-The release 1.0 run alone took 1,160 s for 72 mutant rows. Every stage passed
-but ``make mutants``, where row 15 survived and row 79 was open. Both were
-mended after the run and not run through a whole ``.ci/run`` again: row 15
-stood on a repeated line that the stash had moved nearer to its old number
-(``dv/mutants/README.rst``), and with the line column set to its drawn line
-rows 15, 26 and 55 were run again and killed, and row 79 is killed by the
-StashAck rounds added to ``stash_stray_ack`` (``make mutants MUTANT_ROWS=79``).
+The stash release's run took 45 minutes 21 seconds with other jobs on the
+machine, and release 1.0's run alone took 1,160 s for 72 mutant rows. In the
+run of the partition every stage passed that had ended when these figures
+were taken, and row 31 of ``make mutants`` ended without an answer because
+its proof's view of the write buffer lacked the new QoS ports. The view was
+mended and row 31 proved equivalent alone (``make mutants MUTANT_ROWS=31``),
+and the whole ``.ci/run`` was not repeated.
 
 The top-level testbench surrounds the block with 32 behavioural L2 agents (64
 on the LP64 build), a network model that delays and reorders every message,
@@ -1314,10 +1312,16 @@ a weakness found by review, with its reason.
         writes). The other I/O tests keep every write ordinary unless the test is a stash
         test, so their traffic patterns (backpressure, same-ID order, fenced sets, resets)
         meet stashing writes only in the directed ``stash_*`` tests.
-   44   The clean-clone ``.ci/run`` of the stash release took 45 minutes 21 seconds on
-        eight cores, past both the 45 minutes and the half-hour aim, with other jobs on the
-        machine (section 4). The mutant stage, 84 rows, is most of it. No run alone was
-        measured.
+   44   The clean-clone ``.ci/run`` of the QoS partition, run alone on eight cores, misses
+        the 45 minutes and the half-hour aim: ``make test`` took 821 s, ``make coverage``
+        5 s, and lint, elaboration and the proofs (79 s, 2 s and 330 s) ran beside them,
+        but the mutant stage, 93 rows, had run 59 rows in its first 34 minutes, so the
+        whole run takes about an hour. The mutant builds, which compile the generated
+        testbench files that a fault changes, are most of it. No change was tried to
+        shorten the stage. In that run row 31 ended without an answer, because the view
+        of the write buffer that its proof uses lacked the buffer's new QoS ports. The
+        view was mended after the run and row 31 proved equivalent alone (``make mutants
+        MUTANT_ROWS=31``), but the whole ``.ci/run`` was not repeated.
    45   The alloc, grant_wait and grant_order tasks, and every partition task but
         part_credit and part_cover, are bounded (depths 7 to 12, section 5). The
         partition's counts and queues made the state too large for a proof for every

@@ -103,10 +103,10 @@ known-issues list and what was not run are in
 | AXI read data busy, streaming cold misses | 90% | 100% | 100% | `make test` (stream) |
 | I/O write data busy, full-line writes, every one stashing | none | 50% | 50% | `make test` (io_throughput) |
 | Worst wait from Retry to CreditGrant of a reserved class against a flooding class, and the specification's bound | none | 318 of 1,580 cycles | 864 of 5,306 cycles | `make test` (qos_flood) |
-| Line and branch coverage of the design | 90% | 99.7% lines, 98.9% branches | 99.3% lines, 98.0% branches | `make coverage` |
+| Line and branch coverage of the design | 90% | 99.7% lines, 98.8% branches | 99.4% lines, 97.9% branches | `make coverage` |
 | Clock at the slow corner, layout estimate | 425 MHz | met, 11 ps to spare | met, 68 ps to spare | `make synth` |
 | Timed paths from an input port to an output port | none | none | none | `make synth` |
-| Whole continuous integration run, 8 cores | 45 min | 45 min 21 s, both builds, with other jobs on the machine (missed) | | `.ci/run` |
+| Whole continuous integration run, 8 cores | 45 min | about an hour, both builds, most of it in the mutant stage (missed) | | `.ci/run` |
 
 Both builds were placed and routed whole and meet sign-off at both corners:
 every signal net routed, no DRC violation from the router, and setup and hold

@@ -328,9 +328,10 @@ gives what each one covers and its result on this release.
                       to 78 were written by hand after the draws, rows 79 to 88 were drawn
                       on the lines that the I/O stash added or changed, and rows 89 to 98 on
                       those of the QoS partition (``dv/mutants/README.rst``). Row 12 left the
-                      table because the partition rewrote its line. Of rows 89 to 98, run alone,
-                      9 are killed and row 90 survives as a listed known issue (56). The result
-                      of the whole table is that of the ``.ci/run`` of section 4.
+                      table because the partition rewrote its line. In the clean-clone run 86 are
+                      killed, 3 proved equal to their unit (rows 28, 44 and 52), 2 are waived
+                      (rows 2 and 3), row 90 survives as a listed known issue (56), and row 31
+                      had no answer there but is proved equal since its proof's view was mended.
                       Each mutant copy holds the register header of ``sw/``, which the
                       maintenance tests need
    =================  ==================================================================================
@@ -365,16 +366,15 @@ the whole run is shorter than the sum of the stages.
    ``make lint``       79 s      Beside ``make test``
    ``make elab``       2 s       Beside ``make test``, after ``make lint``
    ``make formal``     330 s     Beside ``make test``, four tasks at a time
-   ``make mutants``    over      After the others, eight mutants at a time; 59 of
-                       2,000 s   93 rows had run after 34 minutes
-   Whole run           about     Missed (known issue 44)
-                       1 hour
+   ``make mutants``    3,050 s   After the others, eight mutants at a time, 93 rows
+   Whole run           3,880 s   64 minutes 40 seconds, missed (known issue 44)
    ==================  ========  ==================================================
 
 The stash release's run took 45 minutes 21 seconds with other jobs on the
 machine, and release 1.0's run alone took 1,160 s for 72 mutant rows. In the
-run of the partition every stage passed that had ended when these figures
-were taken, and row 31 of ``make mutants`` ended without an answer because
+run of the partition every stage passed but ``make mutants``, where 86 rows
+were killed, 3 proved equivalent, rows 2 and 3 survived as waived and row 90
+as listed known, and row 31 ended without an answer because
 its proof's view of the write buffer lacked the new QoS ports. The view was
 mended and row 31 proved equivalent alone (``make mutants MUTANT_ROWS=31``),
 and the whole ``.ci/run`` was not repeated.
@@ -1315,8 +1315,8 @@ a weakness found by review, with its reason.
    44   The clean-clone ``.ci/run`` of the QoS partition, run alone on eight cores, misses
         the 45 minutes and the half-hour aim: ``make test`` took 821 s, ``make coverage``
         5 s, and lint, elaboration and the proofs (79 s, 2 s and 330 s) ran beside them,
-        but the mutant stage, 93 rows, had run 59 rows in its first 34 minutes, so the
-        whole run takes about an hour. The mutant builds, which compile the generated
+        but the mutant stage, 93 rows, took 3,050 s, and the whole run 64 minutes
+        40 seconds. The mutant builds, which compile the generated
         testbench files that a fault changes, are most of it. No change was tried to
         shorten the stage. In that run row 31 ended without an answer, because the view
         of the write buffer that its proof uses lacked the buffer's new QoS ports. The

@@ -106,7 +106,7 @@ known-issues list and what was not run are in
 | Line and branch coverage of the design | 90% | 99.7% lines, 98.8% branches | 99.4% lines, 97.9% branches | `make coverage` |
 | Clock at the slow corner, layout estimate | 425 MHz | met, 11 ps to spare | met, 68 ps to spare | `make synth` |
 | Timed paths from an input port to an output port | none | none | none | `make synth` |
-| Whole continuous integration run, 8 cores | 45 min | about an hour, both builds, most of it in the mutant stage (missed) | | `.ci/run` |
+| Whole continuous integration run, 8 cores | 45 min | 64 min 40 s, both builds, 3,050 s of it in the mutant stage (missed) | | `.ci/run` |
 
 Both builds were placed and routed whole and meet sign-off at both corners:
 every signal net routed, no DRC violation from the router, and setup and hold

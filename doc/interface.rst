@@ -270,13 +270,17 @@ Credits are counted per channel by the sender. Every sender's counters reset to
 zero. The receiver returns credits by asserting bit *ch* of its credit-return
 port for one cycle per credit, at most one credit per channel per cycle. A
 sender must not send a flit on a channel for which it holds no credit. A
-receiver may give the home at most 63 credits on a channel at any time.
+receiver may give the home at most 63 credits on a channel at any time. The
+home sends nothing on REQ, and the receiver never returns a credit on it.
 
 The home's inbound buffers hold 8 REQ, 8 RSP and 8 DAT flits. After
 initialization the home returns 8 credits on each of these channels, one per
 cycle, and from then on returns one credit for each flit it has consumed.
-Requests are consumed within a few cycles whatever the home's load, by
-allocation, by joining a wait list, by Retry or by an error response. Responses
+Requests are consumed within a few cycles, by allocation, by joining a wait
+list, by Retry or by an error response, while the outbound link has room for
+their answers. Each request is answered by at least one flit and the link
+carries one flit per cycle, so requests wait in the inbound buffer while
+answers fill the outbound link or the receiver withholds credits. Responses
 and data are always consumed, because each is expected by a tracker whose data
 slot is already allocated. On the outbound link the home sends a flit only with
 a credit. Agents must eventually sink every response, snoop and data flit
@@ -660,8 +664,11 @@ Memory reads and writes
 A read is issued with the lookup, never earlier, because an older transaction
 on the line may still write memory. A transaction that writes memory releases
 its line only after the write is in the write buffer, and a read that matches a
-buffered write takes its data from the youngest matching write. Two writes to
-one line reach memory in the order they entered the buffer.
+buffered write takes its data from the youngest matching write and issues no
+memory read, unless that write leaves the buffer first. A write that finds an
+unissued write of its line in the buffer replaces it, so only the younger
+reaches memory. Otherwise two writes to one line reach memory in the order
+they entered the buffer.
 
 Victims and full sets
 ---------------------
@@ -1070,7 +1077,9 @@ above 0 may take a free one, so trackers go, as they become free, to the
 classes short of their reserve in the age order of their queue heads, until F
 is again at least K. A class that a write makes eligible receives grants under
 the rule of section 10.2.3 by the second cycle after the edge that ends the
-write's access.
+write's access. On an outbound link that holds a credit and has no other flit
+to send, the first of these CreditGrants is at the port by the fourth cycle
+after that edge.
 
 QOS_RETRYc.COUNT counts the Retries of class c and stops at FFFF. A Retry is
 counted in the cycle after the home decides it. A write of QOS_CTRL with CLEAR
@@ -1727,8 +1736,8 @@ only, reads as 0). Reset values are given in hexadecimal.
    0x004    HK_CONFIG          WAYS        11:8   RO      C             Ways per set (12)
    0x004    HK_CONFIG          AGENTS      7:0    RO      20 or 40      Agents served (32 in FM32, 64 in LP64)
    0x010    SCRUB_CTRL         ENABLE      0      RW      0             Scrub passes are issued
-   0x014    SCRUB_INTERVAL     CYCLES      23:0   RW      010000        Cycles from one scrub pass to the next.
-                                                                        Values below 16 act as 16
+   0x014    SCRUB_INTERVAL     CYCLES      23:0   RW      010000        Cycles from one scrub pass to the next,
+                                                                        less one. Values below 16 act as 16
    0x018    SCRUB_STATUS       ROUNDS      31:16  RO      0             Scrub rounds completed, modulo 65,536
    0x018    SCRUB_STATUS       NEXT_SET    10:0   RO      0             Set of the next scrub pass
    0x020    WALK_START_LO      ADDR        31:6   RW      0             Start address bits 31:6
@@ -1809,7 +1818,8 @@ for a class reads as 0.
                                                                       zero when the way is empty)
    1      UNCORR      A filter pass finds an uncorrectable error      SET, WAY and SYNDROME of the lowest such way,
                       and fences the way                              ADDR with the set and slice bits only
-   2      MEM_RD      A memory read returns an error response         ADDR, SRC the RID
+   2      MEM_RD      A memory read returns an error response on      ADDR, SRC the RID
+                      either beat, one report per read
    3      MEM_WR      A memory write returns an error response        ADDR, SRC the BID
    4      POISON      An agent sends a data message with poison       ADDR, SRC the agent
    5      PROTO       A protocol error of section 13                  DETAIL, ADDR, SRC the agent
@@ -1875,7 +1885,7 @@ Only the lines homed in this slice are affected. WALK_STATUS.BUSY is set from
 the write until the walk ends, when DONE is set. A command clears DONE,
 FENCE_MET, CLEARED and WALK_RECALLS. CLEAR is ignored without SWEEP, and a
 write with neither RANGE nor SWEEP has no effect. A range whose end is below
-its start visits no set and ends at once. The walk takes WALK_START and
+its start visits no set, leaves LINE_MODE clear and ends at once. The walk takes WALK_START and
 WALK_END when its command is written, so a later write to them changes only
 the next walk.
 
@@ -1958,15 +1968,19 @@ ECC scrub
 ---------
 
 While SCRUB_CTRL.ENABLE is set, the unit issues a scrub pass on set
-SCRUB_STATUS.NEXT_SET every SCRUB_INTERVAL.CYCLES cycles and then advances
-NEXT_SET, wrapping from 2,047 to 0 and counting a round. A scrub pass reads the
+SCRUB_STATUS.NEXT_SET every SCRUB_INTERVAL.CYCLES + 1 cycles, values below 16
+acting as 16, and then advances NEXT_SET, wrapping from 2,047 to 0 and counting a round. A scrub pass reads the
 set, writes the row back with every single-bit error corrected, and fences
 every way with an uncorrectable error, reporting both as for any pass. It
-changes no valid entry. A scrub pass that waits for its slot delays the next
-one, and clearing ENABLE stops the passes without resetting NEXT_SET. A write
-to SCRUB_INTERVAL applies to the interval in progress, which ends at once when
-the cycles it has counted already reach the new value. Clearing ENABLE drops a
-pass that has not taken its slot, and setting it starts a new interval.
+changes no valid entry. The interval is counted from the cycle in which the
+previous pass took its slot, so a scrub pass that waits for its slot delays
+the next one, and clearing ENABLE stops the passes without resetting NEXT_SET.
+A write to SCRUB_INTERVAL applies to the interval in progress. The next pass
+is offered CYCLES + 1 cycles after the previous one took its slot, counted
+with the new value, or in the second cycle after the write's edge when that
+cycle has already passed. Clearing ENABLE drops a pass that has not taken its
+slot, and setting it starts a new interval, whose pass is offered CYCLES + 1
+cycles after the edge that set ENABLE.
 
 Pipeline slots and duration
 ---------------------------
@@ -1991,8 +2005,10 @@ ticket waits in age order with theirs and has the same bound. A and L are the
 lifetimes defined there.
 
 The wait of a walk pass runs to a change of WALK_RECALLS.COUNT from the latest
-earlier one of these: the write of WALK_CMD, a change of WALK_PROGRESS.SET and
-a change of WALK_RECALLS.COUNT. It is counted only while the set that
+earlier one of these: the write of WALK_CMD, the end of the filter
+initialization, a change of WALK_PROGRESS.SET and a change of
+WALK_RECALLS.COUNT. The first wait of a command written during the
+initialization is therefore counted from the initialization's end. It is counted only while the set that
 WALK_PROGRESS.SET names holds a way that the walk must still take. With k the
 position of the walk's ticket in the recall queue (section 10.1), the wait is
 at most
@@ -2211,7 +2227,10 @@ it is measured.
    | memory read issued                       |             | request header is accepted is cycle 0                         |
    +------------------------------------------+-------------+---------------------------------------------------------------+
    | Completions on a line that a request     | 32          | All agents issue ReadUnique to one line for 20,000 cycles,    |
-   | waits behind after its first Retry       |             | while traffic to other lines keeps the general trackers full  |
+   | waits behind after its first Retry       |             | while traffic to other lines keeps the general trackers full. |
+   |                                          |             | The figure counts the commits of the line's entry by other    |
+   |                                          |             | transactions from the request's first Retry to the commit     |
+   |                                          |             | that makes its agent the owner                                |
    +------------------------------------------+-------------+---------------------------------------------------------------+
    | AXI read data busy                       | 90%         | Streaming cold misses against a memory of 50-cycle latency,   |
    |                                          |             | with 36 to 56 misses outstanding                              |

@@ -32,8 +32,9 @@ below gives the figures of both builds with the test that measured each one.
    ===============================================  ==========  ========  ========  =====================
 
 The fairness test runs all agents with ReadUnique to one line for 20,000
-cycles and prints the most completions on that line that a request waited
-behind after its first Retry.
+cycles and prints the most commits of that line's entry by other transactions
+that fell between a request's first Retry and the commit that made its agent
+the owner.
 
 The streaming target is met with cold misses. Warm streaming and overload are
 held to the same 90% and miss it. Their causes, and the reason for the LP64
@@ -423,6 +424,8 @@ without being checked.
    =========================================  ===================================================
    ``mem_awaddr``, ``mem_araddr``             Address registers loaded with each request. Their
                                               six offset bits are constant and known
+   ``mem_awqos``, ``mem_arqos``               QoS registers loaded with each request, unknown
+                                              until the first AW or AR
    ``mem_wdata``                              Write buffer data, written with each line
    ``io_bid``, ``io_bresp``                   B queue payload, written with each response
    ``io_rid``, ``io_rdata``, ``io_rresp``     R queue payload, written with each beat

@@ -21,15 +21,15 @@ set link_outputs [get_ports {lnk_out_valid lnk_out_ch* lnk_out_hdr* lnk_out_data
 set mem_inputs  [get_ports {mem_awready mem_wready mem_bvalid mem_bid* mem_bresp* mem_arready
                             mem_rvalid mem_rid* mem_rdata* mem_rresp* mem_rlast mem_ruser}]
 set mem_outputs [get_ports {mem_awvalid mem_awid* mem_awaddr* mem_awlen* mem_awsize* mem_awburst*
-                            mem_awlock mem_awcache* mem_awprot* mem_wvalid mem_wdata* mem_wstrb*
-                            mem_wlast mem_wuser mem_bready mem_arvalid mem_arid* mem_araddr*
-                            mem_arlen* mem_arsize* mem_arburst* mem_arlock mem_arcache* mem_arprot*
-                            mem_rready}]
+                            mem_awlock mem_awcache* mem_awprot* mem_awqos* mem_wvalid mem_wdata*
+                            mem_wstrb* mem_wlast mem_wuser mem_bready mem_arvalid mem_arid*
+                            mem_araddr* mem_arlen* mem_arsize* mem_arburst* mem_arlock mem_arcache*
+                            mem_arprot* mem_arqos* mem_rready}]
 
 set io_inputs  [get_ports {io_awvalid io_awid* io_awaddr* io_awlen* io_awsize* io_awburst* io_awlock
-                           io_awcache* io_awprot* io_wvalid io_wdata* io_wstrb* io_wlast io_bready
-                           io_arvalid io_arid* io_araddr* io_arlen* io_arsize* io_arburst* io_arlock
-                           io_arcache* io_arprot* io_rready}]
+                           io_awcache* io_awprot* io_awqos* io_awuser* io_wvalid io_wdata* io_wstrb*
+                           io_wlast io_bready io_arvalid io_arid* io_araddr* io_arlen* io_arsize*
+                           io_arburst* io_arlock io_arcache* io_arprot* io_arqos* io_rready}]
 set io_outputs [get_ports {io_awready io_wready io_bvalid io_bid* io_bresp* io_arready io_rvalid
                            io_rid* io_rdata* io_rresp* io_rlast}]
 

@@ -183,12 +183,14 @@ The flow places the 37 macros itself with a halo of 10 um beside each macro
 and 4 um above and below, times the slow (WC) and fast (BC) corners, and routes
 on M2 to M7. ``syn/pnr_signoff.tcl`` runs after the final report and
 ``syn/pnr_report.py`` then fails the target unless every signal net is routed,
-the router reports no DRC violation and the worst setup and hold slack at both
-corners are zero or more. A figure that is missing or cannot be read also
-fails it. Each build keeps its flow folder under ``build/pnr/``. The layout run
-keeps no checkpoint within a step, so a stopped run goes on from its last
-finished step and runs the stopped step again from its start. A change of the
-netlist or of the layout settings starts the run afresh.
+the router reports no DRC violation, every port but the clock has minimum and
+maximum delays and every endpoint a timing check in the mode of each corner,
+and the worst setup and hold slack at both corners are zero or more. A figure
+that is missing or cannot be read also fails it. Each build keeps its flow
+folder under ``build/pnr/``. The layout run keeps no checkpoint within a step,
+so a stopped run goes on from its last finished step and runs the stopped step
+again from its start. A change of the netlist or of the layout settings starts
+the run afresh.
 
 The ports are timed against a virtual clock (``clk_port``) that stands for the
 neighbours' registers on the same SoC clock tree. Each corner is timed in a

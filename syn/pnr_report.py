@@ -54,6 +54,7 @@ def parse_signoff(path):
         if not match:
             raise ReportError(f"{path} has no line {name}")
         figures[name] = int(match.group(1))
+    figures["unconstrained"] = parse_unconstrained(text, path)
 
     # Each section runs from its title to the next title, and holds the worst
     # path of each path group; the worst of them counts.
@@ -81,6 +82,32 @@ def parse_signoff(path):
                 raise ReportError(f"{path} has no path {check} {corner}")
     figures["paths"] = paths
     return figures
+
+
+# ---- Unconstrained ports and endpoints ------------------------------------------
+# One line per corner counts the ports without an input or output delay, the
+# endpoints that no check times and the lines of the check not understood.
+UNCONSTRAINED = re.compile(r"^unconstrained (\w+) ports (\d+) endpoints (\d+) unread (\d+)$")
+
+
+def parse_unconstrained(text, path):
+    counts = {}
+    for line in re.findall(r"^unconstrained\b.*$", text, re.MULTILINE):
+        match = UNCONSTRAINED.match(line)
+        if not match:
+            raise ReportError(f"{path}: unparsed line {line!r}")
+        corner = match.group(1)
+        if corner in counts:
+            raise ReportError(f"{path}: two counts of unconstrained ports at {corner}")
+        counts[corner] = {
+            "ports": int(match.group(2)),
+            "endpoints": int(match.group(3)),
+            "unread": int(match.group(4)),
+        }
+    for corner in CORNERS:
+        if corner not in counts:
+            raise ReportError(f"{path} has no count of unconstrained ports at {corner}")
+    return counts
 
 
 # ---- Clock tree --------------------------------------------------------------------
@@ -165,6 +192,11 @@ def main():
                 f"{path['start']} -> {path['end']}"
             )
     for corner in CORNERS:
+        counts = signoff["unconstrained"][corner]
+        lines.append(
+            f"unconstrained {corner}     {counts['ports']} ports, {counts['endpoints']} endpoints"
+        )
+    for corner in CORNERS:
         tree = signoff["clock"][corner]
         lines.append(
             f"clock tree {corner}        insertion {tree['earliest']:.1f} to "
@@ -184,6 +216,18 @@ def main():
         failures.append(f"{signoff['unrouted_nets']} unrouted nets")
     if drc != 0:
         failures.append(f"{drc} router DRC errors")
+    for corner in CORNERS:
+        counts = signoff["unconstrained"][corner]
+        listing = f"6_unconstrained_{corner}.rpt"
+        if counts["ports"] != 0:
+            failures.append(f"{counts['ports']} ports without input or output delay at "
+                            f"{corner} ({listing})")
+        if counts["endpoints"] != 0:
+            failures.append(f"{counts['endpoints']} unconstrained endpoints at {corner} "
+                            f"({listing})")
+        if counts["unread"] != 0:
+            failures.append(f"{counts['unread']} lines of the constraint check at {corner} "
+                            f"not understood ({listing})")
     for (check, corner), path in sorted(signoff["paths"].items()):
         if path["slack"] < 0:
             failures.append(f"negative {check} slack at {corner}: {path['slack']} ps")

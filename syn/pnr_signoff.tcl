@@ -1,5 +1,5 @@
 # ============================================================================
-# pnr_signoff.tcl  Routed nets, slack and clock tree per corner
+# pnr_signoff.tcl  Routed nets, constraints, slack and clock tree
 # ============================================================================
 
 set report $::env(REPORTS_DIR)/6_signoff.rpt
@@ -24,6 +24,23 @@ foreach net [[ord::get_db_block] getNets] {
 puts $file "signal_nets $signal_nets"
 puts $file "unrouted_nets $unrouted_nets"
 close $file
+
+# ---- Unconstrained ports and endpoints -----------------------------------------
+# Counted in the mode of each corner. The ports and endpoints behind a count
+# are listed in a report of that corner.
+source [file join $::env(HK_SYN_DIR) constraint_check.tcl]
+foreach corner $::env(HK_CORNERS) {
+  if {[llength [get_modes [string tolower $corner]]] == 0} {
+    error "no timing mode of corner $corner"
+  }
+  set_mode [string tolower $corner]
+  set listing [file join $::env(REPORTS_DIR) 6_unconstrained_$corner.rpt]
+  lassign [unconstrained_counts $listing] ports endpoints unread
+  set file [open $report a]
+  puts $file "unconstrained $corner ports $ports endpoints $endpoints unread $unread"
+  close $file
+}
+set_mode [string tolower [lindex $::env(HK_CORNERS) 0]]
 
 # ---- Worst path per corner -----------------------------------------------------
 # The slack of each check is the one of the worst path printed below its title.

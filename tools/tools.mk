@@ -42,6 +42,14 @@ MUTANT_EQUIV = CELL_LIBS="$(SYN_CELL_LIBS)" bash tools/mutant_equiv.sh
 SYNTH_RUN = $(GATESYN) tools/synth.tcl $(1) $(foreach d,$(2),-define $(d)) \
             $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) -- $(RAM_MODELS) $(shell cat rtl/hk.f)
 
+# ---- Constraint check ------------------------------------------------------------
+# laypnr's timer links a synthesized netlist with the slow-corner libraries and
+# runs syn/constraint_check.tcl on it. $(1) is the netlist, $(2) the listing of
+# the ports and endpoints without constraints.
+CONSTRAINT_CHECK = HK_CHECK_NETLIST=$(1) HK_CHECK_LISTING=$(2) HK_CHECK_SDC=syn/hk_top.sdc \
+                   HK_CHECK_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" \
+                   $(LAYPNR) -no_init -exit syn/constraint_check.tcl
+
 # ---- Layout ----------------------------------------------------------------------
 # The stock OpenROAD-flow-scripts run with the router as its OpenROAD. $(1) is
 # the working folder, $(2) the build name, $(3) the synthesized netlist. The

@@ -154,7 +154,10 @@ $(addprefix elab-,$(VARIANTS)): elab-%:
 
 # ---- Synthesis of the full design --------------------------------------------------
 # One run per variant, each in its own folder with its log and reports. A run
-# fails when any timed path joins an input port to an output port.
+# fails when any timed path joins an input port to an output port, and when a
+# check of the netlist finds a port without delays or an endpoint without a
+# timing check (listed in unconstrained.rpt). The netlist is then removed, so
+# that no later step takes it.
 synth: $(addprefix synth-,$(VARIANTS))
 
 $(addprefix synth-,$(VARIANTS)): synth-%:
@@ -162,6 +165,11 @@ $(addprefix synth-,$(VARIANTS)): synth-%:
 	$(call SYNTH_RUN,$(BUILD)/synth/$*,$(DEFINES_$*)) > $(BUILD)/synth/$*/synth.log 2>&1 || \
 	  { tail -n 20 $(BUILD)/synth/$*/synth.log; exit 1; }
 	grep -E "FLOW-04[0-2]|^PORT_PATHS" $(BUILD)/synth/$*/synth.log
+	$(call CONSTRAINT_CHECK,$(BUILD)/synth/$*/hk_top.v,$(BUILD)/synth/$*/unconstrained.rpt) \
+	  > $(BUILD)/synth/$*/constraints.log 2>&1 || \
+	  { tail -n 20 $(BUILD)/synth/$*/constraints.log; rm -f $(BUILD)/synth/$*/hk_top.v; exit 1; }
+	grep -x "UNCONSTRAINED ports 0 endpoints 0 unread 0" $(BUILD)/synth/$*/constraints.log || \
+	  { rm -f $(BUILD)/synth/$*/hk_top.v; exit 1; }
 
 # ---- Layout ------------------------------------------------------------------------
 # Outside continuous integration. Each build is placed and routed whole from

@@ -172,7 +172,10 @@ admission flags (``alloc_ok``, FM32) and the flag that any class is eligible
 ``make synth`` fails on either build when any timed path runs from an input
 port to an output port. The synthesis script reports every output that an
 input reaches, and the target also fails when that report is missing or holds
-a line it cannot read. Both builds of this release have none.
+a line it cannot read. The target then times the netlist against the
+constraints and fails when a port other than the clock lacks a minimum or
+maximum delay or an endpoint has no timing check, listing them in
+``unconstrained.rpt``. Both builds of this release pass both checks.
 
 Layout
 ======

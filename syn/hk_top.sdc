@@ -15,6 +15,8 @@ create_clock -name clk_port -period 2353
 set_clock_uncertainty 60 [get_clocks {clk clk_port}]
 
 # ---- Port groups -------------------------------------------------------------
+# The groups name their ports one by one, so a new port must be added to one
+# of them. Synthesis and sign-off fail on a port left without delays.
 set link_inputs  [get_ports {lnk_in_valid lnk_in_ch* lnk_in_hdr* lnk_in_data* lnk_out_crd_rtn*}]
 set link_outputs [get_ports {lnk_out_valid lnk_out_ch* lnk_out_hdr* lnk_out_data* lnk_in_crd_rtn*}]
 

@@ -173,7 +173,10 @@ admission flags (``alloc_ok``, FM32) and the flag that any class is eligible
 ``make synth`` fails on either build when any timed path runs from an input
 port to an output port. The synthesis script reports every output that an
 input reaches, and the target also fails when that report is missing or holds
-a line it cannot read. Both builds of this release have none.
+a line it cannot read. The target then times the netlist against the
+constraints and fails when a port other than the clock lacks a minimum or
+maximum delay or an endpoint has no timing check, listing them in
+``unconstrained.rpt``. Both builds of this release pass both checks.
 
 Layout
 ======
@@ -184,12 +187,14 @@ The flow places the 37 macros itself with a halo of 10 um beside each macro
 and 4 um above and below, times the slow (WC) and fast (BC) corners, and routes
 on M2 to M7. ``syn/pnr_signoff.tcl`` runs after the final report and
 ``syn/pnr_report.py`` then fails the target unless every signal net is routed,
-the router reports no DRC violation and the worst setup and hold slack at both
-corners are zero or more. A figure that is missing or cannot be read also
-fails it. Each build keeps its flow folder under ``build/pnr/``. The layout run
-keeps no checkpoint within a step, so a stopped run goes on from its last
-finished step and runs the stopped step again from its start. A change of the
-netlist or of the layout settings starts the run afresh.
+the router reports no DRC violation, every port but the clock has minimum and
+maximum delays and every endpoint a timing check in the mode of each corner,
+and the worst setup and hold slack at both corners are zero or more. A figure
+that is missing or cannot be read also fails it. Each build keeps its flow
+folder under ``build/pnr/``. The layout run keeps no checkpoint within a step,
+so a stopped run goes on from its last finished step and runs the stopped step
+again from its start. A change of the netlist or of the layout settings starts
+the run afresh.
 
 The ports are timed against a virtual clock (``clk_port``) that stands for the
 neighbours' registers on the same SoC clock tree. Each corner is timed in a

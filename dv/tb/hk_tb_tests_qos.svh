@@ -909,7 +909,9 @@ endtask
 // cycle must follow.
 localparam int SLOW_MEM = 3000;
 localparam int RAISE_AGENTS = 4;
-localparam int GRANT_LATENCY = 8;
+// Counted from the second cycle after the write's edge, when the new values
+// are in force, to the CreditGrant at the port.
+localparam int GRANT_LATENCY = 2;
 
 task automatic part_queue_class1(int expect_held);
   int held    [NUM_CLS];

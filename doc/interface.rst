@@ -1972,18 +1972,24 @@ Pipeline slots and duration
 ---------------------------
 
 Walk and scrub passes share one pipeline source, which has the lowest
-priority. When both are ready they take turns. A maintenance pass that has
-been offered for 15 cycles without a slot takes the next cycle's slot ahead of
-every other source, unless its set is still in the pipeline. While agents
-offer a request in every cycle, maintenance therefore takes at most one slot
-in 16, and a ready maintenance pass gets a slot within 16 cycles of its set
-leaving the pipeline.
+priority. The source offers one pass until that pass takes a slot, and then
+turns to a ready pass of the other kind, so when both kinds are ready they take
+turns. Each pass counts the cycles in which it is ready without a slot, whether
+or not the source offers it. Once a pass has counted 15, it takes the slot of
+the next cycle in which it is offered ahead of every other source, unless its
+set is still in the pipeline. While agents offer a request in every cycle, each
+kind of pass therefore takes at most one slot in 16, and an offered maintenance
+pass gets a slot within 16 cycles of its set leaving the pipeline.
 
-Each walk pass takes at most 40 cycles from the result of the previous one: up
-to 16 for the slot of a scrub pass that takes its turn first, up to 16 for its
-own slot, six through the pipeline and two to return its result. While no scrub
-pass is ready the first term is zero, but the bounds below use 40 cycles
-throughout. A refused pass is issued again at once.
+Each walk pass takes at most 40 cycles from the result of the previous one.
+Both kinds count at the same time, so by 15 cycles after the walk pass is
+issued, it and any scrub pass that takes its turn first have both counted 15.
+Each takes its slot within 10 cycles of being offered with its count done, once
+its set has left the pipeline and no write holds its bank. This gives up to 35
+cycles from the walk pass's issue to its slot and five more to its result.
+While no scrub pass is ready the walk pass takes its slot within 25 cycles, but
+the bounds below use 40 cycles throughout. A refused pass is issued again at
+once.
 
 A walk takes its recall trackers from the pool that serves the victim recalls
 and claims of agent misses, through the recall queue of section 10.1, where its

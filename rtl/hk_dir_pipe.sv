@@ -22,8 +22,6 @@ module hk_dir_pipe
   localparam int FLIGHT = 5;
   localparam logic [15:0] LFSR_SEED = 16'hACE1;
 
-  typedef logic [$clog2(MAINT_SLOT_WAIT+1)-1:0] slot_wait_t;
-
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [GROUP_W-1:0] group_row_t;
@@ -119,6 +117,8 @@ module hk_dir_pipe
     end
   end
 
+  assign maint.init_done = init_done;
+
   // ---- P6 write-back -------------------------------------------------------
   group_row_t group_data   [WAY_GROUPS];
   logic       commit_valid;
@@ -154,29 +154,28 @@ module hk_dir_pipe
   // ---- P1 arbitration ------------------------------------------------------
   // A candidate waits while its set is anywhere in P2 to P6, so a row is never
   // read again before its write-back. The P6 write owns its bank this cycle.
-  logic                    q_valid;
-  logic                    n_valid;
-  logic                    m_valid;
-  logic                    n_kill;
-  logic                    q_take;
-  logic                    n_take;
-  logic                    m_take;
-  logic                    take;
-  set_t                    q_set;
-  set_t                    n_set;
-  set_t                    m_set;
-  logic                    q_hazard;
-  logic                    n_hazard;
-  logic                    m_hazard;
-  logic                    m_ready;
-  logic                    m_urgent;
-  slot_wait_t              m_wait;
-  lk_op_t                  take_op;
-  set_t                    take_set;
-  bank_t                   take_bank;
-  row_t                    take_row;
-  logic       [FLIGHT-1:0] flight_valid;
-  set_t                    flight_set   [FLIGHT];
+  logic                q_valid;
+  logic                n_valid;
+  logic                m_valid;
+  logic                n_kill;
+  logic                q_take;
+  logic                n_take;
+  logic                m_take;
+  logic                take;
+  set_t                q_set;
+  set_t                n_set;
+  set_t                m_set;
+  logic                q_hazard;
+  logic                n_hazard;
+  logic                m_hazard;
+  logic                m_ready;
+  logic                m_urgent;
+  lk_op_t              take_op;
+  set_t                take_set;
+  bank_t               take_bank;
+  row_t                take_row;
+  logic   [FLIGHT-1:0] flight_valid;
+  set_t                flight_set   [FLIGHT];
 
   assign q_valid = lookup.q_valid;
   assign n_valid = lookup.n_valid;
@@ -204,10 +203,10 @@ module hk_dir_pipe
     end
   end
 
-  // Maintenance passes take the slots that agents leave, and after waiting
-  // MAINT_SLOT_WAIT cycles one slot ahead of them.
+  // Maintenance passes take the slots that agents leave, and one slot ahead
+  // of them once hk_maint marks the offered pass urgent.
   assign m_ready       = init_done && m_valid && !m_hazard;
-  assign m_urgent      = m_wait == slot_wait_t'(MAINT_SLOT_WAIT);
+  assign m_urgent      = maint.urgent;
   assign q_take        = init_done && q_valid && !q_hazard && !(m_urgent && m_ready);
   assign n_take        = init_done && n_valid && !n_hazard && !q_take && !(m_urgent && m_ready);
   assign m_take        = m_ready && !q_take && !n_take;
@@ -220,12 +219,6 @@ module hk_dir_pipe
   assign lookup.q_take = q_take;
   assign lookup.n_take = n_take;
   assign maint.take    = m_take;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) m_wait <= '0;
-    else if (!m_valid || m_take) m_wait <= '0;
-    else if (!m_urgent) m_wait <= m_wait + slot_wait_t'(1);
-  end
 
   // ---- Filter RAMs ---------------------------------------------------------
   group_row_t                  ram_rdata [BANKS][WAY_GROUPS];

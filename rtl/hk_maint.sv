@@ -199,19 +199,42 @@ module hk_maint
   );
 
   // ---- Pass source ---------------------------------------------------------------
-  // Walk and scrub take turns when both are ready.
-  logic scrub_turn;
-  logic pick_scrub;
+  // The source offers one pass until it takes its slot, then the other kind
+  // if that one is ready. Each kind keeps its own slot wait, so a walk pass
+  // keeps its wait and priority while a scrub pass takes its turn.
+  typedef logic [$clog2(MAINT_SLOT_WAIT+1)-1:0] slot_wait_t;
 
-  assign pick_scrub = scrub_valid && (!walk_valid || scrub_turn);
-  assign walk.valid = walk_valid || scrub_valid;
-  assign walk.op    = pick_scrub ? scrub_op : walk_op;
-  assign walk_take  = walk.take && !pick_scrub;
-  assign scrub_take = walk.take && pick_scrub;
+  logic       scrub_turn;
+  logic       pick_scrub;
+  slot_wait_t walk_wait;
+  slot_wait_t scrub_wait;
+  logic       walk_urgent;
+  logic       scrub_urgent;
+
+  assign walk_urgent  = walk_wait == slot_wait_t'(MAINT_SLOT_WAIT);
+  assign scrub_urgent = scrub_wait == slot_wait_t'(MAINT_SLOT_WAIT);
+  assign pick_scrub   = scrub_valid && (!walk_valid || scrub_turn);
+  assign walk.valid   = walk_valid || scrub_valid;
+  assign walk.op      = pick_scrub ? scrub_op : walk_op;
+  assign walk.urgent  = pick_scrub ? scrub_urgent : walk_urgent;
+  assign walk_take    = walk.take && !pick_scrub;
+  assign scrub_take   = walk.take && pick_scrub;
 
   always_ff @(posedge clk) begin
     if (!rst_n) scrub_turn <= 1'b0;
     else if (walk.take) scrub_turn <= !pick_scrub;
+    else if (walk_valid != scrub_valid) scrub_turn <= scrub_valid;
+  end
+
+  // Slot waits count from the end of the filter initialization
+  always_ff @(posedge clk) begin
+    if (!rst_n || !walk_valid || walk_take) walk_wait <= '0;
+    else if (walk.init_done && !walk_urgent) walk_wait <= walk_wait + slot_wait_t'(1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !scrub_valid || scrub_take) scrub_wait <= '0;
+    else if (walk.init_done && !scrub_urgent) scrub_wait <= scrub_wait + slot_wait_t'(1);
   end
 
   // ---- Stash counts --------------------------------------------------------------

@@ -31,8 +31,8 @@ module hk_maint_fv
   always_ff @(posedge clk) rst_n <= 1'b1;
 
   // ---- Unit -------------------------------------------------------------------
-  // Walk results, error reports and write buffer occupancy stay idle. They
-  // reach neither the counts nor the QoS registers.
+  // The pipeline is open, and walk results, error reports and write buffer
+  // occupancy stay idle. They reach neither the counts nor the QoS registers.
   hk_maint_if walk_bus ();
   hk_stash_if stash_bus ();
   hk_qos_if qos_bus ();
@@ -44,6 +44,7 @@ module hk_maint_fv
   logic        pslverr;
 
   assign walk_bus.take          = 1'b0;
+  assign walk_bus.init_done     = 1'b1;
   assign walk_bus.fence_left    = 1'b0;
   assign walk_bus.fence_way     = '0;
   assign walk_bus.fence_cleared = 1'b0;

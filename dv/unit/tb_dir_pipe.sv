@@ -47,6 +47,7 @@ module tb_dir_pipe;
   // No maintenance passes in this testbench
   assign maint.valid    = 1'b0;
   assign maint.op       = '0;
+  assign maint.urgent   = 1'b0;
   assign maint.range_lo = '0;
   assign maint.range_hi = '0;
   assign maint.seq      = '0;

@@ -18,6 +18,12 @@ module hk_maint_chk
     input logic                            irq,
     input logic                            pass_valid,
     input logic                            pass_take,
+    input logic                            slot_take,
+    input logic                            urgent,
+    input logic                            init_done,
+    input logic                            pick_scrub,
+    input logic                            walk_valid,
+    input logic                            scrub_valid,
     input logic                            walk_busy,
     input logic                            walk_done,
     input logic                            walk_offer,
@@ -122,6 +128,35 @@ module hk_maint_chk
       rst_n && psel && penable && !pready
   ))
   else $error("PREADY does not follow the first access cycle");
+
+  // ---- Pass source --------------------------------------------------------------
+  // A pass stays offered until its slot, and a pass ready for 15 cycles since
+  // the end of the filter initialization is urgent whenever it is offered.
+  logic [31:0] walk_ready;
+  logic [31:0] scrub_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !walk_valid || (slot_take && !pick_scrub)) walk_ready <= '0;
+    else if (init_done) walk_ready <= walk_ready + 1;
+    if (!rst_n || !scrub_valid || (slot_take && pick_scrub)) scrub_ready <= '0;
+    else if (init_done) scrub_ready <= scrub_ready + 1;
+  end
+
+  a_source_held_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid && !slot_take && pick_scrub |=> pick_scrub || !scrub_valid)
+  else $error("maintenance source left a scrub pass before its slot");
+
+  a_source_held_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid && !slot_take && !pick_scrub |=> !pick_scrub || !walk_valid)
+  else $error("maintenance source left a walk pass before its slot");
+
+  a_slot_urgent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid |-> urgent == ((pick_scrub ? scrub_ready : walk_ready) >= MAINT_SLOT_WAIT))
+  else $error("offered pass urgent %0d after %0d ready cycles", urgent,
+              pick_scrub ? scrub_ready : walk_ready);
 
   // ---- Walk state -------------------------------------------------------------
   a_walk_offer :

@@ -3,7 +3,9 @@
 // ============================================================================
 
 // Issue: hk_maint offers one LK_MAINT pass; the pipeline takes it in P1 with
-// take. range_lo, range_hi and seq are held stable while passes may use them.
+// take. urgent marks a pass that has waited out its slot wait, and init_done
+// opens the pipeline after the filter initialization. range_lo, range_hi and
+// seq are held stable while passes may use them.
 // Fence view (pipeline, P5 of a maintenance pass, read with the result): a
 // fenced way is left in the set (fence_left, lowest at fence_way) and whether
 // the pass cleared any.
@@ -16,6 +18,8 @@ interface hk_maint_if;
   logic       valid;
   lk_op_t     op;
   logic       take;
+  logic       urgent;
+  logic       init_done;
   line_t      range_lo;
   line_t      range_hi;
   fence_seq_t seq;
@@ -36,6 +40,8 @@ interface hk_maint_if;
       output valid,
       output op,
       input take,
+      output urgent,
+      input init_done,
       output range_lo,
       output range_hi,
       output seq,
@@ -53,6 +59,8 @@ interface hk_maint_if;
       input valid,
       input op,
       output take,
+      input urgent,
+      output init_done,
       input range_lo,
       input range_hi,
       input seq,
@@ -72,6 +80,8 @@ interface hk_maint_if;
       input valid,
       input op,
       input take,
+      input urgent,
+      input init_done,
       input range_lo,
       input range_hi,
       input seq,

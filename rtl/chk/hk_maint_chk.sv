@@ -185,7 +185,8 @@ module hk_maint_chk
 
   // ---- Walk pass wait -------------------------------------------------------
   // A wait runs from one result that is not a refusal to the next, on one
-  // set. After a refusal it is held to 81 + ceil(k / 8) x (A + L + 40)
+  // set, and no earlier than the end of the filter initialization, before
+  // which no pass can take a slot. After a refusal it is held to 81 + ceil(k / 8) x (A + L + 40)
   // cycles, k being the largest position of the walk's ticket in it, and
   // without one to a single pass. The walk's ticket never passes its tracker
   // on, which the tracker checker asserts, so the wait holds one ticket wait.
@@ -208,7 +209,7 @@ module hk_maint_chk
       * (int'(life_a) + int'(life_l) + ROUND_PASS);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !walk_passing || pass_end) begin
+    if (!rst_n || !walk_passing || pass_end || !init_done) begin
       walk_wait    <= '0;
       walk_refused <= 1'b0;
       walk_k_max   <= 32'd1;

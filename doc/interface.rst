@@ -1885,9 +1885,9 @@ Only the lines homed in this slice are affected. WALK_STATUS.BUSY is set from
 the write until the walk ends, when DONE is set. A command clears DONE,
 FENCE_MET, CLEARED and WALK_RECALLS. CLEAR is ignored without SWEEP, and a
 write with neither RANGE nor SWEEP has no effect. A range whose end is below
-its start visits no set, leaves LINE_MODE clear and ends at once. The walk takes WALK_START and
-WALK_END when its command is written, so a later write to them changes only
-the next walk.
+its start visits no set, leaves LINE_MODE clear and ends at once. The walk
+takes WALK_START and WALK_END when its command is written, so a later write to
+them changes only the next walk.
 
 A walk visits its sets one at a time. A range that holds fewer than 2,048
 lines of this slice visits only the set of each of those lines
@@ -1969,18 +1969,18 @@ ECC scrub
 
 While SCRUB_CTRL.ENABLE is set, the unit issues a scrub pass on set
 SCRUB_STATUS.NEXT_SET every SCRUB_INTERVAL.CYCLES + 1 cycles, values below 16
-acting as 16, and then advances NEXT_SET, wrapping from 2,047 to 0 and counting a round. A scrub pass reads the
-set, writes the row back with every single-bit error corrected, and fences
-every way with an uncorrectable error, reporting both as for any pass. It
-changes no valid entry. The interval is counted from the cycle in which the
-previous pass took its slot, so a scrub pass that waits for its slot delays
-the next one, and clearing ENABLE stops the passes without resetting NEXT_SET.
-A write to SCRUB_INTERVAL applies to the interval in progress. The next pass
-is offered CYCLES + 1 cycles after the previous one took its slot, counted
-with the new value, or in the second cycle after the write's edge when that
-cycle has already passed. Clearing ENABLE drops a pass that has not taken its
-slot, and setting it starts a new interval, whose pass is offered CYCLES + 1
-cycles after the edge that set ENABLE.
+acting as 16, and then advances NEXT_SET, wrapping from 2,047 to 0 and counting
+a round. A scrub pass reads the set, writes the row back with every single-bit
+error corrected, and fences every way with an uncorrectable error, reporting
+both as for any pass. It changes no valid entry. The interval is counted from
+the cycle in which the previous pass took its slot, so a scrub pass that waits
+for its slot delays the next one, and clearing ENABLE stops the passes without
+resetting NEXT_SET. A write to SCRUB_INTERVAL applies to the interval in
+progress. The next pass is offered CYCLES + 1 cycles after the previous one
+took its slot, counted with the new value, or in the second cycle after the
+write's edge when that cycle has already passed. Clearing ENABLE drops a pass
+that has not taken its slot, and setting it starts a new interval, whose pass
+is offered CYCLES + 1 cycles after the edge that set ENABLE.
 
 Pipeline slots and duration
 ---------------------------
@@ -2014,10 +2014,10 @@ The wait of a walk pass runs to a change of WALK_RECALLS.COUNT from the latest
 earlier one of these: the write of WALK_CMD, the end of the filter
 initialization, a change of WALK_PROGRESS.SET and a change of
 WALK_RECALLS.COUNT. The first wait of a command written during the
-initialization is therefore counted from the initialization's end. It is counted only while the set that
-WALK_PROGRESS.SET names holds a way that the walk must still take. With k the
-position of the walk's ticket in the recall queue (section 10.1), the wait is
-at most
+initialization is therefore counted from the initialization's end. It is
+counted only while the set that WALK_PROGRESS.SET names holds a way that the
+walk must still take. With k the position of the walk's ticket in the recall
+queue (section 10.1), the wait is at most
 
   81 + ceil(k / 8) x (A + L + 40) cycles
 

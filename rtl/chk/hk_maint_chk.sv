@@ -186,9 +186,9 @@ module hk_maint_chk
   // ---- Walk pass wait -------------------------------------------------------
   // A wait runs from one result that is not a refusal to the next, on one
   // set, and no earlier than the end of the filter initialization, before
-  // which no pass can take a slot. After a refusal it is held to 81 + ceil(k / 8) x (A + L + 40)
-  // cycles, k being the largest position of the walk's ticket in it, and
-  // without one to a single pass. The walk's ticket never passes its tracker
+  // which no pass can take a slot. After a refusal it is held to
+  // 81 + ceil(k / 8) x (A + L + 40) cycles, k being the largest position of
+  // the walk's ticket in it, and without one to a single pass. The walk's ticket never passes its tracker
   // on, which the tracker checker asserts, so the wait holds one ticket wait.
   localparam int WALK_PASS_MAX = 40;
   localparam int WALK_WAIT_BASE = 2 * WALK_PASS_MAX + 1;

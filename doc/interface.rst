@@ -1020,9 +1020,16 @@ Comp.
 I/O operations and recalls
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An I/O operation of class c takes only a shared tracker. It *waits* in a cycle
-in which the I/O unit offers it for a tracker and shared_ok holds for class c,
-and it is allocated in such a cycle when it has the request port (section
+An I/O operation of class c takes only a shared tracker. It is *ready* in a
+cycle when, at the end of the cycle before, it had not been allocated a
+tracker and the order rules of section 15.5 let it enter the trackers: a read
+once every earlier read with its ID has been allocated one, and a write once
+its last W beat is in and every earlier write with its ID is visible. A burst
+refused with SLVERR (section 15.1) is never ready and holds back no other.
+Readiness does not depend on the class, so an operation stays ready while its
+class may not take a tracker. An I/O operation of class c *waits* in a cycle
+in which it is ready and shared_ok holds for class c. It is allocated in a
+cycle in which shared_ok holds for class c, it has the request port (section
 15.6) and either no class is eligible or the I/O unit has the turn. The turn
 passes to the I/O unit with each CreditGrant queued while an I/O operation
 waits, and back with each I/O allocation. No CreditGrant is queued while the

@@ -707,4 +707,59 @@ module hk_io
     end
   end
 
+  // ---- Waiting operations per class -------------------------------------------------------
+  // An operation waits while it has no tracker and the same-ID rules let it
+  // ask, whatever its class may do. The flags stay up while an offer is
+  // withdrawn, so the Retry unit keeps the I/O turn across the cycle in which
+  // shared_ok rises and the offer is not yet back. Both outcomes of the
+  // offered slot's admit are formed from registers, and the admit only
+  // selects between them at the flop.
+  io_mask_t offer_m;
+  io_mask_t settled_m;
+  io_mask_t wait_m;
+  io_mask_t wait_adm_m;
+  logic     cls_wait_d [NUM_CLS];
+  logic     cls_wait_q [NUM_CLS];
+
+  assign offer_m   = slot_bit(1'b1, req_slot);
+  assign settled_m = placed | bad_m;
+
+  always_comb begin
+    for (int i = 0; i < IO_SLOTS; i++) begin
+      logic wr_open;
+      logic rd_open;
+      logic rd_open_adm;
+      wr_open = !data_in[i] || (ahead[i] & ~visible) != '0;
+      rd_open = (ahead[i] & ~settled_m) != '0;
+      rd_open_adm = (ahead[i] & ~settled_m & ~offer_m) != '0;
+      wait_m[i] = slot_v[i] && !settled_m[i] && (slot_wr[i] ? !wr_open : !rd_open);
+      wait_adm_m[i] = slot_v[i] && !settled_m[i] && !offer_m[i]
+          && (slot_wr[i] ? !wr_open : !rd_open_adm);
+    end
+    for (int c = 0; c < NUM_CLS; c++) begin
+      logic any;
+      logic any_adm;
+      any     = 1'b0;
+      any_adm = 1'b0;
+      for (int i = 0; i < IO_SLOTS; i++) begin
+        if (slot_cls[i] == cls_t'(c)) begin
+          any     = any | wait_m[i];
+          any_adm = any_adm | wait_adm_m[i];
+        end
+      end
+      cls_wait_d[c] = trk.admit ? any_adm : any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (!rst_n) cls_wait_q[c] <= 1'b0;
+      else cls_wait_q[c] <= cls_wait_d[c];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) trk.cls_wait[c] = cls_wait_q[c];
+  end
+
 endmodule

@@ -102,14 +102,23 @@ module hk_retry
   // ---- I/O allocation -------------------------------------------------------
   // While grants are owed and an I/O operation that may proceed waits, freed
   // trackers go to the grant queues and the I/O unit in turn. The request
-  // port mux keeps an I/O admission out of any cycle with a request.
+  // port mux keeps an I/O admission out of any cycle with a request. The turn
+  // and the hold read the I/O unit's per-class wait flags, not its offer,
+  // which is withdrawn while the class may not take a tracker and returns a
+  // cycle after shared_ok rises.
   logic io_ready;
+  logic io_hold;
   logic io_turn;
   logic io_ok;
   logic io_admit;
   logic grant;
 
-  assign io_ready = ctl.io_want & shared_ok[ctl.io_cls];
+  always_comb begin
+    io_ready = 1'b0;
+    for (int c = 0; c < NUM_CLS; c++) io_ready = io_ready | (ctl.io_want[c] & shared_ok[c]);
+  end
+
+  assign io_hold  = io_turn & io_ready;
   assign io_ok    = shared_ok[ctl.io_cls] & (~elig_any | io_turn);
   assign io_admit = ctl.io_valid & io_ok;
 
@@ -119,8 +128,9 @@ module hk_retry
     else if (grant && io_ready) io_turn <= 1'b1;
   end
 
-  assign ctl.io_ok    = io_ok;
-  assign ctl.io_admit = io_admit;
+  assign ctl.io_ok      = io_ok;
+  assign ctl.io_admit   = io_admit;
+  assign ctl.io_want_ok = io_ready & (~elig_any | io_turn);
 
   always_comb begin
     for (int c = 0; c < NUM_CLS; c++) ctl.cls_ok[c] = shared_ok[c];
@@ -134,7 +144,7 @@ module hk_retry
   agent_t pick_src;
   cls_t   pick_cls;
 
-  assign grant = elig_any & ~(io_turn & io_ready) & (rspq_count < (RPTR_W + 1)'(RSPQ_DEPTH));
+  assign grant = elig_any & ~io_hold & (rspq_count < (RPTR_W + 1)'(RSPQ_DEPTH));
 
   hk_retry_queue u_queue (
       .clk       (clk),

@@ -162,7 +162,9 @@ module hk_tracker
   // ---- I/O operations on the request port -----------------------------------
   // An I/O operation takes the port in a cycle without a request, or, after
   // waiting IO_WAIT_MAX cycles with a tracker available to it, from a request
-  // that is then held off for the cycle.
+  // that is then held off for the cycle. A cycle in which a waiting operation
+  // may take a tracker counts before its offer is up, because the offer
+  // follows shared_ok by a cycle and the turn holds grants back from then on.
   localparam int IO_WAIT_W = 4;
   localparam logic [IO_WAIT_W-1:0] IO_WAIT_MAX = '1;
 
@@ -181,13 +183,13 @@ module hk_tracker
   assign io_alloc = rty.io_admit;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !io.req_valid || io_take) io_wait <= '0;
-    else if (rty.io_ok && io_wait != IO_WAIT_MAX) io_wait <= io_wait + 1'b1;
+    if (!rst_n || !(io.req_valid || rty.io_want_ok) || io_take) io_wait <= '0;
+    else if ((io.req_valid ? rty.io_ok : rty.io_want_ok) && io_wait != IO_WAIT_MAX)
+      io_wait <= io_wait + 1'b1;
   end
 
   assign io.admit       = io_alloc;
   assign io.tid         = gen_lo;
-  assign rty.io_want    = io.req_valid;
   assign rty.io_cls     = io.req_cls;
   assign rty.io_valid   = io_take;
 
@@ -779,7 +781,10 @@ module hk_tracker
 
   // ---- Retry, credit grants and the class partition -------------------------
   always_comb begin
-    for (int c = 0; c < NUM_CLS; c++) io.cls_ok[c] = rty.cls_ok[c];
+    for (int c = 0; c < NUM_CLS; c++) begin
+      io.cls_ok[c]   = rty.cls_ok[c];
+      rty.io_want[c] = io.cls_wait[c];
+    end
   end
 
   hk_retry u_retry (

@@ -29,9 +29,12 @@
 # block accepts, in any cycle. Agents may send a credited request of any
 # class, with or without a grant. The pipeline decides nothing and any valid
 # tracker may be released in any cycle, which covers every release order of
-# the wait lists. These tasks take nothing as given, and the cover task shows
-# that grants of both classes, kept grants, I/O allocations beside a reserve
-# and a grant given up by a wrong-class request are all reached.
+# the wait lists. The I/O unit's per-class wait flags are free, but an offered
+# operation's class always shows a wait. These tasks take nothing as given,
+# and the cover task shows that grants of both classes, kept grants, I/O
+# allocations beside a reserve, a grant given up by a wrong-class request and
+# a grant held back for a waiting I/O operation whose offer is not up are all
+# reached.
 
 [tasks]
 alloc

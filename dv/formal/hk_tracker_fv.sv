@@ -46,13 +46,14 @@ module hk_tracker_fv
     input tid_t rel1_tid,
 
     // I/O unit
-    input logic       io_req_valid,
-    input logic       io_line_sel,
-    input logic [1:0] io_kind_sel,
-    input logic       io_stash_sel,
-    input cls_t       io_cls,
-    input logic       io_free_valid,
-    input tid_t       io_free_tid,
+    input logic               io_req_valid,
+    input logic               io_line_sel,
+    input logic [        1:0] io_kind_sel,
+    input logic               io_stash_sel,
+    input cls_t               io_cls,
+    input logic [NUM_CLS-1:0] io_want,
+    input logic               io_free_valid,
+    input tid_t               io_free_tid,
 
     // Outbound responses
     input logic rsp_ready,
@@ -191,6 +192,10 @@ module hk_tracker_fv
   assign io.req_cls    = io_cls;
   assign io.free_valid = io_free_valid;
   assign io.free_tid   = io_free_tid;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) io.cls_wait[c] = io_want[c];
+  end
 
   assign rsp_out.ready    = rsp_ready;
   assign rsp_out.done     = 1'b0;
@@ -357,6 +362,12 @@ module hk_tracker_fv
                    && io.req_stash.valid == io_stash_q && io_cls == io_cls_q));
   m_cls :
   assume property (@(posedge clk) int'(req_cls) < NUM_CLS && int'(io_cls) < NUM_CLS);
+
+  // The I/O unit's wait flags are free, but an offered operation's class
+  // always shows a wait.
+  m_io_want :
+  assume property (@(posedge clk) !rst_n || !io.req_valid || io_want[io_cls]);
+
   m_q_take :
   assume property (@(posedge clk) !lookup.q_take || lookup.q_valid);
   m_n_take :
@@ -939,7 +950,12 @@ module hk_tracker_fv
     end
   end
 
-  assign io_waits = io.req_valid && shared_ok_ref[io.req_cls];
+  // An I/O operation waits in a cycle in which a class with shared_ok shows
+  // a wait, whether or not it is offered.
+  always_comb begin
+    io_waits = 1'b0;
+    for (int c = 0; c < NUM_CLS; c++) if (io_want[c] && shared_ok_ref[c]) io_waits = 1'b1;
+  end
 
   // ---- Partition environment --------------------------------------------------------
   // An agent keeps at most MAX_AGENT_REQ requests retried and not yet resent
@@ -1162,7 +1178,8 @@ module hk_tracker_fv
 `endif
 `ifdef FV_PART_COVER
   // ---- Reach ------------------------------------------------------------------------
-  // The partition tasks are not vacuous: each of these is reached.
+  // The partition tasks are not vacuous: each of these is reached. The last
+  // holds a grant back for an I/O operation whose offer is not up.
   logic cov_reserve;
 
   assign cov_reserve = reserve_q[0] != '0 || reserve_q[1] != '0;
@@ -1175,6 +1192,8 @@ module hk_tracker_fv
   cover property (@(posedge clk) rst_n && io.admit && cov_reserve);
   c_kept_grant :
   cover property (@(posedge clk) rst_n && grant_ev && cov_reserve && shared_ref == '0);
+  c_io_hold :
+  cover property (@(posedge clk) rst_n && elig_any_ref && turn_ref && io_waits && !io.req_valid);
 `endif
 `endif
 

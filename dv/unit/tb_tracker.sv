@@ -64,6 +64,10 @@ module tb_tracker;
   assign io_bus.free_valid = 1'b0;
   assign io_bus.free_tid   = '0;
 
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) io_bus.cls_wait[c] = 1'b0;
+  end
+
   // Partition registers, as the maintenance unit would hold them
   trk_cnt_t drv_res[NUM_CLS];
   trk_cnt_t drv_lim[NUM_CLS];

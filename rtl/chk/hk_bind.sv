@@ -264,6 +264,7 @@ bind hk_retry hk_retry_chk u_chk (
     .req_cls   (ctl.req_cls),
     .req_src   (ctl.req_src),
     .io_cls    (ctl.io_cls),
+    .io_want   (ctl.io_want),
     .gen_ok    (ctl.gen_ok),
     .ent_v     (u_queue.ent_v),
     .ent_src   (u_queue.ent_src),
@@ -348,7 +349,8 @@ bind hk_io hk_io_chk #(
     .trk_req_slot  (trk.req_slot),
     .trk_req_qos   (trk.req_qos),
     .trk_req_cls   (trk.req_cls),
-    .cls_ok        (trk.cls_ok)
+    .cls_ok        (trk.cls_ok),
+    .cls_wait      (trk.cls_wait)
 );
 
 bind hk_maint hk_maint_chk u_chk (

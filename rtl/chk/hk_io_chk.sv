@@ -91,7 +91,8 @@ module hk_io_chk
     input io_slot_t trk_req_slot,
     input qos_t     trk_req_qos,
     input cls_t     trk_req_cls,
-    input logic     cls_ok       [NUM_CLS]
+    input logic     cls_ok       [NUM_CLS],
+    input logic     cls_wait     [NUM_CLS]
 );
 
   // ---- Master handshakes ---------------------------------------------------------
@@ -645,6 +646,57 @@ module hk_io_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       any_ready && !trk_req_valid |=> trk_req_valid || !ok_held)
   else $error("hk_io: an operation of an allowed class was left waiting with the port free");
+
+  // ---- Waiting operations per class -------------------------------------------------------
+  // The flags give, a cycle late, the classes with an operation that would be
+  // ready if its class were allowed, and never drop while its offer is
+  // withdrawn. An offered operation's class is among them.
+  logic wait_exp   [NUM_CLS];
+  logic wait_q     [NUM_CLS];
+  logic wait_live;
+  logic wait_match;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) wait_exp[c] = 1'b0;
+    for (int i = 0; i < IO_SLOTS; i++) begin
+      logic rd_open;
+      logic wr_open;
+      rd_open = 1'b0;
+      wr_open = 1'b0;
+      for (int j = 0; j < IO_SLOTS; j++) begin
+        if (slot_v[j] && !slot_wr[j] && !bad_m[j] && !entered[j] && slot_id[j] == slot_id[i]
+            && older(
+                stamp[j], stamp[i]
+            ))
+          rd_open = 1'b1;
+        if (slot_v[j] && slot_wr[j] && !visible[j] && slot_id[j] == slot_id[i] && older(
+                stamp[j], stamp[i]
+            ))
+          wr_open = 1'b1;
+      end
+      if (slot_v[i] && !bad_m[i] && !entered[i] && (slot_wr[i] ? data_in[i] && !wr_open : !rd_open))
+        wait_exp[exp_cls[i]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wait_live <= rst_n;
+    for (int c = 0; c < NUM_CLS; c++) wait_q[c] <= wait_exp[c];
+  end
+
+  always_comb begin
+    wait_match = 1'b1;
+    for (int c = 0; c < NUM_CLS; c++) if (cls_wait[c] != wait_q[c]) wait_match = 1'b0;
+  end
+
+  a_cls_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_live |-> wait_match)
+  else $error("hk_io: per-class wait flags differ from the operations ready to ask");
+
+  a_offer_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_req_valid |-> cls_wait[trk_req_cls])
+  else
+    $error("hk_io: slot %0d offered while its class %0d shows no wait", trk_req_slot, trk_req_cls);
 
   // A blocked class's operation is passed by another class's
   logic class_passed;

@@ -44,8 +44,8 @@ module hk_retry_chk
     input logic   grant,
     input logic   io_admit,
     input cls_t   io_cls,
+    input logic   io_want   [NUM_CLS],
     input logic   io_turn,
-    input logic   io_ready,
     input logic   gen_ok,
     input logic   answer_push,
     input logic   pick_valid,
@@ -226,11 +226,41 @@ module hk_retry_chk
     gen_ok |-> !any_c && shared > sum_t'(32'(unc_admit) + 32'(io_admit)))
   else $error("recall offered a tracker that is not shared");
 
+  // ---- I/O turn ---------------------------------------------------------------------
+  // An I/O operation waits when the I/O unit reports one of a class with
+  // shared_ok, whether or not its offer is up.
+  logic io_waits;
+
+  always_comb begin
+    io_waits = 1'b0;
+    for (int c = 0; c < NUM_CLS; c++) if (io_want[c] && shared_ok_c[c]) io_waits = 1'b1;
+  end
+
+  a_io_turn_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) io_turn && io_waits |-> !grant)
+  else $error("grant given while the I/O unit has the turn and an I/O operation waits");
+
+  a_io_turn_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) grant && io_waits |=> io_turn)
+  else $error("grant given while an I/O operation waits did not pass the turn");
+
+  a_io_turn_back :
+  assert property (@(posedge clk) disable iff (!rst_n) io_admit |=> !io_turn)
+  else $error("I/O allocation did not return the turn");
+
+  a_io_turn_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) io_turn && !io_admit |=> io_turn)
+  else $error("I/O turn lost without an I/O allocation");
+
+  a_io_turn_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) !io_turn && !(grant && io_waits) |=> !io_turn)
+  else $error("I/O turn taken without a grant given while an I/O operation waits");
+
   // A grant follows whenever a head may take a free unpromised tracker and the
   // response queue has room, unless it is the I/O unit's turn.
   a_grant_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-    any_c && 32'(rspq_count) < RSPQ_DEPTH && !(io_turn && io_ready) |-> grant)
+    any_c && 32'(rspq_count) < RSPQ_DEPTH && !(io_turn && io_waits) |-> grant)
   else $error("a queue head may take a free tracker and no grant was sent");
 
   a_grant_elig :

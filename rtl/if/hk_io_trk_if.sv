@@ -11,6 +11,8 @@
 // req_qos is the operation's AxQOS and req_cls its class through the map.
 // cls_ok (registered) says an I/O operation of each class may take a shared
 // general tracker, so the I/O unit offers one of a class that can proceed.
+// cls_wait (registered) says an operation of each class waits for a tracker
+// and the same-ID rules let it ask, whether or not cls_ok lets it be offered.
 interface hk_io_trk_if;
   import hk_pkg::*;
 
@@ -22,6 +24,7 @@ interface hk_io_trk_if;
   qos_t       req_qos;
   cls_t       req_cls;
   logic       cls_ok     [NUM_CLS];
+  logic       cls_wait   [NUM_CLS];
   logic       admit;
   tid_t       tid;
   logic       free_valid;
@@ -36,6 +39,7 @@ interface hk_io_trk_if;
       output req_qos,
       output req_cls,
       input cls_ok,
+      output cls_wait,
       input admit,
       input tid,
       output free_valid,
@@ -50,6 +54,7 @@ interface hk_io_trk_if;
       input req_qos,
       input req_cls,
       output cls_ok,
+      input cls_wait,
       output admit,
       output tid,
       input free_valid,
@@ -64,6 +69,7 @@ interface hk_io_trk_if;
       input req_qos,
       input req_cls,
       input cls_ok,
+      input cls_wait,
       input admit,
       input tid,
       input free_valid,

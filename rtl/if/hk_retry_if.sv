@@ -13,11 +13,14 @@
 // and the last from the I/O free, with the class and kind of the tracker.
 // gen_ok: a recall may take a free general tracker in this cycle (no grant
 // owed and a shared tracker left after the admission in the same cycle).
-// io_want: an I/O operation waits for a tracker, of class io_cls. io_ok: it
-// may take one now (shared_ok of its class, and its turn when grants are
-// owed). io_valid: it takes the request port this cycle, and io_admit
-// allocates it; I/O operations are never retried. cls_ok: the registered
-// shared permission of each class, offered to the I/O unit.
+// io_want: an I/O operation of each class waits for a tracker, registered in
+// the I/O unit and kept while its offer is withdrawn. io_cls: the class of the
+// operation offered. io_ok: it may take one now (shared_ok of its class, and
+// its turn when grants are owed). io_valid: it takes the request port this
+// cycle, and io_admit allocates it; I/O operations are never retried.
+// io_want_ok: an operation that io_want reports may take a tracker now, its
+// offer up or not. cls_ok: the registered shared permission of each class,
+// offered to the I/O unit.
 interface hk_retry_if;
   import hk_pkg::*;
 
@@ -39,11 +42,12 @@ interface hk_retry_if;
   logic     rel_valid  [NUM_REL];
   logic     rel_io     [NUM_REL];
   cls_t     rel_cls    [NUM_REL];
-  logic     io_want;
+  logic     io_want    [NUM_CLS];
   cls_t     io_cls;
   logic     io_valid;
   logic     io_ok;
   logic     io_admit;
+  logic     io_want_ok;
   logic     cls_ok     [NUM_CLS];
 
   modport trk(
@@ -68,6 +72,7 @@ interface hk_retry_if;
       input gen_ok,
       input io_ok,
       input io_admit,
+      input io_want_ok,
       input cls_ok
   );
   modport rty(
@@ -92,6 +97,7 @@ interface hk_retry_if;
       output gen_ok,
       output io_ok,
       output io_admit,
+      output io_want_ok,
       output cls_ok
   );
   modport mon(
@@ -116,6 +122,7 @@ interface hk_retry_if;
       input gen_ok,
       input io_ok,
       input io_admit,
+      input io_want_ok,
       input cls_ok
   );
 endinterface

@@ -1582,6 +1582,194 @@ task automatic t_qos_deep();
   part_finish("qos_deep");
 endtask
 
+// ---- I/O turn ----------------------------------------------------------------------------------
+// Agent 0 owns 80 lines in E, and 72 ReadShared requests of the other agents
+// to those lines fill the 56 general trackers and leave 16 grants owed. The
+// 56 forwards are parked, so every tracker stays held. An I/O read of an
+// idle line then waits, and the forwards are let go one every 60 cycles.
+// Forwards of the credited resends are answered at once. With grants owed
+// and the read waiting, freed trackers alternate between the grant queue and
+// the I/O unit, so at most one CreditGrant may go out between the first
+// release and the read's memory read, which follows the second release.
+localparam int TURN_OWNER = 0;
+localparam int TURN_LINES = 80;
+localparam int TURN_REQUESTS = 72;
+localparam int TURN_RETRIED = TURN_REQUESTS - NUM_GEN_TRK;
+localparam int TURN_IDLE_WAIT = 100;
+localparam int TURN_GAP = 60;
+
+bit     turn_watch_on;
+longint turn_io_line;
+int     turn_forwards;
+int     turn_io_ar_at;
+int     turn_mem_ar_at;
+int     turn_first_release;
+int     turn_grants;
+int     turn_ends;
+int     turn_grants_at_read;
+int     turn_ends_at_read;
+int     turn_acks          [int];
+string  turn_events;
+
+function automatic void turn_event(string what);
+  if (turn_first_release >= 0 && turn_mem_ar_at < 0)
+    turn_events = $sformatf("%s %s%0d", turn_events, what, cycle);
+endfunction
+
+// Transactions end at the port when both the FwdAck and the CompAck of
+// their tracker are in
+always @(posedge clk) begin
+  if (rst_n && model_on && turn_watch_on) begin
+    if (lnk_out_valid) begin
+      flit_hdr_t h;
+      h = flit_hdr_t'(lnk_out_hdr);
+      if (h.opcode == OP_SNP_FWD_SHARED) turn_forwards++;
+      if (h.opcode == OP_CREDIT_GRANT && turn_first_release >= 0) begin
+        turn_event("grant@");
+        turn_grants++;
+      end
+    end
+    if (lnk_in_valid) begin
+      flit_hdr_t h;
+      int        key;
+      h   = flit_hdr_t'(lnk_in_hdr);
+      key = int'(h.htid);
+      if (h.opcode == OP_FWD_ACK || h.opcode == OP_COMP_ACK ||
+          (h.opcode == OP_FWD_ACK_DATA && h.beat == 1'b1)) begin
+        turn_acks[key] = turn_acks.exists(key) ? turn_acks[key] + 1 : 1;
+        if (turn_acks[key] == 2) begin
+          turn_acks.delete(key);
+          if (turn_first_release >= 0) begin
+            turn_event("end@");
+            turn_ends++;
+          end
+        end
+      end
+    end
+    if (io_arvalid && io_arready && longint'(io_araddr >> 6) == turn_io_line) turn_io_ar_at = cycle;
+    if (mem_arvalid && longint'(mem_araddr >> 6) == turn_io_line && turn_mem_ar_at < 0) begin
+      turn_mem_ar_at      = cycle;
+      turn_grants_at_read = turn_grants;
+      turn_ends_at_read   = turn_ends;
+    end
+  end
+end
+
+task automatic t_qos_io_turn();
+  longint lines   [TURN_LINES];
+  int     read;
+  int     released;
+  int     started;
+  int     parked_count;
+  net_delay_min = 0;
+  net_delay_max = 4;
+  mem_lat       = 40;
+  need("readshared_forward");
+  need("retries");
+  part_start();
+  turn_io_line = mk_line(700, 5);
+  foreach (lines[i]) lines[i] = mk_line(600, (i * 23 + 100) % NUM_SETS);
+
+  // Owner in E on every line
+  foreach (lines[i]) send_cmd(TURN_OWNER, OP_READ_SHARED, lines[i]);
+  wait_agent(TURN_OWNER);
+  foreach (lines[i])
+    if (agents[TURN_OWNER].state_of(lines[i]) != ST_E)
+      fail($sformatf("owner holds line %0h in %s, expected E", lines[i],
+                     agents[TURN_OWNER].state_of(lines[i]).name()));
+  settle(20);
+
+  // Every general tracker waits for a parked forward
+  turn_forwards       = 0;
+  turn_first_release  = -1;
+  turn_grants         = 0;
+  turn_ends           = 0;
+  turn_io_ar_at       = -1;
+  turn_mem_ar_at      = -1;
+  turn_grants_at_read = -1;
+  turn_ends_at_read   = -1;
+  turn_acks.delete();
+  turn_events   = "";
+  turn_watch_on = 1'b1;
+  net_extra[OP_SNP_FWD_SHARED] = MAX_DELAY;
+  for (int i = 0; i < TURN_REQUESTS; i++)
+    send_cmd(1 + i % (NUM_AGENTS - 1), OP_READ_SHARED, lines[i]);
+  started = cycle;
+  while (turn_forwards < NUM_GEN_TRK || part_retries[0] < TURN_RETRIED) begin
+    @(negedge clk);
+    if (cycle - started > 2000)
+      fail($sformatf("%0d forwards and %0d Retries after 2,000 cycles, expected %0d and %0d",
+                     turn_forwards, part_retries[0], NUM_GEN_TRK, TURN_RETRIED));
+  end
+  repeat (40) @(negedge clk);
+  parked_count = park_flits(OP_SNP_FWD_SHARED, HOME);
+  net_extra[OP_SNP_FWD_SHARED] = 0;
+  if (parked_count != NUM_GEN_TRK || turn_forwards != NUM_GEN_TRK ||
+      part_retries[0] != TURN_RETRIED || part_grants[0] != 0)
+    fail($sformatf(
+         "%0d forwards parked of %0d sent, %0d Retries and %0d grants, expected %0d, %0d and 0",
+         parked_count,
+         turn_forwards,
+         part_retries[0],
+         part_grants[0],
+         NUM_GEN_TRK,
+         TURN_RETRIED
+         ));
+
+  // The I/O read waits with no tracker free
+  read = u_io.read_line(0, turn_io_line);
+  started = cycle;
+  while (turn_io_ar_at < 0) begin
+    @(negedge clk);
+    if (cycle - started > 200) fail("the I/O read was not accepted on AR in 200 cycles");
+  end
+  repeat (TURN_IDLE_WAIT) @(negedge clk);
+  if (turn_mem_ar_at >= 0)
+    fail($sformatf("the I/O read issued its memory read in cycle %0d with no tracker free",
+                   turn_mem_ar_at));
+
+  // One forward answered every 60 cycles until the read's memory read
+  released = 0;
+  while (turn_mem_ar_at < 0 && parked.size() > 0) begin
+    if (turn_first_release < 0) turn_first_release = cycle;
+    turn_event("release@");
+    unpark_line(longint'(addr_line(parked[0].hdr.addr)));
+    released++;
+    repeat (TURN_GAP) @(negedge clk);
+  end
+  if (turn_mem_ar_at < 0) begin
+    started = cycle;
+    while (turn_mem_ar_at < 0) begin
+      @(negedge clk);
+      if (cycle - started > 2000)
+        fail($sformatf("no memory read of the I/O read after all %0d forwards were answered",
+                       released));
+    end
+  end
+  unpark_all();
+  io_expect(read, IO_OKAY, "I/O read behind the owed grants");
+  wait_idle();
+  turn_watch_on = 1'b0;
+
+  target($sformatf("qos_io_turn_grants_before_io_read %0d 1", turn_grants_at_read), "INFO");
+  target($sformatf("qos_io_turn_ends_before_io_read %0d 2", turn_ends_at_read), "INFO");
+  target($sformatf("qos_io_turn_io_read_after_first_release %0d none",
+                   turn_mem_ar_at - turn_first_release), "INFO");
+  $display("tb_top: qos_io_turn: first release in cycle %0d, I/O memory read in cycle %0d, %0d%s%0d%s",
+           turn_first_release, turn_mem_ar_at, turn_grants_at_read,
+           " CreditGrants and ", turn_ends_at_read, " transaction ends between them");
+  $display("tb_top: qos_io_turn: events up to the memory read:%s", turn_events);
+  if (turn_grants_at_read > 1)
+    fail($sformatf(
+         "%0d CreditGrants went out between the first release and the I/O read's memory read, expected at most 1",
+         turn_grants_at_read));
+  if (turn_ends_at_read > 2)
+    fail($sformatf(
+         "%0d transactions ended before the I/O read's memory read, expected it after the second",
+         turn_ends_at_read));
+  part_finish("qos_io_turn");
+endtask
+
 // ---- Dispatch -------------------------------------------------------------------------------
 task automatic run_test_qos(string name, output bit found);
   found = 1'b1;
@@ -1599,6 +1787,7 @@ task automatic run_test_qos(string name, output bit found);
     "qos_map_change":    t_qos_map_change();
     "qos_recall_shared": t_qos_recall_shared();
     "qos_deep":          t_qos_deep();
+    "qos_io_turn":       t_qos_io_turn();
     default:             found = 1'b0;
   endcase
 endtask

@@ -2080,6 +2080,8 @@ task automatic run_test(string name);
     "coarse_all_acks":    t_coarse_all_acks();
     "wb_coarse_cross":    t_wb_coarse_cross();
     "victim_storm":       t_victim_storm();
+    "walk_beside_scrub":  t_walk_beside_scrub();
+    "walk_during_init":   t_walk_during_init();
     default:              fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -107,12 +107,16 @@ endtask
 
 // The model takes its snapshot from the events of the cycle in which the
 // command was written
-task automatic walk_start(bit [31:0] cmd, longint first, longint last);
+task automatic walk_command(bit [31:0] cmd, longint first, longint last);
   int kind;
   kind = cmd[0] ? WALK_OP_RANGE : WALK_OP_SWEEP;
-  if (cmd[0]) walk_range_regs(first, last);
   apb_write(R_WALK_CMD, cmd);
   model_add(hkm_maint_walk(cycle - 1, kind, first, last, int'(cmd[2])));
+endtask
+
+task automatic walk_start(bit [31:0] cmd, longint first, longint last);
+  if (cmd[0]) walk_range_regs(first, last);
+  walk_command(cmd, first, last);
 endtask
 
 task automatic walk_finish(int limit, output bit [31:0] status);
@@ -1386,6 +1390,316 @@ task automatic t_maint_walk_bound();
   ticket_verdict("walk_ticket_wait", life_started, 1'b1);
   ticket_verdict("recall_ticket_wait", life_started, 1'b0);
   if (ticket_live != 0) fail($sformatf("%0d tickets still in the queue at the end", ticket_live));
+  log_faults_end();
+  finish_test();
+endtask
+
+// ---- Walk pass results at the port -----------------------------------------------------------------
+// Each walk pass takes at most 40 cycles from the result of the previous one.
+// WALK_PROGRESS.SET names the set that the walk is on, and a pass that finds
+// nothing to recall finishes that set and moves the walk to its next set. On
+// a walk that recalls nothing, each change of the register after the walk
+// has reached its first set is therefore the result of one pass per set
+// passed. The register is read back to back, each read giving its value in
+// its first access cycle, so a change is known only to lie between two
+// reads, and the verdict takes the shortest gap that the reads allow.
+localparam int WALK_PASS_MAX = 40;
+
+// The filter initialization ends in the cycle in which the I/O slave is first
+// ready
+localparam int INIT_END = RST_IO_CYCLE;
+
+int pass_results;
+int pass_late;
+int pass_worst;
+
+function automatic void pass_results_clear();
+  pass_results = 0;
+  pass_late    = 0;
+  pass_worst   = 0;
+endfunction
+
+// A read with its setup phase at once, and the cycle of the value it returns
+task automatic walk_sample(int addr, output bit [31:0] value, output int at);
+  bit err;
+  apb_transfer(1'b0, addr, '0, 1'b1, value, err);
+  if (err) fail($sformatf("APB read of 0x%03h ended with PSLVERR", addr));
+  at = cycle - 1 - apb_last_wait;
+endtask
+
+// Follows WALK_PROGRESS while the walk visits the sets first upward, from
+// cycle from, in which it may offer its first pass, until the register reads
+// stop. progress is the set the register showed at the command, and until
+// the walk reaches set first the register may still show it, or 0. No result
+// can be seen in cycle from or earlier. first_at is the read that showed the
+// first result.
+task automatic walk_follow(string what, int from, int progress, int first, int stop, int limit,
+                           output int first_at);
+  bit [31:0] value;
+  int        at;
+  int        set;
+  int        index;
+  int        old_at;
+  int        changed_at;
+  int        started;
+  bit        reached;
+  index      = 0;
+  first_at   = -1;
+  reached    = progress == first;
+  old_at     = from - 1;
+  changed_at = from;
+  started    = cycle;
+  while (!reached || index < stop - first) begin
+    walk_sample(R_WALK_PROGRESS, value, at);
+    set = int'(value[10:0]);
+    if (!reached && set != first && (set == progress || set == 0)) begin
+      if (at > old_at) old_at = at;
+    end else if (set < first + index || set > stop) begin
+      fail($sformatf("%s: WALK_PROGRESS moved from set %0d to set %0d", what, first + index, set));
+    end else if (set == first + index) begin
+      reached = 1'b1;
+      if (at > old_at) old_at = at;
+    end else begin
+      int passes;
+      int gap;
+      if (at <= from)
+        fail($sformatf(
+             "%s: WALK_PROGRESS reads set %0d in cycle %0d, before the first pass could be offered in cycle %0d",
+             what,
+             set,
+             at,
+             from
+             ));
+      passes = set - first - index;
+      gap    = old_at + 1 - changed_at;
+      if (first_at < 0) first_at = at;
+      pass_results += passes;
+      if (passes == 1 && gap > pass_worst) pass_worst = gap;
+      if (gap > WALK_PASS_MAX * passes) begin
+        pass_late++;
+        report_case($sformatf(
+                    "%s: WALK_PROGRESS reached set %0d at least %0d cycles after cycle %0d, %0d passes of at most %0d cycles",
+                    what,
+                    set,
+                    gap,
+                    changed_at,
+                    passes,
+                    WALK_PASS_MAX
+                    ));
+      end
+      reached    = 1'b1;
+      index      = set - first;
+      changed_at = at;
+      old_at     = at;
+    end
+    if (cycle - started > limit)
+      fail($sformatf("%s: WALK_PROGRESS did not reach set %0d in %0d cycles", what, stop, limit));
+  end
+endtask
+
+// A walk that recalls nothing and finds the write buffer empty ends within
+// 40 cycles per set visited
+task automatic walk_done_timed(string what, int from, int sets);
+  bit [31:0] status;
+  int        at;
+  int        old_at;
+  int        gap;
+  old_at = from - 1;
+  forever begin
+    walk_sample(R_WALK_STATUS, status, at);
+    if (status[1]) break;
+    if (!status[0]) fail($sformatf("%s: walk neither busy nor done, status %08h", what, status));
+    old_at = at;
+    if (at - from > WALK_PASS_MAX * sets + 2000)
+      fail($sformatf("%s: walk not done %0d cycles after cycle %0d", what, at - from, from));
+  end
+  gap = old_at + 1 - from;
+  if (gap > WALK_PASS_MAX * sets) begin
+    pass_late++;
+    report_case($sformatf("%s: DONE at least %0d cycles after cycle %0d, %0d sets of at most %0d cycles",
+                          what, gap, from, sets, WALK_PASS_MAX));
+  end
+endtask
+
+task automatic walk_results_end(string name);
+  $display("tb_top: %0d walk pass results timed, longest single pass at least %0d cycles, %0d late",
+           pass_results, pass_worst, pass_late);
+  target($sformatf("%s %0d %0d", name, pass_worst, WALK_PASS_MAX), verdict(pass_late == 0));
+  if (pass_results == 0) fail("no walk pass result was timed");
+  if (pass_late != 0) fail($sformatf("%0d walk pass results later than their bound", pass_late));
+endtask
+
+// ---- Walk beside scrub passes -------------------------------------------------------------------
+// Every agent keeps requesting 18 lines of one set, so the set stays full and
+// its lookups keep it in the pipeline most of the time, while the scrub runs
+// at every interval from 16 to 115 cycles. At each interval a range walk over
+// the hot set and its two neighbours, on a tag no agent requests, recalls
+// nothing, and the results of its passes on the set below the hot set and on
+// the hot set are timed. A second walk over the same sets recalls one hot
+// line.
+localparam int HOT_LINES = 18;
+localparam int COLD_TAG = 900;
+localparam int SCRUB_INTERVAL_FIRST = 16;
+localparam int SCRUB_INTERVAL_LAST = 115;
+
+task automatic t_walk_beside_scrub();
+  bit     [31:0] status;
+  bit     [31:0] progress;
+  bit     [31:0] scrub_before;
+  bit     [31:0] scrub_after;
+  int            hot_set;
+  int            hot_tag;
+  int            first_at;
+  longint        hot_recalls;
+  string         what;
+  hot_set = 700;
+  pool_one_set(hot_set, HOT_LINES);
+  net_delay_max   = 6;
+  mem_lat         = 20;
+  issue_pm        = 250;
+  weight[CORE_AT] = 0;
+  need("victims");
+  start();
+  random_on = 1'b1;
+  repeat (1000) @(negedge clk);
+  pass_results_clear();
+  hot_recalls = 0;
+  apb_read(R_SCRUB_STATUS, scrub_before);
+  apb_write(R_SCRUB_INTERVAL, SCRUB_INTERVAL_FIRST);
+  apb_write(R_SCRUB_CTRL, 32'h1);
+
+  for (int interval = SCRUB_INTERVAL_FIRST; interval <= SCRUB_INTERVAL_LAST; interval++) begin
+    what = $sformatf("scrub interval %0d", interval);
+    apb_write(R_SCRUB_INTERVAL, 32'(interval));
+
+    // Nothing to recall, two passes timed
+    apb_read(R_WALK_PROGRESS, progress);
+    walk_start(WALK_CMD_RANGE, mk_line(COLD_TAG, hot_set - 1), mk_line(COLD_TAG, hot_set + 1));
+    walk_follow(what, cycle, int'(progress[10:0]), hot_set - 1, hot_set + 1, 5000, first_at);
+    walk_finish(20000, status);
+    if (status[6:4] != {1'b1, 2'(WALK_OP_RANGE)} || status[2])
+      fail($sformatf("%s: walk over the hot set ended with status %08h", what, status));
+
+    // One hot line
+    hot_tag = 1 + interval % HOT_LINES;
+    walk_start(WALK_CMD_RANGE, mk_line(hot_tag, hot_set - 1), mk_line(hot_tag, hot_set + 1));
+    walk_finish(20000, status);
+    hot_recalls += hkm_maint_count(1);
+  end
+
+  apb_write(R_SCRUB_CTRL, 32'h0);
+  apb_read(R_SCRUB_STATUS, scrub_after);
+  random_on = 1'b0;
+  $display("tb_top: scrub status %08h before the walks, %08h after them, %0d hot lines recalled",
+           scrub_before, scrub_after, hot_recalls);
+  if (scrub_after == scrub_before) fail("the scrub made no pass during the walks");
+  if (hot_recalls == 0) fail("no walk recalled a hot line");
+  walk_results_end("walk_pass_beside_scrub");
+  log_faults_end();
+  finish_test();
+endtask
+
+// ---- Walk written during the initialization -----------------------------------------------------
+// A walk command written during the filter initialization is accepted, and its
+// passes start when the initialization ends, so the first result comes within
+// 40 cycles of that end and never before it. After a reset in mid-traffic the
+// command is written 5 to 205 cycles into the initialization, which starts at
+// edge 2 of the deassertion, and the agents stay idle until the timed part of
+// the walk is over. Range walks visit four empty sets, so each of their pass
+// results is timed and the walk ends within 40 cycles per set of the end of
+// the initialization. Sweeps are timed over their first sets and then run to
+// DONE beside traffic. Some passes also enable the scrub during the
+// initialization.
+localparam int INIT_WALKS = 9;
+localparam int INIT_RANGE_SETS = 4;
+localparam int SWEEP_TIMED_SETS = 32;
+
+task automatic t_walk_during_init();
+  int offsets[INIT_WALKS] = '{5, 30, 55, 80, 105, 130, 155, 180, 205};
+  pool_large(1024);
+  net_delay_max   = 10;
+  issue_pm        = 40;
+  weight[CORE_AT] = 0;
+  start();
+  pass_results_clear();
+
+  for (int pass = 0; pass < INIT_WALKS; pass++) begin
+    int            offset;
+    bit            sweep;
+    bit            scrub;
+    int            first;
+    int            stop;
+    int            base;
+    int            from;
+    int            first_at;
+    longint        first_line;
+    longint        last_line;
+    bit     [31:0] cmd;
+    bit     [31:0] status;
+    bit     [31:0] value;
+    string         what;
+    offset     = offsets[pass];
+    sweep      = pass % 4 == 0;
+    scrub      = pass % 3 == 1;
+    first      = sweep ? 0 : 300 + 8 * pass;
+    stop       = sweep ? SWEEP_TIMED_SETS : first + INIT_RANGE_SETS - 1;
+    first_line = mk_line(9, first);
+    last_line  = mk_line(9, first + INIT_RANGE_SETS - 1);
+    cmd        = sweep ? WALK_CMD_SWEEP : WALK_CMD_RANGE;
+    what       = $sformatf("%s written %0d cycles into the initialization", sweep ? "sweep" : "range",
+                           offset);
+    if (scrub) what = {what, " beside the scrub"};
+    random_on  = 1'b1;
+    repeat (1500) @(negedge clk);
+
+    // Reset, then the registers and the command from cycle 0 of the deassertion
+    reset_assert(1 + pass % 3);
+    base = cycle + 1;
+    fork
+      reset_model_start();
+      begin
+        if (scrub) begin
+          apb_write(R_SCRUB_INTERVAL, WALK_SCRUB_INTERVAL);
+          apb_write(R_SCRUB_CTRL, 32'h1);
+        end
+        if (!sweep) walk_range_regs(first_line, last_line);
+        while (cycle - base < offset - 2) @(negedge clk);
+        if (cycle - base != offset - 2)
+          fail($sformatf("%s: the command could not be set up in cycle %0d", what, offset - 1));
+        walk_command(cmd, first_line, last_line);
+      end
+    join
+    if (reset_cycle() != cycle - base)
+      fail($sformatf("%s: deassertion cycle %0d, the reset checker counts %0d", what, cycle - base,
+                     reset_cycle()));
+    $display("tb_top: %s, its access ending in cycle %0d of the deassertion", what, offset + 1);
+
+    // Accepted and busy during the initialization
+    apb_read(R_WALK_STATUS, status);
+    if (cycle - base >= INIT_END) fail($sformatf("%s: status read after the initialization", what));
+    if (status[5:0] != {sweep ? 2'(WALK_OP_SWEEP) : 2'(WALK_OP_RANGE), 4'b0001})
+      fail($sformatf("%s: WALK_STATUS %08h during the initialization", what, status));
+
+    // Pass results from the end of the initialization
+    from = base + INIT_END;
+    walk_follow(what, from, 0, first, stop, 5000, first_at);
+    $display("tb_top: %s: first pass result seen by cycle %0d of the deassertion", what,
+             first_at - base);
+    if (!sweep) walk_done_timed(what, from, INIT_RANGE_SETS);
+    random_on = 1'b1;
+    walk_finish(sweep ? 300000 : 2000, status);
+    if (status[6] != !sweep || status[2] || status[3])
+      fail($sformatf("%s: walk ended with status %08h", what, status));
+    if (scrub) begin
+      apb_read(R_SCRUB_STATUS, value);
+      if (value[10:0] == 0 && value[31:16] == 0)
+        fail($sformatf("%s: the scrub made no pass, SCRUB_STATUS %08h", what, value));
+    end
+  end
+
+  repeat (2000) @(negedge clk);
+  random_on = 1'b0;
+  walk_results_end("walk_pass_after_init");
   log_faults_end();
   finish_test();
 endtask

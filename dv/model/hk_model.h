@@ -770,6 +770,7 @@ void        hkm_io_released(int ti);
 int         hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h);
 int         hkm_io_commit_bind(int line, const hkm_entry *seen, int tid);
 int         hkm_io_take_lookup(int ta);
+int         hkm_io_tid_reused(int ta);
 int         hkm_io_mem_write_bind(int line, const hkm_event *e);
 int         hkm_io_explain(int line, int beat, const uint64_t *data);
 int         hkm_io_explain_word(int line, int word, uint64_t value);

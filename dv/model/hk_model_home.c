@@ -702,6 +702,18 @@ static void home_request(int a, const hkm_hdr *h, const uint64_t *data, int line
             (unsigned long long)hkm_line_addr(line), h->credit ? " credited" : "");
 }
 
+// A tracker named on another line has been given again, so the transaction
+// the model binds to it was released. An agent request that has sent no
+// response cannot have been, so an I/O write on its line took its lookup.
+static void tid_given_again(int tid, uint64_t line_addr) {
+  hkm_htxn *t;
+  if (tid < 0 || tid >= HKM_NUM_TRK || hkm.tid_map[tid] < 0) return;
+  t = &hkm.tx[hkm.tid_map[tid]];
+  if (t->kind != K_REQ || t->state != H_ACTIVE || t->resp_sent || t->applied || t->d.needs_way) return;
+  if (hkm.lines[t->line].addr == line_addr || t->looked_cycle == hkm.cycle) return;
+  hkm_io_tid_reused(hkm.tid_map[tid]);
+}
+
 static int live_tx(int htid, int line) {
   int ti;
   if (htid >= HKM_NUM_TRK) return -1;
@@ -1656,6 +1668,10 @@ int hkm_home_send(hkm_event *e) {
     }
   }
 
+  // Every other message but an error Comp names the tracker that sends it
+  if (h->op != OP_RETRY && h->op != OP_CREDIT_GRANT && !h->err)
+    tid_given_again((int)h->htid, h->addr >> 6);
+
   switch (h->op) {
     case OP_RETRY:
       return home_retry(e);
@@ -1759,6 +1775,7 @@ int hkm_home_commit(hkm_event *e) {
     return 1;
   }
   entry_decode(e, &seen_e, 0);
+  tid_given_again(e->tid, ln->addr);
 
   // The same entry again counts once. A lookup that changed nothing is
   // recognized by its response instead.
@@ -1837,6 +1854,7 @@ int hkm_home_victim(hkm_event *e) {
   hkm_htxn *t;
   hkm_entry empty;
 
+  tid_given_again(e->tid, ln->addr);
   if (ln->dir.st == DIR_I) {
     hkm_why("a valid entry for victim line %llx", (unsigned long long)ln->addr);
     return 0;

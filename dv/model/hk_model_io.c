@@ -624,6 +624,24 @@ int hkm_io_take_lookup(int ta) {
   return 0;
 }
 
+// A tracker given again while the model binds it to an agent request that has
+// answered nothing shows that the request never looked up. An I/O write on its
+// line did, and was released once it was visible, which the ports show only
+// later in its memory write and B.
+int hkm_io_tid_reused(int ta) {
+  hkm_htxn *t = &hkm.tx[ta];
+  int age[MAX_LINE_OPS];
+  int n;
+  if (t->snp_todo || t->ack_wait) return 0;
+  n = by_age(t->line, age, MAX_LINE_OPS);
+  for (int k = 0; k < n; k++) {
+    io_op *o = &ops[age[k]];
+    if (!o->write || o->stash || !order_ready(o)) continue;
+    if (take_over(age[k], -1) >= 0) return 1;
+  }
+  return 0;
+}
+
 // A snoop no live tracker explains: an I/O operation on the line looked up,
 // possibly in place of an agent request the model had bound first.
 int hkm_io_snoop_bind(int line, int agent, const hkm_hdr *h) {

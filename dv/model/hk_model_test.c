@@ -2820,6 +2820,68 @@ static void sc_io_write_before_atomic(void) {
   read_miss_v(4, RS, 3, 24, l, &va);
 }
 
+// The same two operations, the Atomic accepted long enough before the commit
+// for the model to bind it there, and the write's memory write and B still
+// held when the tracker of the lookup is given to a request on another line. That
+// is the first sign that the lookup was the write's, since the Atomic cannot
+// have been released before its AtomicResult. The Atomic then misses and finds
+// the written line. With bad set, the write's last W beat comes only after the
+// tracker is given again, so the write cannot have looked up.
+static void io_write_tracker_reused(int bad) {
+  unsigned long long l = lineaddr(604, 29);
+  unsigned long long other = lineaddr(605, 30);
+  line_t v0 = initial(l);
+  line_t vw = pattern(64);
+  line_t va = vw;
+  uint64_t opnd[4] = {5, 0, 0, 0};
+  uint64_t res[4] = {0, 0, 0, 0};
+  hdr_t h;
+  read_miss(0, RS, 1, 5, l);
+  share_clean(0, 1, 2, 6, l, &v0);
+  io_aw(3, l << 6, 1, 5, 1);
+  tick();
+  io_w(&vw.w[0], 0xffffffffu, 0);
+  tick();
+  if (!bad) {
+    io_w(&vw.w[4], 0xffffffffu, 1);
+    tick();
+  }
+  h = mk(AT, 2, 0, 4, 0, l);
+  h.atom_op = 0;
+  msg(2, HOME, h, opnd);
+  for (int i = 0; i < 6; i++) tick();
+  commit(l, I, 0, 0, 22);
+  tick();
+  snp_inv(0, 22, l);
+  snp_inv(1, 22, l);
+  snp_resp(1, 22, l);
+  snp_resp(0, 22, l);
+  tick();
+  tick();
+  read_miss(3, RS, 1, 22, other);
+  if (bad) {
+    io_w(&vw.w[4], 0xffffffffu, 1);
+    tick();
+  }
+  res[0] = vw.w[0];
+  msg(HOME, 2, mk(ATOMIC_RESULT, 0, 2, 4, 23, l), res);
+  tick();
+  va.w[0] += 5;
+  mem_write(l, &vw, 0);
+  mem_write(l, &va, 0);
+  io_b(3, 0);
+  tick();
+  read_miss_v(4, RS, 3, 24, l, &va);
+}
+
+static void sc_io_write_tracker_reused(void) {
+  io_write_tracker_reused(0);
+}
+
+static void bad_io_write_tracker_reused(void) {
+  io_write_tracker_reused(1);
+}
+
 // A full-line I/O write and an Atomic wait on an uncached line, and the write
 // looks up first without a snoop. Its memory write and B are held, so the
 // old word of the AtomicResult is the first sign of it. With bad set, the old
@@ -3876,6 +3938,8 @@ static const scenario_t scenarios[] = {
   {"io_write_overtakes_request",    sc_io_write_overtakes_request,    1, 32},
   {"io_write_before_atomic",        sc_io_write_before_atomic,        1, 32},
   {"io_write_before_atomic_miss",   sc_io_write_before_atomic_miss,   1, 32},
+  {"io_write_tracker_reused",       sc_io_write_tracker_reused,       1, 32},
+  {"bad_io_write_tracker_reused",   bad_io_write_tracker_reused,      0, 32},
   {"bad_io_write_before_atomic_miss", bad_io_write_before_atomic_miss, 0, 32},
   {"io_lookup_first_request",       sc_io_lookup_first_request,       1, 32},
   {"io_same_id_unseen",             sc_io_same_id_unseen,             1, 32},

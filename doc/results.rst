@@ -1367,12 +1367,21 @@ a weakness found by review, with its reason.
    52   The I/O unit's choice among classes was tested, with ``cls_ok`` forced, in a
         unit bench that is not in the project. The project's tests reach it only at the
         top level (``qos_io_reserve``, ``qos_io_classes``, ``io_random_qos``).
-   53   ``top64/reset_live_stall`` seed 14, which passed on the stash release, fails:
-        the design gives tracker 9 to a new request while the reference model still holds
-        it for an Atomic on a coarse line whose 40 invalidation acks are in and whose
-        AtomicResult has not been sent. No assertion of the tracker checkers fires. The
-        cause, in the design or in the model, was not found. The test is marked known in
-        ``dv/tests.list``.
+   53   ``top64/reset_live_stall`` seed 14 failed in the reference model, which lacked a
+        rule. An Atomic and a partial I/O write waited on a coarse S line. Both snoop every
+        agent of the set groups and commit I, so the model bound the lookup of tracker 9 to
+        the Atomic, while the design had taken the write first, as Hokitika-HN Interface
+        Specification, section 9.1, allows. The write released tracker 9 in cycle 5,776,
+        once it was visible, with its memory W beats and its B still held by the test, and a
+        ReadUnique on another line committed with tracker 9 in cycle 5,787. The model now
+        takes a tracker named on another line, while it binds that tracker to an agent
+        request that has sent no response and has every ack in, as the sign that an I/O
+        write of the request's line took the lookup. The oldest write with its W beats in
+        and its ID order met whose lookup fits takes it and is visible from then on, and the
+        request waits again. This widens what the model accepts: a design that gave away the
+        tracker of such a request while a fitting write waited on the line would be caught
+        only when the request's response or its data shows it, at the latest by the check at
+        the end of the run that every transaction is released.
    54   ``top/io_random_qos`` seed 2 fails in the model: the model gives each SnpCopy of a
         line to the oldest I/O read of that line (issue 13), but reads of different classes
         may now enter the trackers out of AR order (specification, I/O port ordering), so

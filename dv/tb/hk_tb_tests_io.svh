@@ -116,10 +116,30 @@ endtask
 // Among the random traffic, an agent takes a line of its own unique and
 // stores to it every 1,000 cycles, and a partial I/O write then lands on the
 // dirty line, so every seed merges into an owner's data.
+//
+// Under qos_mix the ReadUnique of a step draws its class at random, and the
+// step has no window of its own. A class with a reserve is bounded by
+// ceil(n / R(c)) rounds of T(c), which at the queue depths of these runs
+// reaches tens of thousands of cycles. A class with no reserve has no bound
+// below a limit of N, and above it only one through the life of every
+// tracker, I/O operations included, which the model does not measure. The
+// step waits under the progress watchdog, and every Retry of a class with a
+// reserve is checked against its bound at the end. The one-class runs keep
+// the window.
+localparam int DIRTY_WINDOW = 5000;
+
+task automatic io_random_bounds();
+  for (int c = 0; c < NUM_CLS; c++) begin
+    if (qos_reserve_now[c] > 0) part_bound_check("io_random_qos", c, 1'b1, 1'b0);
+    else $display("tb_top: class %0d has no reserve, its grant waits are not bounded here", c);
+  end
+endtask
+
 task automatic t_io_random();
   int accepted;
   int declined;
   int dropped;
+  int longest_step;
   io_random_setup();
   stash_pct         = 30;
   stash_decline_pct = 5;
@@ -128,7 +148,8 @@ task automatic t_io_random();
   start();
   qos_mix_start();
   if (stash_pct > 0) stash_enable(1'b1);
-  random_on = 1'b1;
+  random_on    = 1'b1;
+  longest_step = 0;
   for (int k = 0; k < 10; k++) begin
     longint line;
     int     agent;
@@ -141,8 +162,10 @@ task automatic t_io_random();
     started = cycle;
     while (agents[agent].state_of(line) != ST_M) begin
       @(negedge clk);
-      if (cycle - started > 5000) fail($sformatf("agent %0d did not make line %0h dirty", agent, line));
+      if (!qos_mix && cycle - started > DIRTY_WINDOW)
+        fail($sformatf("agent %0d did not make line %0h dirty", agent, line));
     end
+    if (cycle - started > longest_step) longest_step = cycle - started;
     void'(u_io.write_part(u_io.num_ids, line, 8 * (k % 8), 8));
   end
   qos_wait(5000);
@@ -152,6 +175,8 @@ task automatic t_io_random();
     stash_counts(accepted, declined, dropped);
   end
   qos_mix_end();
+  target($sformatf("io_dirty_step %0d none", longest_step), "INFO");
+  if (qos_mix) io_random_bounds();
   finish_test();
 endtask
 

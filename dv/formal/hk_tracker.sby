@@ -6,22 +6,28 @@
 # field of that build, which slang reports as out of range although the
 # trackers never call them, so those two checks are turned off.
 #
-# The alloc, grant and part tasks but part_credit are bounded: each checks its
-# properties to the depth given below from reset, because the class
-# partition's counts and queues made them too large for a proof for every
-# depth within the time limit. part_cover is a cover task. Every other task is
-# a proof for every depth, and the k-induction tasks carry their
-# strengthening invariants as assertions. The order and head tasks take the
-# allocation properties of the alloc task as given, which now hold only to
-# its depth. The issue tasks take hk_tracker_issue alone, and the head task takes
-# the issue bound as given and proves the obligations it rests on. The queue
-# tasks take hk_tracker_recall alone. The pass and round tasks bound the time from a gift
+# Every task but grant_wait and part_cover is a proof for every depth, and
+# the k-induction tasks carry their strengthening invariants as assertions.
+# The alloc task proves the allocation properties together with invariants on
+# the trackers, the I/O keeps and the registered permissions, and the
+# grant_wait, order and head tasks take all of these as given. The grant_order
+# task proves the grant order with the grant queue invariants. The issue tasks
+# take hk_tracker_issue alone, and the head task takes the issue bound as
+# given and proves the obligations it rests on. The queue tasks take
+# hk_tracker_recall alone. The pass and round tasks bound the time from a gift
 # to the decision of the pass that takes it, and the round task also bounds
 # the life of a busy reserved tracker. The round task takes the properties of
 # the count, order, pass and prompt tasks as given, and the wait task those of
-# the order and round tasks, which is sound because those tasks prove them for
-# every depth under the same or fewer assumptions. The wake task takes nothing
-# as given.
+# the order and round tasks. Each of these is sound because the task that
+# proves a property does so for every depth under the same or fewer
+# assumptions. The wake task takes nothing as given.
+#
+# grant_wait is a bounded check from reset to depth 32. Its count must pass 20
+# counted cycles, which start only once a Retry is queued with a class
+# eligible, at step 6 at the earliest, so the bound can first fail at step 26.
+# The design fails this task at step 27: while the I/O unit holds the turn,
+# its operation is kept off the request port by request pulses and by offers
+# withdrawn as the permissions change, and the grant queue's head waits.
 #
 # The part tasks check the rules of the class partition, two classes here,
 # against counts rebuilt from the tracker entries and the port events. The
@@ -30,11 +36,15 @@
 # class, with or without a grant. The pipeline decides nothing and any valid
 # tracker may be released in any cycle, which covers every release order of
 # the wait lists. The I/O unit's per-class wait flags are free, but an offered
-# operation's class always shows a wait. These tasks take nothing as given,
-# and the cover task shows that grants of both classes, kept grants, I/O
-# allocations beside a reserve, a grant given up by a wrong-class request and
-# a grant held back for a waiting I/O operation whose offer is not up are all
-# reached.
+# operation's class always shows a wait. The part_counts task proves the
+# partition invariants: the counts and permissions equal the recount, the
+# grant queue holds the reference queues merged by age, the unspent grants
+# equal the reference's, and the response queue, the I/O turn and the open
+# requests of each agent match their references. The other part tasks take
+# these as given. The cover task shows that grants of both classes, kept
+# grants, I/O allocations beside a reserve, a grant given up by a wrong-class
+# request and a grant held back for a waiting I/O operation whose offer is
+# not up are all reached.
 
 [tasks]
 alloc
@@ -63,33 +73,36 @@ part_cover
 [options]
 timeout 480
 mode prove
-alloc: mode bmc
+grant_wait: aigsmt bitwuzla
+issue: aigsmt bitwuzla
+issue_pass: aigsmt bitwuzla
+queue_order: aigsmt bitwuzla
+queue_prompt: aigsmt bitwuzla
+queue_pass: aigsmt bitwuzla
+queue_count: aigsmt bitwuzla
+queue_round: aigsmt bitwuzla
+queue_wait: aigsmt bitwuzla
+queue_wake: aigsmt bitwuzla
+alloc: depth 2
 grant_wait: mode bmc
-grant_order: mode bmc
-part_limit: mode bmc
-part_counts: mode bmc
-part_grant: mode bmc
-part_order: mode bmc
-part_wait: mode bmc
-part_io: mode bmc
-part_cover: mode cover
-alloc: depth 12
-grant_wait: depth 10
-grant_order: depth 10
+grant_wait: depth 32
+grant_order: depth 2
 order: depth 2
 head: depth 2
-part_limit: depth 10
-part_counts: depth 10
-part_grant: depth 7
-part_order: depth 8
-part_wait: depth 8
-part_io: depth 7
+part_limit: depth 2
+part_counts: depth 2
+part_grant: depth 2
+part_order: depth 2
+part_credit: depth 2
+part_wait: depth 2
+part_io: depth 2
+part_cover: mode cover
 part_cover: depth 16
 
 [engines]
-alloc: abc bmc3
+alloc: smtbmc bitwuzla
 grant_wait: abc bmc3
-grant_order: abc bmc3
+grant_order: smtbmc bitwuzla
 order: smtbmc yices
 head: smtbmc yices
 issue: abc pdr
@@ -101,30 +114,30 @@ queue_count: abc pdr
 queue_round: abc pdr
 queue_wait: abc pdr
 queue_wake: abc pdr
-part_limit: abc bmc3
-part_counts: abc bmc3
-part_grant: abc bmc3
-part_order: abc bmc3
-part_credit: abc pdr
-part_wait: abc bmc3
-part_io: abc bmc3
+part_limit: smtbmc bitwuzla
+part_counts: smtbmc bitwuzla
+part_grant: smtbmc bitwuzla
+part_order: smtbmc bitwuzla
+part_credit: smtbmc bitwuzla
+part_wait: smtbmc bitwuzla
+part_io: smtbmc bitwuzla
 part_cover: smtbmc yices
 
 [script]
 alloc: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_ALLOC -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
 grant_wait: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_GRANT_WAIT -D FV_ALLOC_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
-grant_order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_GRANT_ORDER -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
+grant_order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_GRANT_ORDER -D FV_GRANT_QUEUE -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
 order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_ORDER -D FV_LIST_INV -D FV_ALLOC_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
 head: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_HEAD -D FV_LIST_INV -D FV_ALLOC_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
 issue: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -f rtl/hk.f hk_tracker_issue_env.sv hk_tracker_issue_fv.sv --top hk_tracker_issue_fv
 issue_pass: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_ISSUE_PASS -f rtl/hk.f hk_tracker_issue_env.sv hk_tracker_issue_fv.sv --top hk_tracker_issue_fv
-part_limit: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_LIMIT -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
-part_counts: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_COUNTS -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
-part_grant: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_GRANT -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
-part_order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_ORDER -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
-part_credit: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_CREDIT -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
-part_wait: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_WAIT -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
-part_io: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_IO -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
+part_limit: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_LIMIT -D FV_PART_INV_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
+part_counts: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_COUNTS -D FV_PART_INV -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
+part_grant: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_GRANT -D FV_PART_INV_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
+part_order: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_ORDER -D FV_PART_INV_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
+part_credit: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_CREDIT -D FV_PART_INV_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
+part_wait: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_WAIT -D FV_PART_INV_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
+part_io: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_IO -D FV_PART_INV_GIVEN -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
 alloc: prep -top hk_tracker_fv
 part_cover: read_slang -Wno-range-oob -Wno-index-oob -D HK_FORMAL_SMALL -D FV_PART -D FV_PART_COVER -f rtl/hk.f rtl/chk/hk_tracker_ref.sv hk_tracker_issue_env.sv hk_tracker_fv.sv --top hk_tracker_fv
 part_limit: prep -top hk_tracker_fv

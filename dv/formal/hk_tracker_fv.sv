@@ -322,7 +322,8 @@ module hk_tracker_fv
 
   // ---- Environment ------------------------------------------------------------
   // Ingress holds a request until it is taken, the I/O unit holds its
-  // operation until admitted, and the pipeline takes only what is offered.
+  // operation until admitted or until its class loses shared_ok, and the
+  // pipeline takes only what is offered.
   // The header and the I/O operation are built from the select inputs alone,
   // so holding those holds them.
   logic    req_wait_q;
@@ -358,8 +359,9 @@ module hk_tracker_fv
                     && req_cls == req_cls_q));
   m_io_hold :
   assume property (@(posedge clk)
-    !io_wait_q || (io.req_valid && io_line_sel == io_line_q && io.req_opcode == io_opcode_q
-                   && io.req_stash.valid == io_stash_q && io_cls == io_cls_q));
+    !io_wait_q || !io.cls_ok[io_cls_q]
+    || (io.req_valid && io_line_sel == io_line_q && io.req_opcode == io_opcode_q
+        && io.req_stash.valid == io_stash_q && io_cls == io_cls_q));
   m_cls :
   assume property (@(posedge clk) int'(req_cls) < NUM_CLS && int'(io_cls) < NUM_CLS);
 
@@ -391,6 +393,32 @@ module hk_tracker_fv
   assume property (@(posedge clk) !rst_n || env_recall);
   m_io_free :
   assume property (@(posedge clk) !rst_n || env_io_free);
+
+  // The I/O unit offers only an operation whose class may take a tracker. A
+  // wait flag of a class that may take one is followed by an offer in the
+  // next cycle, unless an operation is admitted in this cycle or some class
+  // loses shared_ok.
+  logic io_flag_q;
+  logic cls_ok_q[NUM_CLS];
+  logic cls_kept;
+
+  always_ff @(posedge clk) begin
+    io_flag_q <= 1'b0;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (rst_n && io_want[c] && io.cls_ok[c] && !io.admit) io_flag_q <= 1'b1;
+      cls_ok_q[c] <= io.cls_ok[c];
+    end
+  end
+
+  always_comb begin
+    cls_kept = 1'b1;
+    for (int c = 0; c < NUM_CLS; c++) if (cls_ok_q[c] && !io.cls_ok[c]) cls_kept = 1'b0;
+  end
+
+  m_io_offer :
+  assume property (@(posedge clk) !rst_n || !io_flag_q || !cls_kept || io.req_valid);
+  m_io_cls_ok :
+  assume property (@(posedge clk) !rst_n || !io.req_valid || io.cls_ok[io_cls]);
 `else
   // The partition depends on when trackers are taken and freed, not on the
   // wait lists or the pipeline's decisions. So the pipeline decides nothing,
@@ -464,6 +492,56 @@ module hk_tracker_fv
     !rst_n || (u_trk.u_recall.tkt_v == '0 && !u_trk.u_recall.s5_held && !u_trk.u_recall.s5_asg
                && !u_trk.u_recall.s4_asg && !u_trk.u_recall.ev_v && !u_trk.u_recall.elig_any
                && u_trk.u_recall.tkt_asg == '0 && int'(u_trk.u_recall.spare) == free_rsv));
+
+  // ---- Allocation invariants ------------------------------------------------
+  // The trackers, I/O keeps and pending request pulse equal the reference's.
+  // Every registered permission leaves what it allows free and unpromised:
+  // a class that is eligible or may allocate sees a free unpromised tracker,
+  // the shared flags see one or two, and no class allocates while one is
+  // eligible. The unspent grants of a class add up to its promised count.
+  logic inv_alloc_view;
+  logic inv_alloc_perm;
+
+  always_comb begin
+    int   unpromised;
+    int   unspent_sum;
+    logic elig_or;
+
+    inv_alloc_view = u_trk.ent_v == u_ref.sv && u_trk.io_keep == u_ref.keep
+                     && (u_trk.io_keep & ~GEN_TRK_MASK) == '0
+                     && u_trk.pend_v == u_ref.pend_v
+                     && (!u_trk.pend_v || u_trk.pend_tid == u_ref.pend_tid);
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (u_ref.sv[i] && u_trk.line_q[i] != u_ref.line_s[i]) inv_alloc_view = 1'b0;
+    end
+
+    unpromised = int'(u_trk.gen_free);
+    for (int c = 0; c < NUM_CLS; c++) unpromised -= int'(u_trk.u_retry.promised[c]);
+    inv_alloc_perm = unpromised >= 0;
+    elig_or        = 1'b0;
+    if (u_trk.u_retry.shared_gt0 && unpromised < 1) inv_alloc_perm = 1'b0;
+    if (u_trk.u_retry.shared_gt1 && unpromised < 2) inv_alloc_perm = 1'b0;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if ((u_trk.u_retry.elig[c] || u_trk.u_retry.alloc_ok[c]) && unpromised < 1)
+        inv_alloc_perm = 1'b0;
+      if (u_trk.u_retry.shared_ok[c] && !u_trk.u_retry.shared_gt0) inv_alloc_perm = 1'b0;
+      if (u_trk.u_retry.alloc_ok[c] && u_trk.u_retry.elig_any) inv_alloc_perm = 1'b0;
+      elig_or = elig_or | u_trk.u_retry.elig[c];
+      unspent_sum = 0;
+      for (int a = 0; a < NUM_AGENTS; a++) unspent_sum += int'(u_trk.u_retry.unspent[a][c]);
+      if (unspent_sum != int'(u_trk.u_retry.promised[c])) inv_alloc_perm = 1'b0;
+    end
+    if (u_trk.u_retry.elig_any != elig_or) inv_alloc_perm = 1'b0;
+  end
+
+  a_alloc_stages :
+  `FV_ALLOC_CHECK property (@(posedge clk)
+    !rst_n || (!u_trk.u_recall.s3_v && !u_trk.u_recall.s4_v && !u_trk.u_recall.s4_held
+               && !u_trk.u_recall.s5_v));
+  a_alloc_view :
+  `FV_ALLOC_CHECK property (@(posedge clk) !rst_n || inv_alloc_view);
+  a_alloc_perm :
+  `FV_ALLOC_CHECK property (@(posedge clk) !rst_n || inv_alloc_perm);
 `undef FV_ALLOC_CHECK
 `endif
 
@@ -494,6 +572,106 @@ module hk_tracker_fv
 `ifdef FV_GRANT_ORDER
   p_grant_order :
   assert property (@(posedge clk) !rst_n || ok_grant_order);
+`endif
+
+`ifdef FV_GRANT_QUEUE
+  // ---- Grant queue invariants -----------------------------------------------
+  // For each class, the reference queue of unanswered Retries is the grants
+  // of that class waiting in the response queue, oldest first, followed by
+  // the grant queue's entries of that class in index order. The grant queue
+  // fills from entry 0, holds only the two classes, and its count and
+  // eligibility per class match its entries. Each agent's retried requests
+  // are its queued Retries plus its unspent grants.
+  localparam int GQ_DEPTH = NUM_AGENTS * MAX_AGENT_REQ;
+  localparam int GQ_W = $clog2(GQ_DEPTH);
+  localparam int RQ_DEPTH = 4;
+  localparam int RQ_W = $clog2(RQ_DEPTH);
+
+  logic [GQ_W:0] rq_grants[NUM_CLS];
+  logic [GQ_W:0] hq_count [NUM_CLS];
+  logic          gq_match;
+  logic          gq_shape;
+  logic          gq_agents;
+
+  always_comb begin
+    logic [RQ_W-1:0] slot;
+    logic [GQ_W-1:0] pos;
+    logic [GQ_W:0]   queued;
+    logic            elig_or;
+
+    gq_match = 1'b1;
+    gq_shape = 1'b1;
+    elig_or  = 1'b0;
+    for (int c = 0; c < NUM_CLS; c++) elig_or = elig_or | u_trk.u_retry.elig[c];
+    if (u_trk.u_retry.elig_any != elig_or) gq_shape = 1'b0;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      rq_grants[c] = '0;
+      hq_count[c]  = '0;
+    end
+
+    for (int k = 0; k < RQ_DEPTH; k++) begin
+      slot = u_trk.u_retry.rspq_rd + RQ_W'(k);
+      if (k < int'(u_trk.u_retry.rspq_count)
+          && u_trk.u_retry.rspq_mem[slot].opcode == OP_CREDIT_GRANT) begin
+        if (int'(u_trk.u_retry.rspq_mem[slot].cls) >= NUM_CLS) gq_match = 1'b0;
+        for (int c = 0; c < NUM_CLS; c++) begin
+          if (u_trk.u_retry.rspq_mem[slot].cls == cls_t'(c)) begin
+            pos = u_ref.gq_rd[c] + GQ_W'(rq_grants[c]);
+            if (u_trk.u_retry.rspq_mem[slot].dst != u_ref.gq[c][pos]) gq_match = 1'b0;
+            rq_grants[c] = rq_grants[c] + 1'b1;
+          end
+        end
+      end
+    end
+
+    if ((u_trk.u_retry.u_queue.ent_v & (u_trk.u_retry.u_queue.ent_v + 1'b1)) != '0)
+      gq_shape = 1'b0;
+    for (int j = 0; j < GQ_DEPTH; j++) begin
+      if (u_trk.u_retry.u_queue.ent_v[j]) begin
+        if (int'(u_trk.u_retry.u_queue.ent_cls[j]) >= NUM_CLS) gq_shape = 1'b0;
+        for (int c = 0; c < NUM_CLS; c++) begin
+          if (u_trk.u_retry.u_queue.ent_cls[j] == cls_t'(c)) begin
+            pos = u_ref.gq_rd[c] + GQ_W'(rq_grants[c]) + GQ_W'(hq_count[c]);
+            if (u_trk.u_retry.u_queue.ent_src[j] != u_ref.gq[c][pos]) gq_match = 1'b0;
+            hq_count[c] = hq_count[c] + 1'b1;
+          end
+        end
+      end
+    end
+
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (int'(u_ref.gq_count[c]) != int'(rq_grants[c]) + int'(hq_count[c])) gq_match = 1'b0;
+      if (int'(u_trk.u_retry.queued[c]) != int'(hq_count[c])) gq_shape = 1'b0;
+      if (u_trk.u_retry.elig[c] && hq_count[c] == '0) gq_shape = 1'b0;
+      if (u_trk.u_retry.alloc_ok[c] && u_trk.u_retry.elig_any) gq_shape = 1'b0;
+      if (u_ref.gq_wr[c] != u_ref.gq_rd[c] + GQ_W'(u_ref.gq_count[c])) gq_shape = 1'b0;
+      if (int'(u_ref.gq_count[c]) > GQ_DEPTH) gq_shape = 1'b0;
+    end
+    if (u_trk.u_retry.rspq_wr != u_trk.u_retry.rspq_rd + RQ_W'(u_trk.u_retry.rspq_count)
+        || int'(u_trk.u_retry.rspq_count) > RQ_DEPTH)
+      gq_shape = 1'b0;
+
+    gq_agents = 1'b1;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      queued = '0;
+      for (int c = 0; c < NUM_CLS; c++) begin
+        for (int j = 0; j < GQ_DEPTH; j++) begin
+          pos = u_ref.gq_rd[c] + GQ_W'(j);
+          if (j < int'(u_ref.gq_count[c]) && u_ref.gq[c][pos] == agent_t'(a))
+            queued = queued + 1'b1;
+        end
+      end
+      if (int'(u_ref.retried[a]) != int'(queued) + int'(u_ref.unspent[a])) gq_agents = 1'b0;
+      if (int'(u_ref.retried[a]) > MAX_AGENT_REQ) gq_agents = 1'b0;
+    end
+  end
+
+  a_gq_shape :
+  assert property (@(posedge clk) !rst_n || gq_shape);
+  a_gq_match :
+  assert property (@(posedge clk) !rst_n || gq_match);
+  a_gq_agents :
+  assert property (@(posedge clk) !rst_n || gq_agents);
 `endif
 
 `ifdef FV_LIST_INV
@@ -985,6 +1163,118 @@ module hk_tracker_fv
   m_part_req :
   assume property (@(posedge clk) !rst_n || !req.valid || req.hdr.credit || open_ok);
 
+  // ---- Partition recounts -----------------------------------------------------------
+  // Counts, permissions and grants of the trackers against the recount
+  logic counts_ok;
+  logic perm_ok;
+
+  always_comb begin
+    counts_ok = u_trk.gen_free == free_gen;
+    perm_ok   = u_trk.u_retry.elig_any == elig_any_ref
+                && u_trk.u_retry.shared_gt0 == (shared_ref > psum_t'(0))
+                && u_trk.u_retry.shared_gt1 == (shared_ref > psum_t'(1));
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (psum_t'(u_trk.u_retry.held_agent[c]) != ha_ref[c]
+          || psum_t'(u_trk.u_retry.held_io[c]) != hio_ref[c]
+          || psum_t'(qos_bus.held[c]) != ha_ref[c] + hio_ref[c]
+          || int'(u_trk.u_retry.queued[c]) != int'(pq_cnt[c]))
+        counts_ok = 1'b0;
+      if (u_trk.u_retry.shared_ok[c] != shared_ok_ref[c] || u_trk.u_retry.elig[c] != elig_ref[c]
+          || u_trk.u_retry.alloc_ok[c] != alloc_ok_ref[c] || io.cls_ok[c] != shared_ok_ref[c])
+        perm_ok = 1'b0;
+    end
+  end
+
+  logic credit_ok;
+
+  always_comb begin
+    credit_ok = p_total <= psum_t'(free_gen) && u_trk.gen_free == free_gen;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (psum_t'(u_trk.u_retry.promised[c]) != p_ref[c]) credit_ok = 1'b0;
+      for (int a = 0; a < NUM_AGENTS; a++) begin
+        if (u_trk.u_retry.unspent[a][c] != grants_ref[a][c]) credit_ok = 1'b0;
+      end
+    end
+  end
+
+  // part_counts proves the partition invariants below, and the other part
+  // tasks take them as given
+`ifdef FV_PART_INV
+`define FV_PART_INV_CHECK assert
+`elsif FV_PART_INV_GIVEN
+`define FV_PART_INV_CHECK assume
+`endif
+
+`ifdef FV_PART_INV_CHECK
+  // ---- Partition invariants -----------------------------------------------------------
+  // The grant queue holds, in index order, the reference queues of both
+  // classes merged by age: the k-th entry of a class is the k-th of that
+  // class's reference queue, and the older-entry counts of the reference are
+  // the entries of the other class below it. The queue fills from entry 0
+  // and holds only the two classes. Each agent's open requests are its queue
+  // entries and unspent grants, the response queue fill and the I/O turn
+  // equal their references, only general trackers are tagged or kept, and no
+  // pass reaches the recall queue.
+  logic part_queue_ok;
+  logic part_misc_ok;
+
+  always_comb begin
+    pq_cnt_t         seen [NUM_CLS];
+    logic [PQ_W-1:0] pos;
+    int              open_cnt;
+
+    part_queue_ok = (u_trk.u_retry.u_queue.ent_v & (u_trk.u_retry.u_queue.ent_v + 1'b1)) == '0;
+    for (int c = 0; c < NUM_CLS; c++) seen[c] = '0;
+    for (int j = 0; j < PQ_DEPTH; j++) begin
+      if (u_trk.u_retry.u_queue.ent_v[j]) begin
+        if (int'(u_trk.u_retry.u_queue.ent_cls[j]) >= NUM_CLS) part_queue_ok = 1'b0;
+        for (int c = 0; c < NUM_CLS; c++) begin
+          if (u_trk.u_retry.u_queue.ent_cls[j] == cls_t'(c)) begin
+            pos = pq_rd[c] + PQ_W'(seen[c]);
+            if (u_trk.u_retry.u_queue.ent_src[j] != pq_src[c][pos]) part_queue_ok = 1'b0;
+            for (int d = 0; d < NUM_CLS; d++) begin
+              if (d != c && pq_older[c][pos][d] != seen[d]) part_queue_ok = 1'b0;
+            end
+            seen[c] = seen[c] + 1'b1;
+          end
+        end
+      end
+    end
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (seen[c] != pq_cnt[c] || int'(pq_cnt[c]) > PQ_DEPTH) part_queue_ok = 1'b0;
+    end
+
+    part_misc_ok = rq_cnt == u_trk.u_retry.rspq_count && int'(rq_cnt) <= RSP_DEPTH
+                   && u_trk.u_retry.rspq_wr == u_trk.u_retry.rspq_rd + 2'(rq_cnt)
+                   && turn_ref == u_trk.u_retry.io_turn
+                   && (u_trk.part_q & ~GEN_TRK_MASK) == '0
+                   && (u_trk.io_keep & ~GEN_TRK_MASK) == '0
+                   && (u_trk.io_keep & ~u_trk.io_q) == '0 && (u_trk.io_q & ~u_trk.part_q) == '0
+                   && u_trk.u_recall.tkt_v == '0 && u_trk.u_recall.tkt_asg == '0
+                   && !u_trk.u_recall.s3_v && !u_trk.u_recall.s4_v && !u_trk.u_recall.s4_held
+                   && !u_trk.u_recall.s4_asg && !u_trk.u_recall.s5_v
+                   && !u_trk.u_recall.s5_held && !u_trk.u_recall.s5_asg
+                   && !u_trk.u_recall.ev_v && !u_trk.u_recall.elig_any
+                   && int'(u_trk.u_recall.spare) == free_rsv;
+    for (int a = 0; a < NUM_AGENTS; a++) begin
+      open_cnt = 0;
+      for (int c = 0; c < NUM_CLS; c++) begin
+        open_cnt += int'(grants_ref[a][c]);
+        for (int k = 0; k < PQ_DEPTH; k++) begin
+          pos = pq_rd[c] + PQ_W'(k);
+          if (k < int'(pq_cnt[c]) && pq_src[c][pos] == agent_t'(a)) open_cnt++;
+        end
+      end
+      if (open_cnt != int'(open_ref[a]) || int'(open_ref[a]) > MAX_AGENT_REQ) part_misc_ok = 1'b0;
+    end
+  end
+
+  a_part_inv :
+  `FV_PART_INV_CHECK property (@(posedge clk)
+    !rst_n || (counts_ok && perm_ok && credit_ok && part_queue_ok && part_misc_ok));
+`undef FV_PART_INV_CHECK
+`endif
+
   // ---- Partition properties -------------------------------------------------------
 `ifdef FV_PART_LIMIT
   // Held plus kept, with the reserve of the previous decision, grows only to
@@ -1011,26 +1301,6 @@ module hk_tracker_fv
 `endif
 
 `ifdef FV_PART_COUNTS
-  logic counts_ok;
-  logic perm_ok;
-
-  always_comb begin
-    counts_ok = u_trk.gen_free == free_gen;
-    perm_ok   = u_trk.u_retry.elig_any == elig_any_ref
-                && u_trk.u_retry.shared_gt0 == (shared_ref > psum_t'(0))
-                && u_trk.u_retry.shared_gt1 == (shared_ref > psum_t'(1));
-    for (int c = 0; c < NUM_CLS; c++) begin
-      if (psum_t'(u_trk.u_retry.held_agent[c]) != ha_ref[c]
-          || psum_t'(u_trk.u_retry.held_io[c]) != hio_ref[c]
-          || psum_t'(qos_bus.held[c]) != ha_ref[c] + hio_ref[c]
-          || int'(u_trk.u_retry.queued[c]) != int'(pq_cnt[c]))
-        counts_ok = 1'b0;
-      if (u_trk.u_retry.shared_ok[c] != shared_ok_ref[c] || u_trk.u_retry.elig[c] != elig_ref[c]
-          || u_trk.u_retry.alloc_ok[c] != alloc_ok_ref[c] || io.cls_ok[c] != shared_ok_ref[c])
-        perm_ok = 1'b0;
-    end
-  end
-
   p_part_counts :
   assert property (@(posedge clk) !rst_n || (counts_ok && perm_ok));
 `endif
@@ -1067,23 +1337,70 @@ module hk_tracker_fv
 
   p_part_order :
   assert property (@(posedge clk) !rst_n || order_ok);
-  p_grant_order :
-  assert property (@(posedge clk) !rst_n || ok_grant_order);
-`endif
 
-`ifdef FV_PART_CREDIT
-  logic credit_ok;
+  // Grants leave the response queue in the order given, so each class's
+  // grants go out in the order of its Retries. The tracker reference's grant
+  // order is not used here, because agents that spend a grant still in the
+  // response queue can retry again and hold more unanswered Retries of one
+  // class than that reference keeps.
+  localparam int SQ_W = $clog2(RSP_DEPTH);
 
-  always_comb begin
-    credit_ok = p_total <= psum_t'(free_gen) && u_trk.gen_free == free_gen;
-    for (int c = 0; c < NUM_CLS; c++) begin
-      if (psum_t'(u_trk.u_retry.promised[c]) != p_ref[c]) credit_ok = 1'b0;
-      for (int a = 0; a < NUM_AGENTS; a++) begin
-        if (u_trk.u_retry.unspent[a][c] != grants_ref[a][c]) credit_ok = 1'b0;
-      end
+  agent_t          sq_src[RSP_DEPTH];
+  cls_t            sq_cls[RSP_DEPTH];
+  logic [SQ_W-1:0] sq_rd;
+  logic [SQ_W:0]   sq_cnt;
+  logic            sent_ev;
+  logic            sent_ok;
+  logic            sq_ok;
+
+  assign sent_ev = rsp_out.valid && rsp_out.ready && rsp_out.hdr.opcode == OP_CREDIT_GRANT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sq_rd  <= '0;
+      sq_cnt <= '0;
+    end else begin
+      sq_cnt <= sq_cnt + (SQ_W + 1)'(grant_ev) - (SQ_W + 1)'(sent_ev && sq_cnt != '0);
+      if (sent_ev && sq_cnt != '0) sq_rd <= sq_rd + 1'b1;
+    end
+    if (grant_ev) begin
+      sq_src[sq_rd+SQ_W'(sq_cnt)] <= grant_src;
+      sq_cls[sq_rd+SQ_W'(sq_cnt)] <= grant_cls;
     end
   end
 
+  assign sent_ok = sq_cnt != '0 && rsp_out.hdr.dst == sq_src[sq_rd]
+                   && rsp_out.hdr.cls == sq_cls[sq_rd];
+
+  p_part_sent :
+  assert property (@(posedge clk) !rst_n || !sent_ev || sent_ok);
+
+  // The grants in the response queue, oldest first, are the given ones not
+  // yet sent
+  always_comb begin
+    logic [SQ_W-1:0] slot;
+    logic [SQ_W:0]   n;
+
+    sq_ok = int'(sq_cnt) <= RSP_DEPTH;
+    n     = '0;
+    for (int k = 0; k < RSP_DEPTH; k++) begin
+      slot = u_trk.u_retry.rspq_rd + SQ_W'(k);
+      if (k < int'(u_trk.u_retry.rspq_count)
+          && u_trk.u_retry.rspq_mem[slot].opcode == OP_CREDIT_GRANT) begin
+        if (u_trk.u_retry.rspq_mem[slot].dst != sq_src[sq_rd+SQ_W'(n)]
+            || u_trk.u_retry.rspq_mem[slot].cls != sq_cls[sq_rd+SQ_W'(n)])
+          sq_ok = 1'b0;
+        n = n + 1'b1;
+      end
+    end
+    if (n != sq_cnt) sq_ok = 1'b0;
+  end
+
+  a_part_sent_inv :
+  assert property (@(posedge clk) !rst_n || sq_ok);
+`endif
+
+`ifdef FV_PART_CREDIT
   p_part_credit :
   assert property (@(posedge clk) !rst_n || credit_ok);
 
@@ -1159,6 +1476,31 @@ module hk_tracker_fv
 
   p_part_wait :
   assert property (@(posedge clk) !rst_n || !w_act || w_cnt <= w_bound);
+
+  // The watched entry stays in its class's queue at place w_ahead, and every
+  // counted cycle has granted an entry ahead of it or an older one of the
+  // other class, so the counted cycles, the entries ahead and the older
+  // entries of the other class never add up past the bound.
+  logic w_inv_ok;
+
+  always_comb begin
+    int              older_sum;
+    logic [PQ_W-1:0] w_pos;
+
+    older_sum = 0;
+    w_inv_ok  = int'(w_cls) < NUM_CLS;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      if (w_cls == cls_t'(c)) begin
+        w_pos = pq_rd[c] + PQ_W'(w_ahead);
+        if (w_ahead >= pq_cnt[c]) w_inv_ok = 1'b0;
+        for (int d = 0; d < NUM_CLS; d++) if (d != c) older_sum += int'(pq_older[c][w_pos][d]);
+      end
+    end
+    if (int'(w_cnt) + int'(w_ahead) + older_sum > int'(w_bound)) w_inv_ok = 1'b0;
+  end
+
+  a_part_wait_inv :
+  assert property (@(posedge clk) !rst_n || !w_act || w_inv_ok);
 
   // With a reserve, every cycle in which the class holds fewer agent trackers
   // than its reserve and some tracker is free and unpromised is counted

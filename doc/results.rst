@@ -129,12 +129,12 @@ constraints of ``syn/hk_top.sdc``. The table below gives the figures of both.
    ==================================================  ======================  ======================
    Figure                                              FM32                    LP64
    ==================================================  ======================  ======================
-   Cells                                               322,091                 345,631
-   Registers                                           79,144                  82,289
-   Area (square micrometres)                           139,211                 141,710
+   Cells                                               324,739                 341,800
+   Registers                                           79,152                  82,297
+   Area (square micrometres)                           139,366                 141,523
    Area of the macros (square micrometres)             95,647                  95,647
-   Clock at the layout estimate                        Met, 11 ps to spare     Met, 68 ps to spare
-   Worst endpoint before repair                        -608 ps                 -533 ps
+   Clock at the layout estimate                        Met, 6 ps to spare      Met, 46 ps to spare
+   Worst endpoint before repair                        -621 ps                 -489 ps
    Timed paths from an input port to an output port    None                    None
    ==================================================  ======================  ======================
 
@@ -147,28 +147,30 @@ the clock is met.
 The worst endpoints before repair are timed with ideal clocks, wires by
 fan-out and high fan-out nets not yet buffered, so they measure how much repair
 has to do rather than a path that the layout estimate misses. Release 1.0
-measured -501 ps in FM32 and -586 ps in LP64, and the I/O stash -613 ps and
--591 ps. The table below gives the worst path of each variant with the QoS
-partition. Both builds were laid out from these netlists (section 3).
+measured -501 ps in FM32 and -586 ps in LP64, the I/O stash -613 ps and -591
+ps, and the QoS partition -608 ps and -533 ps. The table below gives the worst
+path of each variant of this release, which mends the I/O turn and the
+maintenance pass waits and constrains every port. Both builds were laid out
+from these netlists (section 3).
 
 .. table:: Worst paths before repair
 
    =======  ==============================================================  ==========
    Variant  Path                                                            Slack (ps)
    =======  ==============================================================  ==========
-   FM32     Current line of the maintenance walk (hk_maint_walk,            -608
+   FM32     P4 operation register of the filter pipeline (hk_dir_pipe,      -621
+            p4_op) to the trackers' victim match register (vic_match_q)
+   LP64     Current line of the maintenance walk (hk_maint_walk,            -489
             cur_line) to its next-line register (next_line)
-   LP64     Snoop unit's selection register (hk_snoop, sel_q) to its        -533
-            pick register (bit_after)
    =======  ==============================================================  ==========
 
-Neither path was changed by the partition, and no register that the
-partition added is among the worst ten endpoints before repair of either
-build (``worst_endpoints.rpt`` of ``make synth``). At the layout estimate the
-latest path of both builds is in the Retry unit, from a registered class
-eligibility flag (``elig``) through the next-state counts to the registered
-admission flags (``alloc_ok``, FM32) and the flag that any class is eligible
-(``elig_any``, LP64), and it meets the clock.
+Neither path was changed by the mends, and no register that they added is
+among the worst ten endpoints before repair of either build
+(``worst_endpoints.rpt`` of ``make synth``). At the layout estimate the latest
+path of FM32 runs in the maintenance walk from ``first_line`` to ``span``, and
+that of LP64 in the Retry unit from a registered class eligibility flag
+(``elig``) through the next-state counts to the registered admission flags
+(``alloc_ok``). Both meet the clock.
 
 ``make synth`` fails on either build when any timed path runs from an input
 port to an output port. The synthesis script reports every output that an
@@ -213,47 +215,54 @@ edge and each unit takes its reset from a register of its own, so the reset
 port feeds one register rather than every register of the block.
 
 The table below gives the sign-off figures of the final run of each build,
-on the RTL with the QoS partition, as ``syn/pnr_report.py`` read them. Each
-run used four threads, and the two builds ran at the same time while tests
-and proofs shared the machine.
+on the RTL of this release with every port constrained, as
+``syn/pnr_report.py`` read them. Each run used four threads, and the two
+builds ran at the same time while tests and proofs shared the machine.
 
 .. table:: Layout sign-off figures (``make pnr-fm32``, ``make pnr-lp64``)
 
    ================================  ==================================  ==================================
-   Figure                            FM32, QoS attempt 1                 LP64, QoS attempt 1
+   Figure                            FM32, ports attempt 1               LP64, ports attempt 1
    ================================  ==================================  ==================================
-   Signal nets                       539,009                             564,679
+   Signal nets                       541,748                             559,733
    Unrouted signal nets              0                                   0
    Router DRC violations             0                                   0
-   Worst setup slack, WC             +120.0 ps                           +71.8 ps
-   Worst hold slack, WC              +80.6 ps                            +73.5 ps
-   Worst setup slack, BC             +735.0 ps                           +706.6 ps
-   Worst hold slack, BC              +5.1 ps                             +11.4 ps
-   Clock insertion delay, WC         506.7 to 657.4 ps                   458.1 to 606.2 ps
-   Clock skew, WC                    150.7 ps                            148.0 ps
-   Clock insertion delay, BC         318.3 to 402.5 ps                   280.3 to 363.6 ps
-   Clock skew, BC                    84.1 ps                             83.3 ps
-   Standard cells                    562,780                             590,254
-   Standard cell area                62,708 um2                          65,340 um2
+   Ports and endpoints without       0 and 0 at WC, 0 and 0 at BC        0 and 0 at WC, 0 and 0 at BC
+   constraints
+   Worst setup slack, WC             +168.1 ps                           +173.4 ps
+   Worst hold slack, WC              +64.6 ps                            +82.4 ps
+   Worst setup slack, BC             +766.6 ps                           +740.8 ps
+   Worst hold slack, BC              +14.6 ps                            +9.0 ps
+   Clock insertion delay, WC         423.9 to 567.1 ps                   562.8 to 699.1 ps
+   Clock skew, WC                    143.2 ps                            136.3 ps
+   Clock insertion delay, BC         259.5 to 348.4 ps                   355.4 to 435.3 ps
+   Clock skew, BC                    88.9 ps                             79.9 ps
+   Standard cells                    573,476                             584,648
+   Standard cell area                62,628 um2                          65,332 um2
    Macros and their area             37, 97,156 um2                      37, 97,156 um2
-   Core area                         351,426 um2                         357,793 um2
-   Utilization                       45.5%                               45.4%
-   Flow time, four threads           1,705 s                             1,746 s
+   Core area                         351,938 um2                         357,212 um2
+   Utilization                       45.4%                               45.5%
+   Flow time, four threads           2,159 s                             2,217 s
    ================================  ==================================  ==================================
 
 Both builds meet every sign-off figure in the first attempt. The worst paths
-are these. At WC, setup is worst from the P4 operation register of the filter
-pipeline into the trackers' victim match register on FM32, and from a taken
-flag of the post queue in hk_race into its line register on LP64. Hold is
-worst from a filter macro into the P3 row register on FM32 and from a data
-buffer macro into its read register on LP64. At BC, hold is worst into a
-filter macro from the P6 row register on both builds. No path of the Retry
-unit is among the worst. The timing of the final report is taken on the
-parasitics extracted from the routed wires. ``make equiv`` proved both routed
-netlists equal to their RTL.
+are these. At WC, setup is worst in the maintenance walk, from ``hi`` into the
+``span`` register, on both builds. Hold is worst from the atomic operand macro
+into its read register on FM32 and from ``io_awvalid`` into a slot register of
+the I/O unit on LP64. At BC, setup is worst from ``mem_arready`` (FM32) and
+``lnk_in_valid`` (LP64), and hold from the P4 into the P5 register of the filter
+pipeline on FM32 and into a filter macro from the P6 row register on LP64. The
+five ports that the constraints had left out (``io_awqos``, ``io_arqos``,
+``io_awuser``, ``mem_awqos`` and ``mem_arqos``) are not among the worst paths.
+The timing of the final report is taken on the parasitics extracted from the
+routed wires. The layouts were made at commit d33e7a8, and the RTL has not
+changed since.
 
-The attempts before these, on the RTL with the I/O stash and release 1.0, are
-given in the table below. Stash attempt 1 took
+The attempts before these are given in the table below. The first row is a
+layout of FM32 with every port constrained, made at commit 048615a, on the RTL
+before the I/O turn and the maintenance pass waits were mended, which met
+sign-off and was not checked further. The QoS attempts were made before the
+five ports had delays, so their paths were not timed. Stash attempt 1 took
 the RTL with the I/O stash before the stash's poison was taken from the I/O
 unit (one flop and its source changed in hk_race_slot and hk_io). The FM32 run
 of that attempt was stopped once by the machine's memory limit during global
@@ -266,6 +275,11 @@ netlists equal to that RTL. The release 1.0 attempts are kept below them.
    ==============  ====================  ==================  ==================  ============================
    Attempt         RTL                   Setup WC / BC       Hold WC / BC        Result
    ==============  ====================  ==================  ==================  ============================
+   FM32, ports 0   QoS, ports timed      +114.1 / +750.1 ps  +37.5 / +6.4 ps     Met
+   FM32, QoS 1     QoS, five ports       +120.0 / +735.0 ps  +80.6 / +5.1 ps     Met, five ports untimed
+                   untimed
+   LP64, QoS 1     QoS, five ports       +71.8 / +706.6 ps   +73.5 / +11.4 ps    Met, five ports untimed
+                   untimed
    FM32, stash 2   stash                 +130.7 / +753.1 ps  +69.8 / +6.8 ps     Met
    LP64, stash 2   stash                 +135.3 / +782.0 ps  +70.3 / +2.0 ps     Met
    FM32, stash 1   stash, first poison   +109.0 / +742.2 ps  +71.0 / +6.6 ps     Met
@@ -803,70 +817,83 @@ build, with the P5 drop, the drop requests and the read progress free, and
 checks the assertions of its bound checker
 (``rtl/chk/hk_race_effect_chk.sv``).
 
-Most tasks prove their property for every depth from reset. The issue, queue
-and drop tasks use the property-directed reachability engine of abc, and the
-order and head tasks k-induction at depth 2, with strengthening invariants
-written as assertions in the harness and proved together with the property.
-With the QoS partition, the alloc and grant tasks and the partition tasks no
-longer finish as proofs for every depth within the time limit, so they are
-bounded model checks from reset to the depth given, with abc's bmc3. Only
-part_credit is proved for every depth (known issue 45). The partition tasks run
+Every task but grant_wait and part_cover proves its property for every depth
+from reset. The issue, queue and drop tasks use the property-directed
+reachability engine of abc, and the alloc, grant_order, order, head and
+partition tasks k-induction at depth 2, with strengthening invariants written
+as assertions in the harness and proved together with the property. The
+part_counts task proves the partition invariants (the counts and permissions
+equal a recount from the tracker entries and the port events), and the other
+partition tasks take them as given and prove their own property. grant_wait is
+a bounded check from reset to depth 32, past step 26, the first step at which
+its count of 20 can be passed, and the design fails it at step 27 (known issue
+45). The partition tasks run
 in the reduced build with two classes, the QoS registers starting at their
 reset values and taking any write that the register block accepts, agents free
 to send a credited request of any class with or without a grant, and any valid
-tracker free to be released in any cycle. The table below gives each property,
-its method and its result. Each time is the wall-clock time of the task in a
+tracker free to be released in any cycle. The I/O unit's per-class wait flags
+are free inputs, an offered operation's class always shows a wait, an offer is
+held only while its class keeps its permission, and a wait flag of a class
+that may take a tracker brings an offer in the next cycle. These rules are
+taken from the I/O unit and are not proved on it. The table below gives each
+property, its method and its result. The times of the tasks that this release
+changed (alloc, the grant tasks and the partition tasks) are those of one
+``make -k -j 3 formal`` run alone on the machine, and the others are from the
 clean-clone run of ``.ci/run`` of the partition (section 4), where ``make -j 4
-formal`` runs four tasks at a time beside ``make test``.
+formal`` runs four tasks at a time beside ``make test``. Each changed task was
+also run on copies of the RTL with a planted fault, and the table of planted
+faults below the invariants gives what each one caught.
 
 .. table:: Formal properties
 
    ================  ==========================================================  ==================  ======  ========
    Task              Property                                                    Method              Result  Time
    ================  ==========================================================  ==================  ======  ========
-   tracker alloc     Every allocation takes a free tracker of its class, the     abc bmc3,           Holds   18 s
-                     two allocations of a cycle differ, and each is announced    depth 12
+   tracker alloc     Every allocation takes a free tracker of its class, the     k-induction         Proved  11 s
+                     two allocations of a cycle differ, and each is announced    (bitwuzla)
                      once. The valid trackers and their lines equal the
                      reference's, so no tracker is lost or held twice. The free
                      general count equals the free general trackers, and the
                      promised trackers never exceed it
-   tracker           The head of a class's grant queue receives its CreditGrant  abc bmc3,           Holds   13 s
-   grant_wait        within 20 cycles in which its class is eligible and the     depth 10
-                     response channel is ready
-   tracker           Every CreditGrant goes to the requester of the oldest       abc bmc3,           Holds   14 s
-   grant_order       Retry of its class not yet answered, and no grant is sent   depth 10
+   tracker           The head of a class's grant queue receives its CreditGrant  abc bmc3,           Fails   266 s
+   grant_wait        within 20 cycles in which its class is eligible and the     depth 32
+                     response channel is ready. The design fails it at step 27
+   tracker           Every CreditGrant goes to the requester of the oldest       k-induction         Proved  59 s
+   grant_order       Retry of its class not yet answered, and no grant is sent   (bitwuzla)
                      without a Retry
-   tracker           Held plus kept of a class grows only while below the limit  abc bmc3,           Holds   240 s
-   part_limit        that the deciding cycle used                                depth 10
-   tracker           held, the I/O held count, QOS_HELD, the queue entries per   abc bmc3,           Holds   94 s
-   part_counts       class, the free general count and every registered          depth 10
+   tracker           Held plus kept of a class grows only while below the limit  k-induction,        Proved  7 s
+   part_limit        that the deciding cycle used                                invariants given
+   tracker           held, the I/O held count, QOS_HELD, the queue entries per   k-induction         Proved  179 s
+   part_counts       class, the free general count and every registered          (bitwuzla)
                      permission equal a recount from the tracker entries and
                      the port events, and each tracker's class tag is right
-   tracker           A grant is sent exactly when a class is eligible, the       abc bmc3,           Holds   31 s
-   part_grant        response queue has room and the I/O turn does not hold it   depth 7
+   tracker           A grant is sent exactly when a class is eligible, the       k-induction,        Proved  4 s
+   part_grant        response queue has room and the I/O turn does not hold it   invariants given
                      back, and a request without a credit is allocated exactly
                      under the rule of section 10.2.4
-   tracker           Each grant goes to its class's head, and no eligible class  abc bmc3,           Holds   84 s
-   part_order        has an older head                                           depth 8
-   tracker           Promised trackers of each class equal the sum of the        abc pdr             Proved  133 s
+   tracker           Each grant goes to its class's head, no eligible class has  k-induction,        Proved  13 s
+   part_order        an older head, and grants leave the response queue in the   invariants given
+                     order given
+   tracker           Promised trackers of each class equal the sum of the        k-induction,        Proved  6 s
    part_credit       unspent grants, which never exceed the free general
                      trackers. A credited request takes a tracker exactly when
                      its agent holds an unspent grant of its class and the
                      request is well formed, and a credit error is reported
                      exactly when it holds none
-   tracker           A Retry at position n with m older entries of the other     abc bmc3,           Holds   27 s
-   part_wait         class is answered within n + m - 1 cycles in which its      depth 8
+   tracker           A Retry at position n with m older entries of the other     k-induction,        Proved  17 s
+   part_wait         class is answered within n + m - 1 cycles in which its      invariants given
                      class is eligible and no other cause holds grants back,
                      and a class short of its reserve is eligible while a
                      tracker
                      is free and unpromised
-   tracker part_io   An I/O operation takes a tracker only when its class may    abc bmc3,           Holds   20 s
-                     take a shared one, no class is eligible or the I/O unit     depth 7
+   tracker part_io   An I/O operation takes a tracker only when its class may    k-induction,        Proved  5 s
+                     take a shared one, no class is eligible or the I/O unit     invariants given
                      has the turn, and a recall takes a general tracker only
                      when no class is eligible and enough trackers are shared
-   tracker           Grants of both classes, kept grants, I/O allocations        smtbmc yices,       Hit     114 s
-   part_cover        beside a reserve and a grant given up by a wrong-class      cover, depth 16
-                     request are reached
+   tracker           Grants of both classes, kept grants, I/O allocations        smtbmc yices,       Hit     77 s
+   part_cover        beside a reserve, a grant given up by a wrong-class         cover, depth 16
+                     request and a grant held for an I/O operation whose offer
+                     is not up are reached
    maint fm32,       Each stash count and QOS_RETRYc count is its previous       k-induction,        Proved  14 s, 5 s
    maint small       value plus the previous cycle's events, held at FFFF, or 0  depth 4
                      after a clear. A refused QOS_PARTc write changes nothing
@@ -925,11 +952,51 @@ ahead of it. Every phase matches the reference's state, the age matrix is a
 strict order of the trackers allocated two or more cycles earlier, and the
 offered and next trackers are ready and carry their own line and kind. A
 pending release pass equals the reference's and is held only by a valid
-tracker without an install flag. For
-grant_wait, a full response queue has just taken a grant. During the turn of
-a waiting I/O operation, the grant wait plus the reservations and a pending
-request pulse never exceed the I/O wait plus 3. This bounds every grant wait
-by 19 cycles, one below the stated bound.
+tracker without an install flag. The alloc task adds that the trackers, the
+I/O keeps and the pending request pulse equal the reference's, that every
+registered permission leaves free and unpromised trackers for what it allows,
+and that the unspent grants of a class add up to its promised count.
+
+grant_wait was proved for every depth before the partition, with invariants
+that bounded every grant wait by 19 cycles. In the partition harness it fails
+at step 27. While the I/O unit holds the turn, its operation waits 15 cycles
+for the request port, and then a request pulse and two offers withdrawn as
+partition writes change the permissions keep it off the port, so the head of
+the grant queue counts 21 cycles. Every run that reached the bound used
+partition writes during the wait. A run of the same task with the registers
+held at their reset values found no counterexample up to step 30 (run by hand,
+not in ``make formal``). The wait bounds of Hokitika-HN Interface
+Specification, section 10.2.8, assume that no write of QOS_PARTc takes effect
+during the wait, and the harness lets a write land in every cycle where the
+register block takes one every three.
+
+.. table:: Planted faults of the changed tracker tasks
+
+   ============  ==========================================================  ================================
+   Task          Fault on a copy of the RTL                                  Result
+   ============  ==========================================================  ================================
+   alloc         kept_ok_d without unpromised_nz                             Fails (a bounded run at step 5)
+   grant_wait    grant tied low                                              Fails at step 26
+   grant_order   the queue shift drops entry 7                               Fails (a bounded run at step
+                                                                             13). The depth-10 check of the
+                                                                             partition passed on it
+   part_counts   held_io not lowered at the I/O free                         Fails (step 4), and also on the
+                                                                             limit, shift and credit faults
+   part_limit    limit compared with <=                                      Passes. part_counts fails
+   part_grant    grant with a full response queue                            Fails (step 6)
+   part_order    the pick ignores eligibility                                Fails (step 6). On the shift
+                                                                             fault it passes and
+                                                                             part_counts fails
+   part_credit   a credited request takes a tracker without a grant          Passes. part_counts fails
+                                                                             (step 3)
+   part_wait     grant held while the picked class has two or more queued    Fails (step 7)
+   part_io       io_ok ignores the turn                                      Fails (step 5)
+   ============  ==========================================================  ================================
+
+A proof task ends undecided on a fault, because its induction step fails, and
+that fails ``make formal``. The steps in the table come from bounded runs of
+the same fault. A task that takes the partition invariants as given can miss a
+fault that breaks them a cycle later, which part_counts then catches.
 
 The bounds combine: a request with *k* Retries queued ahead of it receives its
 CreditGrant after at most (k + 1) x 21 cycles in which a general tracker is
@@ -1079,7 +1146,7 @@ a weakness found by review, with its reason.
    3    LP64 misses the fairness target: ``top64/fairness``, with all 64 agents, measures 62
         against the required 32. With one request per agent on the line and grants in age
         order, the specification's bound for 64 agents is 63, so the design is not changed.
-   4    The layouts meet sign-off with 5.1 ps (FM32) and 11.4 ps (LP64) of hold
+   4    The layouts meet sign-off with 14.6 ps (FM32) and 9.0 ps (LP64) of hold
         slack at BC (``make pnr``). Hold is repaired on estimated wires before detailed
         routing and not again after it, so the margin of 40 ps stands in for a repair on
         routed wires. The macros have one Liberty view, used at both corners. No DRC or

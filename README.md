@@ -79,7 +79,10 @@ and checks against 90% of lines and branches on each build. `make model` runs
 the protocol models (outside continuous integration) and `make synth`
 synthesizes both variants of the full design. Outside continuous integration,
 `make pnr` places and routes each variant whole (not unit by unit) with the
-stock OpenROAD-flow-scripts from `syn/config.mk` and `syn/hk_top.sdc`, `make
+stock OpenROAD-flow-scripts from `syn/config.mk` and `syn/hk_top.sdc`, one
+build after the other (run `make pnr-fm32` and `make pnr-lp64` as two calls
+to lay both out at once, because under `make -j` the flow stops after its
+first step), `make
 equiv` proves each routed netlist equal to its RTL, and `make gl` simulates
 the synthesized and the routed netlists. `make formal` runs the SymbiYosys proofs
 of tracker allocation, grant order and bound, wait-list order, the recall
@@ -104,24 +107,26 @@ known-issues list and what was not run are in
 | I/O write data busy, full-line writes, every one stashing | none | 50% | 50% | `make test` (io_throughput) |
 | Worst wait from Retry to CreditGrant of a reserved class against a flooding class, and the specification's bound | none | 318 of 1,580 cycles | 864 of 5,306 cycles | `make test` (qos_flood) |
 | Line and branch coverage of the design | 90% | 99.7% lines, 98.8% branches | 99.4% lines, 97.9% branches | `make coverage` |
-| Clock at the slow corner, layout estimate | 425 MHz | met, 11 ps to spare | met, 68 ps to spare | `make synth` |
+| Clock at the slow corner, layout estimate | 425 MHz | met, 6 ps to spare | met, 46 ps to spare | `make synth` |
 | Timed paths from an input port to an output port | none | none | none | `make synth` |
+| Ports and endpoints without constraints | none | none | none | `make synth`, `make pnr` |
 | Whole continuous integration run, 8 cores | 45 min | 64 min 40 s, both builds, 3,050 s of it in the mutant stage (missed) | | `.ci/run` |
 
 Both builds were placed and routed whole and meet sign-off at both corners:
-every signal net routed, no DRC violation from the router, and setup and hold
-slack of zero or more at WC and BC, timed on the parasitics extracted from the
-routed wires. `make equiv` proved each routed netlist equal to its RTL, and
+every signal net routed, no DRC violation from the router, every port but the
+clock with minimum and maximum delays and every endpoint timed, and setup and
+hold slack of zero or more at WC and BC, timed on the parasitics extracted
+from the routed wires. `make equiv` proved each routed netlist equal to its RTL, and
 `make gl` ran the reset-from-X check and the smoke test on the synthesized and
 the routed netlists.
 
 | Layout figure | FM32 | LP64 | Make target |
 | --- | --- | --- | --- |
-| Worst setup slack, WC / BC | +120.0 / +735.0 ps | +71.8 / +706.6 ps | `make pnr` |
-| Worst hold slack, WC / BC | +80.6 / +5.1 ps | +73.5 / +11.4 ps | `make pnr` |
-| Clock skew, WC / BC | 150.7 / 84.1 ps | 148.0 / 83.3 ps | `make pnr` |
-| Standard cells | 562,780 | 590,254 | `make pnr` |
-| Core area, utilization | 351,426 um2, 45.5% | 357,793 um2, 45.4% | `make pnr` |
+| Worst setup slack, WC / BC | +168.1 / +766.6 ps | +173.4 / +740.8 ps | `make pnr` |
+| Worst hold slack, WC / BC | +64.6 / +14.6 ps | +82.4 / +9.0 ps | `make pnr` |
+| Clock skew, WC / BC | 143.2 / 88.9 ps | 136.3 / 79.9 ps | `make pnr` |
+| Standard cells | 573,476 | 584,648 | `make pnr` |
+| Core area, utilization | 351,938 um2, 45.4% | 357,212 um2, 45.5% | `make pnr` |
 | Routed netlist equal to RTL | proved | proved | `make equiv` |
 
 ## Repository

@@ -105,8 +105,9 @@ gives the waits from a Retry to the CreditGrant that answers it.
    reserves that sum to 52, worst wait against bound (b)    71,424        254,928
    ``qos_deep``: 64 agents in four classes, 460 queue       not run       22,504 of
    entries at the peak, class 0 worst wait against (b)                    93,357
-   ``qos_limit_raise``: first grant after a raised limit    2 of 8        2 of 8
-   with the block idle, cycles
+   ``qos_limit_raise``: first grant after a raised limit    2 of 2        2 of 2
+   with the block idle, cycles from the second cycle
+   after the write's edge
    =======================================================  ============  ============
 
 In ``qos_flood`` class 1 is retried 2,335 times (FM32) while class 2 keeps its
@@ -462,8 +463,8 @@ hand was caught by this comparison. ``make gl-routed-smoke-fm32`` and ``make
 gl-routed-smoke-lp64`` run the same comparison with the routed netlist.
 
 The table below gives the results of these runs, and of the equivalence check
-of each routed netlist with its RTL (section 3), on the netlists of the QoS
-partition. The equivalence checks ran beside tests and layouts on the same
+of each routed netlist with its RTL (section 3), on the netlists of this
+release. The equivalence checks ran beside tests and layouts on the same
 machine, so their times are wall-clock times under that load.
 
 .. table:: Netlist checks
@@ -475,12 +476,12 @@ machine, so their times are wall-clock times under that load.
    ``make gl-smoke-fm32``           FM32, synthesized             Passed, 0 mismatches
    ``make gl-routed-reset-fm32``    FM32, routed                  Passed
    ``make gl-routed-smoke-fm32``    FM32, routed                  Passed, 0 mismatches
-   ``make equiv-fm32``              FM32, routed against RTL      Equivalent, exit 0, about 250 s
+   ``make equiv-fm32``              FM32, routed against RTL      Equivalent, exit 0, 502 s
    ``make gl-reset-lp64``           LP64, synthesized             Passed
    ``make gl-smoke-lp64``           LP64, synthesized             Passed, 0 mismatches
    ``make gl-routed-reset-lp64``    LP64, routed                  Passed
    ``make gl-routed-smoke-lp64``    LP64, routed                  Passed, 0 mismatches
-   ``make equiv-lp64``              LP64, routed against RTL      Equivalent, exit 0, about 720 s
+   ``make equiv-lp64``              LP64, routed against RTL      Equivalent, exit 0, 389 s
    ===============================  ============================  ================================
 
 The table below lists the runs that were not made on the tree of this

@@ -85,12 +85,16 @@ to lay both out at once, because under `make -j` the flow stops after its
 first step), `make
 equiv` proves each routed netlist equal to its RTL, and `make gl` simulates
 the synthesized and the routed netlists. `make formal` runs the SymbiYosys proofs
-of tracker allocation, grant order and bound, wait-list order, the recall
-queue's order and promptness, the class partition's counts, grants and
-unspent grants, exclusive ownership, the waiting read drop and the saturating
-counts of the maintenance unit. The tracker, queue, partition and drop proofs
-run on a reduced-size build selected by `HK_FORMAL_SMALL`, with two classes. The tools behind each step are listed in
-[Hokitika-HN Tools](tools/README.rst).
+of tracker allocation, grant order, wait-list order, the head and issue
+bounds, the recall queue's order and promptness, the class partition's counts,
+limits, grants, order, credits, waits and I/O admission, exclusive ownership,
+the waiting read drop and the saturating counts of the maintenance unit, each
+for every depth. The grant bound (task grant_wait) is a bounded check to depth
+32, which the design fails at step 27, and is listed as a known issue, and
+part_cover is a cover task. The tracker, queue, partition and drop proofs run
+on a reduced-size build selected by `HK_FORMAL_SMALL`, with two classes. The
+results' formal table says what each task checks. The tools behind each step
+are listed in [Hokitika-HN Tools](tools/README.rst).
 
 ## Measured results
 

@@ -839,7 +839,8 @@ that may take a tracker brings an offer in the next cycle. These rules are
 taken from the I/O unit and are not proved on it. The table below gives each
 property, its method and its result. The times of the tasks that this release
 changed (alloc, the grant tasks and the partition tasks) are those of one
-``make -k -j 3 formal`` run alone on the machine, and the others are from the
+``make -k -j 3 formal`` run alone on the machine, but for grant_wait, which was
+timed alone without its trace, and the others are from the
 clean-clone run of ``.ci/run`` of the partition (section 4), where ``make -j 4
 formal`` runs four tasks at a time beside ``make test``. Each changed task was
 also run on copies of the RTL with a planted fault, and the table of planted
@@ -856,7 +857,7 @@ faults below the invariants gives what each one caught.
                      reference's, so no tracker is lost or held twice. The free
                      general count equals the free general trackers, and the
                      promised trackers never exceed it
-   tracker           The head of a class's grant queue receives its CreditGrant  abc bmc3,           Fails   266 s
+   tracker           The head of a class's grant queue receives its CreditGrant  abc bmc3,           Fails   20 s
    grant_wait        within 20 cycles in which its class is eligible and the     depth 32
                      response channel is ready. The design fails it at step 27
    tracker           Every CreditGrant goes to the requester of the oldest       k-induction         Proved  59 s

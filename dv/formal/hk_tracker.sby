@@ -28,6 +28,8 @@
 # The design fails this task at step 27: while the I/O unit holds the turn,
 # its operation is kept off the request port by request pulses and by offers
 # withdrawn as the permissions change, and the grant queue's head waits.
+# It writes no trace, because replaying the counterexample took longer than
+# the task's time limit beside the simulations.
 #
 # The part tasks check the rules of the class partition, two classes here,
 # against counts rebuilt from the tracker entries and the port events. The
@@ -86,6 +88,7 @@ queue_wake: aigsmt bitwuzla
 alloc: depth 2
 grant_wait: mode bmc
 grant_wait: depth 32
+grant_wait: vcd off
 grant_order: depth 2
 order: depth 2
 head: depth 2

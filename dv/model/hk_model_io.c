@@ -1094,6 +1094,53 @@ static int quiet_chain(const io_op *p, const io_op *o) {
   return 1;
 }
 
+// The reads of a line that hold copies and have returned nothing may each
+// have taken the copy of the next older one, the oldest of them having read
+// the line without a snoop. This read then takes the youngest copy. Reads
+// between them must have read the line without a snoop as well.
+static int shift_copies(int i, int lo, int hi, int offset, const uint64_t *data, int resp) {
+  io_op *o = &ops[i];
+  int age[MAX_LINE_OPS];
+  int link[MAX_LINE_OPS];
+  int n_link = 0;
+  int quiet = 0;
+  int n = by_age(o->line, age, MAX_LINE_OPS);
+  int k = 0;
+
+  if (!unlooked(o)) return 0;
+  while (k < n && age[k] != i) k++;
+  for (k--; k >= 0 && !quiet; k--) {
+    io_op *q = &ops[age[k]];
+    if (q->write || q->cross || q->rbeats > 0 || (q->state == IOS_FLOAT && q->looked)) continue;
+    if (q->exact && q->state == IOS_APPLIED) {
+      if (n_link == 0 && !cand_fits(o, &q->ex, lo, hi, offset, data, resp)) return 0;
+      link[n_link++] = age[k];
+      quiet = n_link > 1 && (q->ncand > 0 || q->has_spare);
+      continue;
+    }
+    if (q->state != IOS_FLOAT || (q->ncand == 0 && !q->has_spare)) return 0;
+  }
+  if (!quiet) return 0;
+
+  // Move every copy one read younger
+  o->exact = 1;
+  o->ex = ops[link[0]].ex;
+  o->state = IOS_APPLIED;
+  for (int m = 0; m + 1 < n_link; m++) ops[link[m]].ex = ops[link[m + 1]].ex;
+  ops[link[n_link - 1]].exact = 0;
+  ops[link[n_link - 1]].state = IOS_FLOAT;
+  ops[link[n_link - 1]].looked = 1;
+  for (int m = 0; m < n; m++) {
+    io_op *q = &ops[age[m]];
+    if (q->write || q->cross || q->rbeats > 0 || q->state != IOS_FLOAT) continue;
+    if (q->seq > ops[link[n_link - 1]].seq && q->seq < o->seq) q->looked = 1;
+  }
+  io_stat[IO_STAT_MOVED_LOOKUPS]++;
+  hkm_trace("I/O %s takes the copied data of %s, older copies move one read on", io_name(o),
+            io_name(&ops[link[0]]));
+  return 1;
+}
+
 // Another read of the line that took a copy with SnpCopy and has returned
 // nothing yet may have been this one.
 static int take_exact(int i, int lo, int hi, int offset, const uint64_t *data, int resp) {
@@ -1113,7 +1160,7 @@ static int take_exact(int i, int lo, int hi, int offset, const uint64_t *data, i
     hkm_trace("I/O %s takes the copied data of %s", io_name(o), io_name(p));
     return 1;
   }
-  return 0;
+  return shift_copies(i, lo, hi, offset, data, resp);
 }
 
 // The read the model bound to a SnpCopy still being answered returns data

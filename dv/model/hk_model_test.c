@@ -2554,6 +2554,52 @@ static void sc_io_quiet_read_half_agrees(void) {
   io_r_line(2, &v1, 0);
 }
 
+// Three reads of one line. The first reads memory without a snoop, and the
+// other two take the copies the owner gives before and after a store. The
+// model binds the copies to the two older reads until the youngest returns
+// the second copy first.
+static void io_copies_shift(unsigned long long l, const line_t *v1, const line_t *v2, int youngest_v2) {
+  line_t v0 = initial(l);
+  io_ar(1, l << 6, 1, 5, 1);
+  tick();
+  read_miss(0, RU, 1, 5, l);
+  store(0, l, v1);
+  tick();
+  io_ar(2, l << 6, 1, 5, 1);
+  tick();
+  io_ar(3, l << 6, 1, 5, 1);
+  tick();
+  snp_copy_answer(l, M, v1);
+  tick();
+  store(0, l, v2);
+  tick();
+  msg(HOME, 0, mk(SNP_COPY, 0, 0, 0, 21, l), NULL);
+  {
+    hdr_t h = mk(SNP_RESP_DATA, 0, 0, 0, 21, l);
+    h.state = M;
+    msg(0, HOME, h, v2->w);
+  }
+  tick();
+  io_r_line(3, youngest_v2 ? v2 : v1, 0);
+  io_r_line(2, v1, 0);
+  io_r_line(1, &v0, 0);
+}
+
+static void sc_io_copies_shift(void) {
+  unsigned long long l = lineaddr(606, 30);
+  line_t v1 = pattern(100);
+  line_t v2 = pattern(101);
+  io_copies_shift(l, &v1, &v2, 1);
+}
+
+// The youngest read returns the first copy, which AR order gives the middle read
+static void bad_io_copy_out_of_order(void) {
+  unsigned long long l = lineaddr(607, 30);
+  line_t v1 = pattern(102);
+  line_t v2 = pattern(103);
+  io_copies_shift(l, &v1, &v2, 0);
+}
+
 // Three reads of one line. The first two were accepted while memory held the
 // line, the third after an agent took it E and stored. The one copy goes to
 // the third read, which returns it first. With legal set, the first two read
@@ -3929,6 +3975,8 @@ static const scenario_t scenarios[] = {
   {"io_reads_in_ar_order",          sc_io_reads_in_ar_order,          1, 32},
   {"io_quiet_read_before_copy",     sc_io_quiet_read_before_copy,     1, 32},
   {"io_quiet_read_half_agrees",     sc_io_quiet_read_half_agrees,     1, 32},
+  {"io_copies_shift",               sc_io_copies_shift,               1, 32},
+  {"bad_io_copy_out_of_order",      bad_io_copy_out_of_order,         0, 32},
   {"io_copy_past_quiet_reads",      sc_io_copy_past_quiet_reads,      1, 32},
   {"io_full_write_shared",          sc_io_full_write_shared,          1, 32},
   {"io_partial_dirty",              sc_io_partial_dirty,              1, 32},

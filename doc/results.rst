@@ -1512,12 +1512,17 @@ a weakness found by review, with its reason.
         arrived, which holds only because every transaction it measures is a forwarded
         ReadShared. No cover point of the testbench shows a grant held for an I/O
         operation whose offer is not up, which the part_cover task reaches.
-   62   ``top64/reset_live`` seed 24, which passed before, fails since the mend of the
-        I/O turn: in cycle 4,858 an I/O read (ID 3, address 5000226) returns data that
-        the reference model finds in no value its line held while the read was
-        outstanding, and the model saw no lookup of that read. The mend changes only
-        when I/O operations take trackers, and the parent commit passes the same run
-        with the same model, so the new order of allocations shows the fault. Whether it
-        lies in the design or in the model was not found, so a data corruption is not
-        ruled out. The run is marked known in ``dv/tests.list``.
+   62   ``top64/reset_live`` seed 24 failed after the mend of the I/O turn in the
+        reference model, which lacked a rule. Three class-0 reads of one line entered the
+        trackers in AR order. The first found the line not held in E and read memory
+        without a snoop, which nothing at the ports shows, and the other two each sent
+        SnpCopy to the owner. The model bound each copy to the oldest read that had not
+        looked up, one read too old, and when the youngest read returned first it found
+        its data in no value it could give that read. The model now moves every copy one
+        read younger when a read's data fits the copy held by the nearest older read of
+        its line, the oldest read of the chain holds a sampled value and the reads
+        between could have read the line without a snoop. This widens what the model
+        accepts: a design that gave a read the copy meant for an older read of its line,
+        where the values are equal or an older read could have read without a snoop,
+        would not be caught.
    ===  ====================================================================================

@@ -325,11 +325,13 @@ gives what each one covers and its result on this release.
    ``make test``      The reference model's self-test, the unit testbenches of hk_tracker with hk_retry
                       and of hk_dir_pipe, and the top-level testbench against the C reference model on
                       both builds, on fixed seeds under Verilator, with a subset also under the second
-                      simulator. The list holds 318 entries, 367 runs: 363 pass and 4 fail as listed
-                      known issues (53 to 55). The new tests of the QoS partition are the ``qos_*``
-                      tests (12 on FM32, 13 on LP64), ``stash_upset_release``, ``reset_qos``, the
-                      ``random_*_qos`` and ``io_random_qos`` runs on two seeds and unit
-                      ``tracker/partition``
+                      simulator. The list holds 324 entries, 373 runs. In the clean-clone run of
+                      this release 370 passed and 3 failed as listed known issues: the two
+                      ``io_random_qos`` seed 2 runs (54) and ``top64/reset_live`` seed 24, then
+                      marked known, which passes since the model's copy rule (62) with the
+                      ``io_*`` and ``reset_*`` runs of both builds run again. The new tests of
+                      this release are ``qos_io_turn``, ``walk_beside_scrub`` and
+                      ``walk_during_init`` on both builds
    ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
                       the Verilator runs of ``make test`` on both builds (section 4.1). FM32 reaches
                       99.7% of lines and 98.8% of branches, LP64 99.4% and 97.9%. Every cover point
@@ -341,8 +343,11 @@ gives what each one covers and its result on this release.
    ``make formal``    SymbiYosys tasks of tracker allocation, credit grants, wait-list order, the
                       issue and head bounds, the recall queue's order, promptness, one-pass and wake
                       rules, the class partition, the committed directory entry, the read drop port
-                      and the maintenance unit's saturating counts (section 5). All 27 tasks passed,
-                      in 458 s beside ``make test``. Ten of them are bounded (known issue 45)
+                      and the maintenance unit's saturating counts (section 5). In the clean-clone
+                      run 26 of the 27 tasks passed in 627 s beside ``make test``, and grant_wait
+                      ran past its time limit while replaying its counterexample. It now writes no
+                      trace and fails at step 27 in 20 s, which the target reports as the listed
+                      known issue 45. The whole target was not run again after that change
    ``make mutants``   93 one-line deliberate faults applied to copies of the RTL
                       (``dv/mutants/mutants.tsv``). Rows 1 to 67 were drawn so that each unit's
                       share of them is within one row of its share of the logic lines, rows 68
@@ -373,23 +378,30 @@ files that its line changes. Lint, elaboration and the proofs run beside
 
 Each stage of ``.ci/run`` prints its wall-clock time in a line that begins
 with ``==``. The table below gives the stage times of the clean-clone run of
-the QoS partition on eight cores, with no other job on the machine. Lint,
+the QoS partition on eight cores, with no other job on the machine, and of the
+clean-clone run of this release, which shared the machine with a layout check
+and test runs and stopped after the proofs, because grant_wait ran past its
+time limit. Lint,
 elaboration and the proofs run beside ``make test`` and ``make coverage``, so
 the whole run is shorter than the sum of the stages.
 
 .. table:: Stage times of ``.ci/run``
 
-   ==================  ========  ==================================================
-   Stage               Time      Note
-   ==================  ========  ==================================================
-   ``make test``       821 s     Both testbenches built, then every listed run
-   ``make coverage``   5 s       After ``make test``
-   ``make lint``       79 s      Beside ``make test``
-   ``make elab``       2 s       Beside ``make test``, after ``make lint``
-   ``make formal``     330 s     Beside ``make test``, four tasks at a time
-   ``make mutants``    3,050 s   After the others, eight mutants at a time, 93 rows
-   Whole run           3,880 s   64 minutes 40 seconds, missed (known issue 44)
-   ==================  ========  ==================================================
+   ==================  ==============  ==============  ======================================
+   Stage               QoS partition   This release    Note
+   ==================  ==============  ==============  ======================================
+   ``make test``       821 s           954 s           Both testbenches built, then every
+                                                       listed run
+   ``make coverage``   5 s             4 s             After ``make test``
+   ``make lint``       79 s            60 s            Beside ``make test``
+   ``make elab``       2 s             2 s             Beside ``make test``, after lint
+   ``make formal``     330 s           627 s, failed   Beside ``make test``, four tasks at a
+                                                       time
+   ``make mutants``    3,050 s         not run         After the others, eight mutants at a
+                                                       time, 93 rows
+   Whole run           3,880 s         958 s, stopped  64 minutes 40 seconds for the partition,
+                                                       missed (known issue 44)
+   ==================  ==============  ==============  ======================================
 
 The stash release's run took 45 minutes 21 seconds with other jobs on the
 machine, and release 1.0's run alone took 1,160 s for 72 mutant rows. In the

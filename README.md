@@ -114,7 +114,7 @@ known-issues list and what was not run are in
 | Clock at the slow corner, layout estimate | 425 MHz | met, 6 ps to spare | met, 46 ps to spare | `make synth` |
 | Timed paths from an input port to an output port | none | none | none | `make synth` |
 | Ports and endpoints without constraints | none | none | none | `make synth`, `make pnr` |
-| Whole continuous integration run, 8 cores | 45 min | 64 min 40 s, both builds, 3,050 s of it in the mutant stage (missed) | | `.ci/run` |
+| Whole continuous integration run, 8 cores | 45 min | 64 min 40 s for the QoS partition, both builds, 3,050 s of it in the mutant stage (missed); not measured whole for this release | | `.ci/run` |
 
 Both builds were placed and routed whole and meet sign-off at both corners:
 every signal net routed, no DRC violation from the router, every port but the

@@ -1019,7 +1019,8 @@ bound does not depend on the sizes. It is set by one turn of a waiting I/O
 operation, which takes the request port after 15 cycles, and by the response
 queue of 4. The head bound grows with the number of trackers, because the
 issue logic serves ready trackers in batches, oldest first, and a head can
-wait for two batches.
+wait for two batches. The grant part of this rests on the grant_wait bound,
+which the design fails with partition writes in the wait (known issue 45).
 
 The proofs are composed. The grant_wait, order and head tasks take the
 properties of the alloc task as given, which is sound because the alloc task
@@ -1169,9 +1170,10 @@ a weakness found by review, with its reason.
         sharers, the groups of agents it went to, not each agent. A stray answer from an
         agent in a snooped group, or a second answer from a snooped agent, is taken and can
         end the wait early. Only an agent that breaks the protocol sends one.
-   6    The tracker proofs hold for every depth, but only at the reduced sizes (4 agents, 4
-        trackers, two lines), so the full-size head bound of 132 cycles and the issue bound
-        of 128 lookups are checked only by the assertions in simulation. The proofs leave
+   6    The tracker proofs but grant_wait hold for every depth, but only at the reduced
+        sizes (4 agents, 4 trackers, two lines), so the full-size head bound of 132 cycles
+        and the issue bound of 128 lookups are checked only by the assertions in
+        simulation. The proofs leave
         the ack counters out (section 5).
    7    The cycle in which the trackers take an operation is not seen at the ports, so the
         reference model keeps an agent request and an I/O operation on one line unordered

@@ -328,8 +328,9 @@ gives what each one covers and its result on this release.
                       simulator. The list holds 324 entries, 373 runs. In the clean-clone run of
                       this release 370 passed and 3 failed as listed known issues: the two
                       ``io_random_qos`` seed 2 runs (54) and ``top64/reset_live`` seed 24, then
-                      marked known, which passes since the model's copy rule (62) with the
-                      ``io_*`` and ``reset_*`` runs of both builds run again. The new tests of
+                      marked known, which passes since the model's copy rule (62). After that
+                      rule the 77 unmarked ``io_*`` and ``reset_*`` runs of both builds were run
+                      again under Verilator, and all passed. The new tests of
                       this release are ``qos_io_turn``, ``walk_beside_scrub`` and
                       ``walk_during_init`` on both builds
    ``make coverage``  Line and branch coverage of the design and the test plan's cover points, from
@@ -359,7 +360,10 @@ gives what each one covers and its result on this release.
                       (rows 2 and 3), row 90 survives as a listed known issue (56), and row 31
                       had no answer there but is proved equal since its proof's view was mended.
                       Each mutant copy holds the register header of ``sw/``, which the
-                      maintenance tests need
+                      maintenance tests need. In this release only the 26 rows on the units that
+                      the mends changed (hk_io, hk_retry, hk_tracker, hk_dir_pipe and hk_maint)
+                      were run, in 847 s: 24 killed, row 2 waived and row 90 known. The whole
+                      table was not run
    =================  ==================================================================================
 
 Continuous integration aims at half an hour for the whole of ``.ci/run``, as
